@@ -1,0 +1,1769 @@
+// -----------------------------------------------------------------------------
+// tb_mshr.sv : tracker, host receive and request unit testbench
+// -----------------------------------------------------------------------------
+// The reference model updates its state with blocking assignments inside the
+// clocked bench process, and its helpers take whole indices and buses
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module tb_mshr;
+
+  import dh_pkg::*;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+  parameter int unsigned NumTrackers = DefaultTrackers;
+  parameter int unsigned NumPorts = DefaultPorts;
+  parameter int unsigned NumPartitions = DefaultPartitions;
+  parameter int unsigned CapacityKib = DefaultCapacityKib;
+
+  localparam int unsigned SetWidth = $clog2(sets_per_bank(CapacityKib));
+  localparam int unsigned HostLoop = 144;
+  localparam int unsigned LoopBudget = HostLoop + 10;
+  localparam int unsigned SlotsPerPort = 32;
+  localparam int unsigned LinesPerBank = 12;
+  localparam longint WatchdogLimit = 400000;
+
+  // ===========================================================================
+  // Clock, reset, watchdog
+  // ===========================================================================
+  logic   clk;
+  logic   rst_n;
+  longint cyc;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WatchdogLimit) begin
+      $fatal(1, "tb_mshr: watchdog expired at cycle %0d", cyc);
+    end
+  end
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  pipe_op_t       arb_tag_op_i           [       NumBanks];
+  trk_lookup_t    mshr_tag_lookup_t2     [       NumBanks];
+  trk_offer_t     mshr_tag_offer         [       NumBanks];
+  trk_alloc_t     tag_mshr_alloc_t2      [       NumBanks];
+  outcome_t       tag_outcome_t3         [       NumBanks];
+  trk_go_t        h2drx_mshr_go;
+  trk_data_t      h2drx_mshr_data;
+  line_data_t     h2drx_mshr_data_line;
+  trk_status_t    mshr_h2drx_status      [    NumTrackers];
+  logic           mshr_d2h_req_valid     [       NumBanks];
+  d2h_req_t       mshr_d2h_req           [       NumBanks];
+  logic           d2h_mshr_req_ready     [       NumBanks];
+  logic           mshr_arb_fill_req      [       NumBanks];
+  logic           mshr_arb_fill_group    [       NumBanks];
+  logic           arb_mshr_fill_grant    [       NumBanks];
+  fill_write_t    mshr_data_fill_f2      [       NumBanks];
+  line_data_t     mshr_data_fill_line_f2 [       NumBanks];
+  fill_state_t    mshr_tag_fill_f2       [       NumBanks];
+  trk_wake_t      mshr_port_wake;
+  port_cpl_t      mshr_port_cpl;
+  line_data_t     mshr_port_cpl_line;
+  logic           port_mshr_cpl_ready    [       NumPorts];
+  trk_release_t   mshr_rel_trk           [       NumBanks];
+  credit_return_t mshr_arb_credit        [     NumBanks+1];
+  pull_done_t     evict_mshr_pull_done;
+  pull_done_t     mshr_evict_pull_cancel;
+  logic           mshr_csr_trk_live      [    NumTrackers];
+  logic           mshr_csr_flush_done;
+
+  logic           h2d_rsp_valid;
+  h2d_rsp_t       h2d_rsp;
+  logic           h2d_rsp_credit_return;
+  logic           h2d_data_valid;
+  h2d_data_t      h2d_data;
+  logic           h2d_data_credit_return;
+  evict_status_t  evict_h2drx_status     [NumEvictEntries];
+  evict_rsp_t     h2drx_evict_rsp;
+  proto_err_t     h2drx_csr_proto;
+
+  logic           evict_d2h_req_valid;
+  d2h_req_t       evict_d2h_req;
+  logic           d2h_evict_req_ready;
+  logic           d2h_req_valid;
+  d2h_req_t       d2h_req;
+  logic           d2h_req_credit_return;
+
+  dh_mshr #(
+      .NumTrackers  (NumTrackers),
+      .NumPorts     (NumPorts),
+      .NumPartitions(NumPartitions),
+      .CapacityKib  (CapacityKib)
+  ) u_mshr (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .arb_tag_op_i          (arb_tag_op_i),
+      .mshr_tag_lookup_t2    (mshr_tag_lookup_t2),
+      .mshr_tag_offer        (mshr_tag_offer),
+      .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
+      .tag_outcome_t3        (tag_outcome_t3),
+      .h2drx_mshr_go         (h2drx_mshr_go),
+      .h2drx_mshr_data       (h2drx_mshr_data),
+      .h2drx_mshr_data_line  (h2drx_mshr_data_line),
+      .mshr_h2drx_status     (mshr_h2drx_status),
+      .mshr_d2h_req_valid    (mshr_d2h_req_valid),
+      .mshr_d2h_req          (mshr_d2h_req),
+      .d2h_mshr_req_ready    (d2h_mshr_req_ready),
+      .mshr_arb_fill_req     (mshr_arb_fill_req),
+      .mshr_arb_fill_group   (mshr_arb_fill_group),
+      .arb_mshr_fill_grant   (arb_mshr_fill_grant),
+      .mshr_data_fill_f2     (mshr_data_fill_f2),
+      .mshr_data_fill_line_f2(mshr_data_fill_line_f2),
+      .mshr_tag_fill_f2      (mshr_tag_fill_f2),
+      .mshr_port_wake        (mshr_port_wake),
+      .mshr_port_cpl         (mshr_port_cpl),
+      .mshr_port_cpl_line    (mshr_port_cpl_line),
+      .port_mshr_cpl_ready   (port_mshr_cpl_ready),
+      .mshr_rel_trk          (mshr_rel_trk),
+      .mshr_arb_credit       (mshr_arb_credit),
+      .evict_mshr_pull_done  (evict_mshr_pull_done),
+      .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
+      .mshr_csr_trk_live     (mshr_csr_trk_live),
+      .mshr_csr_flush_done   (mshr_csr_flush_done)
+  );
+
+  dh_h2drx #(
+      .NumTrackers(NumTrackers)
+  ) u_h2drx (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .h2d_rsp_valid         (h2d_rsp_valid),
+      .h2d_rsp               (h2d_rsp),
+      .h2d_rsp_credit_return (h2d_rsp_credit_return),
+      .h2d_data_valid        (h2d_data_valid),
+      .h2d_data              (h2d_data),
+      .h2d_data_credit_return(h2d_data_credit_return),
+      .mshr_h2drx_status     (mshr_h2drx_status),
+      .evict_h2drx_status    (evict_h2drx_status),
+      .h2drx_mshr_go         (h2drx_mshr_go),
+      .h2drx_mshr_data       (h2drx_mshr_data),
+      .h2drx_mshr_data_line  (h2drx_mshr_data_line),
+      .h2drx_evict_rsp       (h2drx_evict_rsp),
+      .h2drx_csr_proto       (h2drx_csr_proto)
+  );
+
+  dh_d2hreq u_d2hreq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mshr_d2h_req_valid   (mshr_d2h_req_valid),
+      .mshr_d2h_req         (mshr_d2h_req),
+      .d2h_mshr_req_ready   (d2h_mshr_req_ready),
+      .evict_d2h_req_valid  (evict_d2h_req_valid),
+      .evict_d2h_req        (evict_d2h_req),
+      .d2h_evict_req_ready  (d2h_evict_req_ready),
+      .d2h_req_valid        (d2h_req_valid),
+      .d2h_req              (d2h_req),
+      .d2h_req_credit_return(d2h_req_credit_return)
+  );
+
+  // No eviction entry is live in this bench, so every eviction cqid is idle
+  always_comb begin
+    for (int e = 0; e < NumEvictEntries; e++) begin
+      evict_h2drx_status[e] = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Bench knobs
+  // ===========================================================================
+  typedef enum int {
+    ModeIdle,
+    ModeRandom,
+    ModeLoop,
+    ModeStream
+  } mode_e;
+
+  mode_e  mode;
+  bit     generate_new;
+  int     grant_percent;
+  int     ready_percent;
+  int     new_percent;
+  longint errors_injected;
+
+  // Path counters; every path must be seen by the end of the run
+  typedef enum int {
+    CovRetryWake,
+    CovWriteHeld,
+    CovReplayParked,
+    CovPullCancel,
+    CovParkTrk,
+    CovParkRecent,
+    CovNoDataFill,
+    CovFailedInvalidate,
+    CovFlushDone,
+    CovGoFirst,
+    CovDataFirst,
+    CovSameCycle,
+    CovNonCacheable,
+    CovRdCurr,
+    CovReleaseQueued,
+    NumCov
+  } cov_e;
+
+  longint cov[NumCov];
+  longint errors_seen;
+  longint checks;
+
+  // ===========================================================================
+  // Requests, one per port slot
+  // ===========================================================================
+  typedef enum int {
+    ReqFree,
+    ReqWaitIssue,
+    ReqInPipe,
+    ReqParked,
+    ReqOwned,
+    ReqReplayWait,
+    ReqDone
+  } req_state_e;
+
+  typedef struct {
+    req_state_e state;
+    int         bank;
+    int         line;
+    line_addr_t addr;
+    int         port;
+    int         slot;
+    part_idx_t  part;
+    trk_kind_e  tkind;
+    op_kind_e   pkind;
+    bit         hit_op;
+    bit         replay;
+    trk_idx_t   trk;
+    longint     ready_at;
+    longint     park_cyc;
+  } req_t;
+
+  localparam int unsigned NumReqs = NumPorts * SlotsPerPort;
+
+  req_t       reqs         [ NumReqs];
+  line_addr_t line_addr    [NumBanks] [LinesPerBank];
+  int         i_req        [NumBanks];
+  int         t1_req       [NumBanks];
+  int         t2_req       [NumBanks];
+  longint     reqs_done;
+  longint     reqs_started;
+
+  // ===========================================================================
+  // Tracker reference model
+  // ===========================================================================
+  typedef struct {
+    bit         live;
+    bit         addr_live;
+    int         req;
+    trk_kind_e  kind;
+    line_addr_t addr;
+    int         bank;
+    way_idx_t   way;
+    bit         cacheable;
+    op_kind_e   pkind;
+    part_idx_t  part;
+    longint     alloc_cyc;
+    bit         sent;
+    longint     send_cyc;
+    go_state_e  go_plan;
+    bit         expects_go;
+    bit         expects_data;
+    bit         go_seen;
+    go_state_e  go;
+    bit         data_seen;
+    line_data_t line;
+    bit         pull_done;
+    bit         complete;
+    longint     complete_cyc;
+    bit         fill_route;
+    bit         f2_done;
+    bit         replay_wait;
+  } trk_model_t;
+
+  trk_model_t tm[NumTrackers];
+
+  function automatic trk_model_t blank_trk();
+    trk_model_t m;
+    m.live         = 1'b0;
+    m.addr_live    = 1'b0;
+    m.req          = -1;
+    m.kind         = TrkRdShared;
+    m.addr         = '0;
+    m.bank         = 0;
+    m.way          = '0;
+    m.cacheable    = 1'b0;
+    m.pkind        = OpRead;
+    m.part         = '0;
+    m.alloc_cyc    = 0;
+    m.sent         = 1'b0;
+    m.send_cyc     = 0;
+    m.go_plan      = GoI;
+    m.expects_go   = 1'b0;
+    m.expects_data = 1'b0;
+    m.go_seen      = 1'b0;
+    m.go           = GoI;
+    m.data_seen    = 1'b0;
+    m.line         = '0;
+    m.pull_done    = 1'b0;
+    m.complete     = 1'b0;
+    m.complete_cyc = 0;
+    m.fill_route   = 1'b0;
+    m.f2_done      = 1'b0;
+    m.replay_wait  = 1'b0;
+    return m;
+  endfunction
+  int     order_queue [     NumBanks] [$];
+  int     fill_queue  [     NumBanks] [$];
+  int     flush_queue [            $];
+  longint credit_taken[NumPartitions];
+  longint credit_back [NumPartitions];
+
+  typedef struct {
+    longint cyc;
+    int     lane;
+    int     part;
+  } credit_exp_t;
+
+  typedef struct {
+    longint   cyc;
+    int       port;
+    int       slot;
+    trk_idx_t trk;
+    bit       retry;
+  } wake_exp_t;
+
+  typedef struct {
+    longint     cyc;
+    int         bank;
+    trk_idx_t   trk;
+    line_addr_t addr;
+  } release_exp_t;
+
+  typedef struct {
+    longint cyc;
+    int     bank;
+    int     trk;
+  } grant_exp_t;
+
+  typedef struct {
+    longint   cyc;
+    trk_idx_t trk;
+  } cancel_exp_t;
+
+  credit_exp_t  credit_exp            [$];
+  wake_exp_t    wake_exp              [$];
+  release_exp_t release_exp           [$];
+  grant_exp_t   grant_exp             [$];
+  cancel_exp_t  cancel_exp            [$];
+  int           pending_replay_release[$];
+  longint       loop_max;
+  longint       loop_count;
+  longint       loop_sum;
+
+  // ===========================================================================
+  // Host model
+  // ===========================================================================
+  typedef struct {
+    longint     due;
+    h2d_rsp_t   rsp;
+    bit         error;
+    proto_err_e error_kind;
+    bit         real_go;
+  } rsp_item_t;
+
+  typedef struct {
+    longint     due;
+    h2d_data_t  data;
+    bit         error;
+    proto_err_e error_kind;
+  } data_item_t;
+
+  typedef struct {
+    proto_err_e kind;
+    cqid_t      cqid;
+    longint     cyc;
+  } proto_exp_t;
+
+  rsp_item_t  rsp_list          [$];
+  data_item_t data_list         [$];
+  rsp_item_t  rsp_urgent        [$];
+  data_item_t data_urgent       [$];
+  proto_exp_t proto_exp         [$];
+  int         host_rsp_credits;
+  int         host_data_credits;
+  int         d2h_owed;
+  longint     starve_until;
+  longint     last_error_cyc;
+  int         pull_queue        [$];
+  longint     pull_due          [$];
+  longint     data_lines;
+  longint     evict_sent;
+  longint     evict_seen;
+
+  function automatic line_data_t random_line();
+    line_data_t line;
+    for (int w = 0; w < LineWidth / 32; w++) begin
+      line[w*32+:32] = $urandom;
+    end
+    return line;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom_range(99)) < percent;
+  endfunction
+
+  function automatic cqid_t trk_cqid(trk_idx_t trk);
+    cqid_fields_t fields;
+    fields.kind  = CqidTracker;
+    fields.index = (CqidWidth - 1)'(trk);
+    return cqid_t'(fields);
+  endfunction
+
+  // Opcode table written out independently of the design
+  function automatic d2h_req_opcode_e expected_opcode(trk_kind_e kind);
+    d2h_req_opcode_e op;
+    case (kind)
+      TrkRdShared:    op = D2hRdShared;
+      TrkRdAny:       op = D2hRdAny;
+      TrkRdCurr:      op = D2hRdCurr;
+      TrkRdOwn:       op = D2hRdOwn;
+      TrkRdOwnNoData: op = D2hRdOwnNoData;
+      TrkItoMWr:      op = D2hItoMWr;
+      TrkWrCur:       op = D2hWrCur;
+      TrkWrInv:       op = D2hWrInv;
+      TrkClFlush:     op = D2hClFlush;
+      default:        op = D2hCacheFlushed;
+    endcase
+    return op;
+  endfunction
+
+  function automatic bit kind_cacheable(trk_kind_e kind);
+    return kind == TrkRdShared || kind == TrkRdAny || kind == TrkRdOwn || kind == TrkRdOwnNoData;
+  endfunction
+
+  function automatic bit kind_write(trk_kind_e kind);
+    return kind == TrkItoMWr || kind == TrkWrCur || kind == TrkWrInv;
+  endfunction
+
+  function automatic bit kind_flush(trk_kind_e kind);
+    return kind == TrkClFlush || kind == TrkCacheFlush;
+  endfunction
+
+  function automatic bit state_cacheable(go_state_e state);
+    return state == GoS || state == GoE || state == GoM;
+  endfunction
+
+  function automatic mesi_e state_mesi(go_state_e state);
+    case (state)
+      GoS:     return MesiS;
+      GoE:     return MesiE;
+      GoM:     return MesiM;
+      default: return MesiI;
+    endcase
+  endfunction
+
+  function automatic set_idx_t addr_set(line_addr_t addr);
+    return set_idx_t'(addr[BankWidth+:SetWidth]);
+  endfunction
+
+  task automatic fail(string text);
+    $fatal(1, "tb_mshr: cycle %0d: %s", cyc, text);
+  endtask
+  // ===========================================================================
+  // Request generation
+  // ===========================================================================
+  function automatic int find_free_req();
+    int start;
+    start = int'($urandom_range(NumReqs - 1));
+    for (int i = 0; i < NumReqs; i++) begin
+      int id;
+      id = (start + i) % NumReqs;
+      if (reqs[id].state == ReqFree) begin
+        return id;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic new_request(int id, int bank, trk_kind_e kind, op_kind_e pkind, bit hit_op);
+    reqs[id].state    = ReqWaitIssue;
+    reqs[id].bank     = bank;
+    reqs[id].line     = int'($urandom_range(LinesPerBank - 1));
+    reqs[id].addr     = line_addr[bank][reqs[id].line];
+    reqs[id].port     = id / SlotsPerPort;
+    reqs[id].slot     = id % SlotsPerPort;
+    reqs[id].part     = part_idx_t'(reqs[id].port % NumPartitions);
+    reqs[id].tkind    = kind;
+    reqs[id].pkind    = pkind;
+    reqs[id].hit_op   = hit_op;
+    reqs[id].replay   = 1'b0;
+    reqs[id].trk      = '0;
+    reqs[id].ready_at = cyc + 1;
+    reqs_started++;
+  endtask
+
+  task automatic random_request(int id, int bank);
+    int pick;
+    pick = int'($urandom_range(99));
+    if (pick < 8) begin
+      new_request(id, bank, TrkRdShared, OpRead, 1'b1);
+    end else if (pick < 33) begin
+      new_request(id, bank, TrkRdShared, OpRead, 1'b0);
+    end else if (pick < 41) begin
+      new_request(id, bank, TrkRdAny, OpRead, 1'b0);
+    end else if (pick < 51) begin
+      new_request(id, bank, TrkRdCurr, OpRead, 1'b0);
+    end else if (pick < 59) begin
+      new_request(id, bank, TrkRdOwn, OpWrite, 1'b0);
+    end else if (pick < 64) begin
+      new_request(id, bank, TrkRdOwn, OpAtomic, 1'b0);
+    end else if (pick < 72) begin
+      new_request(id, bank, TrkRdOwnNoData, OpWrite, 1'b0);
+    end else if (pick < 78) begin
+      new_request(id, bank, TrkItoMWr, OpWrite, 1'b0);
+    end else if (pick < 83) begin
+      new_request(id, bank, TrkWrCur, OpWrite, 1'b0);
+    end else if (pick < 89) begin
+      new_request(id, bank, TrkWrInv, OpWrite, 1'b0);
+    end else if (pick < 96) begin
+      new_request(id, bank, TrkClFlush, OpClFlush, 1'b0);
+    end else begin
+      new_request(id, bank, TrkCacheFlush, OpCacheFlush, 1'b0);
+    end
+  endtask
+
+  // Pick the next operation for each bank, replays first
+  task automatic issue_ops();
+    if (generate_new) begin
+      int waiting[NumBanks];
+      for (int b = 0; b < NumBanks; b++) begin
+        waiting[b] = 0;
+      end
+      for (int id = 0; id < NumReqs; id++) begin
+        if (reqs[id].state == ReqWaitIssue) waiting[reqs[id].bank]++;
+      end
+      for (int k = 0; k < NumBanks; k++) begin
+        int b;
+        b = int'((cyc + longint'(k)) % longint'(NumBanks));
+        if (chance(new_percent) && waiting[b] < 6) begin
+          int id;
+          id = find_free_req();
+          if (id >= 0) begin
+            if (mode == ModeRandom) begin
+              random_request(id, b);
+            end else begin
+              new_request(id, b, TrkRdShared, OpRead, 1'b0);
+              reqs[id].line = int'(reqs_started % longint'(LinesPerBank));
+              reqs[id].addr = line_addr_t'({$urandom, $urandom});
+              reqs[id].addr[BankWidth-1:0] = BankWidth'(b);
+              reqs[id].addr[BankWidth+:SetWidth] = SetWidth'(reqs[id].line);
+            end
+          end
+        end
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      int best;
+      best = -1;
+      for (int id = 0; id < NumReqs; id++) begin
+        if (reqs[id].bank == b && reqs[id].ready_at <= cyc + 1 &&
+            (reqs[id].state == ReqWaitIssue || reqs[id].state == ReqReplayWait)) begin
+          if (best < 0 || (reqs[id].state == ReqReplayWait && reqs[best].state != ReqReplayWait) ||
+              (reqs[id].state == reqs[best].state && reqs[id].ready_at < reqs[best].ready_at)) begin
+            best = id;
+          end
+        end
+      end
+      i_req[b] <= best;
+      if (best >= 0) begin
+        reqs[best].replay = reqs[best].state == ReqReplayWait;
+        reqs[best].state  = ReqInPipe;
+      end
+    end
+  endtask
+
+  // Lookup-lane operation at I
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      req_t r;
+      r               = reqs[i_req[b]<0?0 : i_req[b]];
+      arb_tag_op_i[b] = '0;
+      if (i_req[b] >= 0) begin
+        arb_tag_op_i[b].valid = 1'b1;
+        arb_tag_op_i[b].src = kind_flush(r.tkind) ? SrcFlush : SrcPort;
+        arb_tag_op_i[b].kind   = r.pkind == OpClFlush ? OpClFlush :
+                                 r.pkind == OpCacheFlush ? OpCacheFlush : r.pkind;
+        arb_tag_op_i[b].addr = r.addr;
+        arb_tag_op_i[b].port = port_idx_t'(r.port);
+        arb_tag_op_i[b].slot = port_slot_t'(r.slot);
+        arb_tag_op_i[b].part = r.part;
+        arb_tag_op_i[b].replay = r.replay;
+        arb_tag_op_i[b].trk = r.trk;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tag stand-in: allocation at T2
+  // ===========================================================================
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      req_t r;
+      r                    = reqs[t2_req[b]<0?0 : t2_req[b]];
+      tag_mshr_alloc_t2[b] = '0;
+      if (t2_req[b] >= 0) begin
+        if (!r.replay && !r.hit_op && mshr_tag_offer[b].valid &&
+            (!mshr_tag_lookup_t2[b].hit || r.tkind == TrkCacheFlush)) begin
+          tag_mshr_alloc_t2[b].valid        = 1'b1;
+          tag_mshr_alloc_t2[b].trk          = mshr_tag_offer[b].trk;
+          tag_mshr_alloc_t2[b].kind         = r.tkind;
+          tag_mshr_alloc_t2[b].addr         = r.addr;
+          tag_mshr_alloc_t2[b].way          = way_idx_t'(r.line % NumWays);
+          tag_mshr_alloc_t2[b].cacheable    = kind_cacheable(r.tkind);
+          tag_mshr_alloc_t2[b].upgrade      = 1'b0;
+          tag_mshr_alloc_t2[b].primary_kind = r.pkind;
+          tag_mshr_alloc_t2[b].port         = port_idx_t'(r.port);
+          tag_mshr_alloc_t2[b].slot         = port_slot_t'(r.slot);
+          tag_mshr_alloc_t2[b].part         = r.part;
+          tag_mshr_alloc_t2[b].pull         = pull_idx_t'(r.slot);
+          tag_mshr_alloc_t2[b].pull_valid   = kind_write(r.tkind);
+        end
+      end
+    end
+  end
+
+  task automatic drive_outcome(int b, outcome_e outcome, int id, trk_idx_t trk);
+    tag_outcome_t3[b].valid   <= 1'b1;
+    tag_outcome_t3[b].src     <= kind_flush(reqs[id].tkind) ? SrcFlush : SrcPort;
+    tag_outcome_t3[b].kind    <= reqs[id].pkind;
+    tag_outcome_t3[b].outcome <= outcome;
+    tag_outcome_t3[b].port    <= port_idx_t'(reqs[id].port);
+    tag_outcome_t3[b].slot    <= port_slot_t'(reqs[id].slot);
+    tag_outcome_t3[b].part    <= reqs[id].part;
+    tag_outcome_t3[b].addr    <= reqs[id].addr;
+    tag_outcome_t3[b].trk     <= trk;
+  endtask
+
+  task automatic finish_request(int id);
+    reqs[id].state = ReqFree;
+    reqs_done++;
+  endtask
+
+  // Lookup check and decision for the operation now at T2
+  task automatic check_t2(int b);
+    int          id;
+    int          live_trk;
+    trk_lookup_t look;
+    id   = t2_req[b];
+    look = mshr_tag_lookup_t2[b];
+    if (id < 0) begin
+      if (look.hit) fail("lookup hit without an operation");
+      return;
+    end
+
+    live_trk = -1;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (tm[t].live && tm[t].addr_live && tm[t].addr == reqs[id].addr) begin
+        if (live_trk >= 0) fail("model holds two trackers for one line");
+        live_trk = t;
+      end
+    end
+    checks++;
+    if ((live_trk >= 0) != look.hit) begin
+      fail($sformatf(
+           "lookup bank %0d line %h: hit %0b, model tracker %0d",
+           b,
+           reqs[id].addr,
+           look.hit,
+           live_trk
+           ));
+    end
+    if (look.hit) begin
+      bit        go_now;
+      go_state_e go_state_now;
+      go_now       = tm[live_trk].go_seen;
+      go_state_now = tm[live_trk].go;
+      if (h2drx_mshr_go.valid && h2drx_mshr_go.trk == trk_idx_t'(live_trk)) begin
+        go_now       = 1'b1;
+        go_state_now = h2drx_mshr_go.state;
+      end
+      if (look.trk != trk_idx_t'(live_trk) || look.kind != tm[live_trk].kind ||
+          look.go_seen != go_now || (go_now && look.go_state != go_state_now)) begin
+        fail($sformatf(
+             "lookup fields: trk %0d/%0d kind %0d/%0d go %0b/%0b",
+             look.trk,
+             live_trk,
+             look.kind,
+             tm[live_trk].kind,
+             look.go_seen,
+             go_now
+             ));
+      end
+    end
+
+    if (reqs[id].replay && !kind_cacheable(reqs[id].tkind)) begin
+      fail("replay of a non-cacheable request");
+    end
+
+    if (reqs[id].replay && reqs[id].pkind != OpRead) begin
+      // Woken write or atomic: its own tracker must still hold the line
+      if (!look.hit || look.trk != reqs[id].trk) fail("replayed primary lost its tracker");
+      if (chance(75)) begin
+        drive_outcome(b, OutDone, id, reqs[id].trk);
+        pending_replay_release.push_back(int'(reqs[id].trk));
+        finish_request(id);
+      end else begin
+        drive_outcome(b, chance(50) ? OutParkSet : OutRetry, id, reqs[id].trk);
+        cov[CovReplayParked]++;
+        reqs[id].state    = ReqReplayWait;
+        reqs[id].ready_at = cyc + 2 + longint'($urandom_range(12));
+      end
+    end else if (tag_mshr_alloc_t2[b].valid) begin
+      int t;
+      t = int'(tag_mshr_alloc_t2[b].trk);
+      if (tm[t].live) fail("allocation of a live tracker");
+      tm[t]           = blank_trk();
+      tm[t].live      = 1'b1;
+      tm[t].addr_live = reqs[id].tkind != TrkCacheFlush;
+      tm[t].req       = id;
+      tm[t].kind      = reqs[id].tkind;
+      tm[t].addr      = reqs[id].addr;
+      tm[t].bank      = b;
+      tm[t].way       = tag_mshr_alloc_t2[b].way;
+      tm[t].cacheable = kind_cacheable(reqs[id].tkind);
+      tm[t].pkind     = reqs[id].pkind;
+      tm[t].part      = reqs[id].part;
+      tm[t].alloc_cyc = cyc;
+      tm[t].go        = GoI;
+      tm[t].go_plan   = GoI;
+      order_queue[b].push_back(int'(t));
+      if (reqs[id].pkind inside {OpRead, OpWrite, OpAtomic}) begin
+        credit_taken[int'(reqs[id].part)]++;
+      end
+      reqs[id].trk   = trk_idx_t'(t);
+      reqs[id].state = ReqOwned;
+      drive_outcome(b, OutOwned, id, trk_idx_t'(t));
+    end else if (look.hit && !reqs[id].hit_op) begin
+      cov[CovParkTrk]++;
+      if (tm[int'(look.trk)].alloc_cyc == cyc - 1) cov[CovParkRecent]++;
+      drive_outcome(b, OutParkTrk, id, look.trk);
+      reqs[id].state    = ReqParked;
+      reqs[id].trk      = look.trk;
+      reqs[id].park_cyc = cyc;
+    end else if (look.hit) begin
+      drive_outcome(b, OutParkTrk, id, look.trk);
+      reqs[id].state    = ReqParked;
+      reqs[id].trk      = look.trk;
+      reqs[id].park_cyc = cyc;
+    end else if (reqs[id].hit_op || (reqs[id].replay && reqs[id].pkind == OpRead)) begin
+      // Served as a hit; the stray tracker field must release nothing, even
+      // when it names a tracker that waits for the replay of this line
+      int stray;
+      stray = int'($urandom_range(NumTrackers - 1));
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (tm[t].live && tm[t].replay_wait && tm[t].addr == reqs[id].addr) stray = t;
+      end
+      drive_outcome(b, OutDone, id, trk_idx_t'(stray));
+      finish_request(id);
+    end else begin
+      drive_outcome(b, OutRetry, id, '0);
+      reqs[id].state    = ReqWaitIssue;
+      reqs[id].ready_at = cyc + 1 + longint'($urandom_range(4));
+    end
+  endtask
+  // ===========================================================================
+  // Tracker completion, from the messages the trackers receive
+  // ===========================================================================
+  typedef struct {
+    longint   cyc;
+    int       lane;
+    int       part;
+    trk_idx_t trk;
+    longint   alloc_cyc;
+  } credit_full_t;
+
+  credit_full_t credit_list[$];
+
+  task automatic try_complete(int t);
+    bit done;
+    if (tm[t].complete) return;
+    case (tm[t].kind)
+      TrkRdCurr: done = tm[t].data_seen;
+      TrkRdShared, TrkRdAny, TrkRdOwn: done = tm[t].go_seen && tm[t].data_seen;
+      TrkItoMWr, TrkWrCur, TrkWrInv: done = tm[t].go_seen && (tm[t].pull_done || tm[t].go == GoErr);
+      default: done = tm[t].go_seen;
+    endcase
+    if (!done) return;
+    tm[t].complete = 1'b1;
+    tm[t].complete_cyc = cyc;
+    tm[t].fill_route   = (tm[t].kind == TrkRdShared || tm[t].kind == TrkRdAny ||
+                          tm[t].kind == TrkRdOwn) && state_cacheable(tm[t].go);
+    if (tm[t].fill_route) begin
+      fill_queue[tm[t].bank].push_back(t);
+    end else if (kind_flush(tm[t].kind)) begin
+      flush_queue.push_back(t);
+    end
+  endtask
+
+  task automatic monitor_receive();
+    if (h2drx_mshr_go.valid) begin
+      int t;
+      t = int'(h2drx_mshr_go.trk);
+      if (!tm[t].live || !tm[t].expects_go || tm[t].go_seen)
+        fail($sformatf("unexpected GO for %0d", t));
+      if (h2drx_mshr_go.state != tm[t].go_plan) begin
+        fail($sformatf("GO state %0d for %0d, host meant %0d", h2drx_mshr_go.state, t, tm[t].go_plan
+             ));
+      end
+      tm[t].go_seen = 1'b1;
+      tm[t].go      = h2drx_mshr_go.state;
+      if (tm[t].expects_data) begin
+        if (tm[t].data_seen) cov[CovDataFirst]++;
+        else if (h2drx_mshr_data.valid && h2drx_mshr_data.trk == trk_idx_t'(t)) cov[CovSameCycle]++;
+        else cov[CovGoFirst]++;
+      end
+      if (kind_write(tm[t].kind) && tm[t].go == GoErr && !tm[t].pull_done) begin
+        cancel_exp.push_back('{cyc: cyc + 1, trk: trk_idx_t'(t)});
+        cov[CovPullCancel]++;
+      end
+      try_complete(t);
+    end
+    if (h2drx_mshr_data.valid) begin
+      int t;
+      t = int'(h2drx_mshr_data.trk);
+      if (!tm[t].live || !tm[t].expects_data || tm[t].data_seen)
+        fail($sformatf("unexpected data for %0d", t));
+      if (h2drx_mshr_data_line != tm[t].line) fail("data line changed on the way in");
+      tm[t].data_seen = 1'b1;
+      try_complete(t);
+    end
+    if (evict_mshr_pull_done.valid) begin
+      int t;
+      t = int'(evict_mshr_pull_done.trk);
+      if (tm[t].live && kind_write(tm[t].kind) && !tm[t].complete) begin
+        tm[t].pull_done = 1'b1;
+        try_complete(t);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Release and free as the model sees it
+  // ===========================================================================
+  task automatic free_tracker(int t, longint decided, int lane);
+    if (tm[t].addr_live) begin
+      release_exp.push_back('{cyc: decided + 1, bank: tm[t].bank, trk: trk_idx_t'(t),
+                            addr: tm[t].addr});
+    end
+    if (tm[t].pkind inside {OpRead, OpWrite, OpAtomic}) begin
+      credit_list.push_back('{cyc: decided + 1, lane: lane, part: int'(tm[t].part),
+                            trk: trk_idx_t'(t), alloc_cyc: tm[t].alloc_cyc});
+    end
+    tm[t].addr_live = 1'b0;
+    tm[t].live      = 1'b0;
+    tm[t].f2_done   = 1'b1;
+  endtask
+
+  task automatic apply_replay_releases(int list[$]);
+    foreach (list[i]) begin
+      int t;
+      t = list[i];
+      if (!tm[t].live || !tm[t].replay_wait) fail("replay release of a tracker not waiting for it");
+      free_tracker(t, cyc, tm[t].bank);
+    end
+  endtask
+
+  task automatic monitor_flush_done();
+    if (mshr_csr_flush_done) begin
+      int t;
+      cov[CovFlushDone]++;
+      if (flush_queue.size() == 0) fail("flush done without a completed flush tracker");
+      t = flush_queue.pop_front();
+      free_tracker(t, cyc - 1, NumBanks);
+      finish_request(tm[t].req);
+    end
+  endtask
+
+  // ===========================================================================
+  // Fill lane
+  // ===========================================================================
+  task automatic monitor_grants();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (mshr_arb_fill_req[b]) begin
+        if (fill_queue[b].size() == 0)
+          fail($sformatf("fill request in bank %0d with nothing to fill", b));
+      end
+      if (mshr_arb_fill_req[b] && arb_mshr_fill_grant[b]) begin
+        int     pick;
+        longint first;
+        first = tm[fill_queue[b][0]].complete_cyc;
+        pick  = -1;
+        foreach (fill_queue[b][i]) begin
+          int t;
+          t = fill_queue[b][i];
+          if (pick < 0 && tm[t].complete_cyc == first &&
+              tm[t].way[WayWidth-1] == mshr_arb_fill_group[b]) begin
+            pick = i;
+          end
+        end
+        if (pick < 0) fail("fill request names the wrong way group");
+        grant_exp.push_back('{cyc: cyc + 3, bank: b, trk: fill_queue[b][pick]});
+        fill_queue[b].delete(pick);
+      end
+    end
+  endtask
+
+  task automatic expect_wake(int t, longint at, bit retry);
+    wake_exp.push_back('{cyc: at, port: reqs[tm[t].req].port, slot: reqs[tm[t].req].slot,
+                       trk: trk_idx_t'(t), retry: retry});
+  endtask
+
+  task automatic monitor_f2();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (mshr_data_fill_f2[b].valid) begin
+        int pick;
+        int t;
+        bit writer;
+        pick = -1;
+        if (grant_exp.size() == 0 || grant_exp[0].cyc != cyc || grant_exp[0].bank != b) begin
+          fail("data fill three cycles after no grant");
+        end
+        t = grant_exp[0].trk;
+        void'(grant_exp.pop_front());
+        if (tm[t].way != mshr_data_fill_f2[b].way || addr_set(
+                tm[t].addr
+            ) != mshr_data_fill_f2[b].set) begin
+          // Trackers completed in one cycle may leave in either order
+          foreach (fill_queue[b][i]) begin
+            int c;
+            c = fill_queue[b][i];
+            if (pick < 0 && tm[c].complete_cyc == tm[t].complete_cyc &&
+                tm[c].way == mshr_data_fill_f2[b].way && addr_set(
+                    tm[c].addr
+                ) == mshr_data_fill_f2[b].set) begin
+              pick = i;
+            end
+          end
+          if (pick < 0) fail("data fill out of completion order");
+          begin
+            int other;
+            other               = fill_queue[b][pick];
+            fill_queue[b][pick] = t;
+            t                   = other;
+          end
+        end
+        writer = tm[t].pkind == OpWrite || tm[t].pkind == OpAtomic;
+        if (mshr_data_fill_line_f2[b] != tm[t].line) fail("fill line differs from host data");
+        if (!mshr_tag_fill_f2[b].valid || mshr_tag_fill_f2[b].state != state_mesi(
+                tm[t].go
+            ) || mshr_tag_fill_f2[b].keep != writer || mshr_tag_fill_f2[b].way != tm[t].way ||
+                mshr_tag_fill_f2[b].set != addr_set(
+                tm[t].addr
+            )) begin
+          fail("fill state update wrong");
+        end
+        checks++;
+        expect_wake(t, cyc + 1, 1'b0);
+        if (writer) begin
+          tm[t].replay_wait = 1'b1;
+          tm[t].f2_done     = 1'b1;
+        end else begin
+          free_tracker(t, cyc, NumBanks);
+        end
+      end else if (mshr_tag_fill_f2[b].valid) begin
+        int t;
+        t = -1;
+        for (int c = 0; c < NumTrackers; c++) begin
+          if (tm[c].live && tm[c].complete && !tm[c].fill_route && !tm[c].f2_done &&
+              tm[c].cacheable && tm[c].bank == b && tm[c].way == mshr_tag_fill_f2[b].way &&
+              addr_set(
+                  tm[c].addr
+              ) == mshr_tag_fill_f2[b].set) begin
+            t = c;
+          end
+        end
+        if (t < 0) fail("state update for no tracker");
+        if (tm[t].kind == TrkRdOwnNoData && state_cacheable(tm[t].go)) begin
+          if (mshr_tag_fill_f2[b].state != state_mesi(tm[t].go) || !mshr_tag_fill_f2[b].keep) begin
+            fail("RdOwnNoData state update wrong");
+          end
+          cov[CovNoDataFill]++;
+          tm[t].replay_wait = 1'b1;
+          tm[t].f2_done     = 1'b1;
+          expect_wake(t, cyc + 1, 1'b0);
+        end else begin
+          if (mshr_tag_fill_f2[b].state != MesiI || mshr_tag_fill_f2[b].keep) begin
+            fail("failed GO must invalidate the pending way");
+          end
+          cov[CovFailedInvalidate]++;
+          if (!mshr_port_cpl.valid || mshr_port_cpl.port != port_idx_t'(reqs[tm[t].req].port) ||
+              mshr_port_cpl.slot != port_slot_t'(reqs[tm[t].req].slot)) begin
+            fail("invalidation without its completion");
+          end
+        end
+        checks++;
+      end
+    end
+    if (grant_exp.size() != 0 && grant_exp[0].cyc < cyc) fail("granted fill never reached F2");
+  endtask
+
+  // ===========================================================================
+  // Completions to ports
+  // ===========================================================================
+  task automatic monitor_cpl();
+    int        id;
+    int        t;
+    bit        nc_read;
+    bit        own_failed;
+    bit        is_write;
+    bit        failed;
+    axi_resp_e resp;
+    bit        has_data;
+    bit        ready;
+    if (!mshr_port_cpl.valid) return;
+    id = int'(mshr_port_cpl.port) * SlotsPerPort + int'(mshr_port_cpl.slot);
+    if (reqs[id].state != ReqOwned) fail("completion for a port slot without a tracker");
+    t = int'(reqs[id].trk);
+    if (!tm[t].live || !tm[t].complete || tm[t].fill_route || tm[t].req != id) begin
+      fail("completion for a tracker that is not done");
+    end
+    nc_read    = tm[t].kind == TrkRdCurr ||
+                 ((tm[t].kind == TrkRdShared || tm[t].kind == TrkRdAny) && !state_cacheable(
+        tm[t].go));
+    own_failed = (tm[t].kind == TrkRdOwn || tm[t].kind == TrkRdOwnNoData) &&
+        !state_cacheable(tm[t].go);
+    is_write = kind_write(tm[t].kind);
+    if (!nc_read && !own_failed && !is_write) fail("completion for a tracker that has none");
+    failed   = own_failed || (tm[t].kind != TrkRdCurr && tm[t].go == GoErr);
+    resp     = failed ? AxiRespSlvErr : AxiRespOkay;
+    has_data = nc_read || (own_failed && tm[t].pkind == OpAtomic);
+    if (mshr_port_cpl.resp != resp || mshr_port_cpl.has_data != has_data) begin
+      fail($sformatf(
+           "completion resp %0d/%0d data %0b/%0b kind %0d go %0d",
+           mshr_port_cpl.resp,
+           resp,
+           mshr_port_cpl.has_data,
+           has_data,
+           tm[t].kind,
+           tm[t].go
+           ));
+    end
+    if (has_data) begin
+      line_data_t line;
+      line = (nc_read && !failed) ? tm[t].line : {LineWidth{1'b1}};
+      if (mshr_port_cpl_line != line) fail("completion line wrong");
+    end
+    if (tm[t].cacheable && !mshr_tag_fill_f2[tm[t].bank].valid)
+      fail("failed cacheable GO left the way pending");
+    checks++;
+    ready = port_mshr_cpl_ready[int'(mshr_port_cpl.port)];
+    if (ready) begin
+      free_tracker(t, cyc, NumBanks);
+      finish_request(id);
+    end else if (is_write && !failed) begin
+      // Write response held by the tracker and offered again
+      cov[CovWriteHeld]++;
+    end else begin
+      free_tracker(t, cyc, NumBanks);
+      expect_wake(t, cyc + 1, 1'b1);
+      cov[CovRetryWake]++;
+    end
+    if (nc_read) cov[CovNonCacheable]++;
+    if (tm[t].kind == TrkRdCurr) cov[CovRdCurr]++;
+  endtask
+
+  // ===========================================================================
+  // Wakes, credits, releases, pull cancels, protocol errors
+  // ===========================================================================
+  task automatic monitor_wake();
+    if (mshr_port_wake.valid) begin
+      int pick;
+      int id;
+      pick = -1;
+      foreach (wake_exp[i]) begin
+        if (pick < 0 && wake_exp[i].cyc == cyc && wake_exp[i].port == int'(mshr_port_wake.port) &&
+            wake_exp[i].slot == int'(mshr_port_wake.slot) && wake_exp[i].trk == mshr_port_wake.trk &&
+            wake_exp[i].retry == mshr_port_wake.retry) begin
+          pick = i;
+        end
+      end
+      if (pick < 0) fail("unexpected wake");
+      wake_exp.delete(pick);
+      id = int'(mshr_port_wake.port) * SlotsPerPort + int'(mshr_port_wake.slot);
+      reqs[id].state    = mshr_port_wake.retry ? ReqWaitIssue : ReqReplayWait;
+      reqs[id].ready_at = cyc + 1 + longint'($urandom_range(mode == ModeRandom ? 10 : 0));
+      checks++;
+    end
+    foreach (wake_exp[i]) begin
+      if (wake_exp[i].cyc < cyc) fail("expected wake missing");
+    end
+  endtask
+
+  task automatic monitor_credit();
+    for (int k = 0; k <= NumBanks; k++) begin
+      if (mshr_arb_credit[k].valid) begin
+        int pick;
+        pick = -1;
+        foreach (credit_list[i]) begin
+          if (pick < 0 && credit_list[i].cyc == cyc && credit_list[i].lane == k &&
+              credit_list[i].part == int'(mshr_arb_credit[k].part)) begin
+            pick = i;
+          end
+        end
+        if (pick < 0) fail($sformatf("unexpected credit on lane %0d", k));
+        if (mode == ModeLoop || mode == ModeStream) begin
+          longint loop;
+          loop = cyc - credit_list[pick].alloc_cyc;
+          loop_count++;
+          loop_sum += loop;
+          if (loop > loop_max) loop_max = loop;
+          if (mode == ModeLoop && loop > longint'(LoopBudget)) begin
+            fail($sformatf("tracker loop %0d cycles, budget %0d", loop, LoopBudget));
+          end
+        end
+        credit_back[int'(mshr_arb_credit[k].part)]++;
+        credit_list.delete(pick);
+      end
+    end
+    foreach (credit_list[i]) begin
+      if (credit_list[i].cyc < cyc) fail("expected credit return missing");
+    end
+  endtask
+
+  task automatic monitor_release();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (mshr_rel_trk[b].valid) begin
+        int pick;
+        pick = -1;
+        foreach (release_exp[i]) begin
+          if (pick < 0 && release_exp[i].bank == b && release_exp[i].trk == mshr_rel_trk[b].trk &&
+              release_exp[i].addr == mshr_rel_trk[b].addr && release_exp[i].cyc <= cyc) begin
+            pick = i;
+          end
+        end
+        if (pick < 0)
+          fail($sformatf("unexpected release of %0d in bank %0d", mshr_rel_trk[b].trk, b));
+        if (release_exp[pick].cyc < cyc) cov[CovReleaseQueued]++;
+        release_exp.delete(pick);
+        for (int id = 0; id < NumReqs; id++) begin
+          if (reqs[id].state == ReqParked && reqs[id].trk == mshr_rel_trk[b].trk &&
+              reqs[id].park_cyc < cyc) begin
+            reqs[id].state    = ReqWaitIssue;
+            reqs[id].ready_at = cyc + 1 + longint'($urandom_range(mode == ModeRandom ? 6 : 0));
+          end
+        end
+        checks++;
+      end
+    end
+    foreach (release_exp[i]) begin
+      if (release_exp[i].cyc + 12 < cyc) fail("release broadcast missing");
+    end
+  endtask
+
+  task automatic monitor_cancel();
+    if (mshr_evict_pull_cancel.valid) begin
+      if (cancel_exp.size() == 0 || cancel_exp[0].cyc != cyc || cancel_exp[0].trk != mshr_evict_pull_cancel.trk) begin
+        fail("unexpected pull cancel");
+      end
+      void'(cancel_exp.pop_front());
+    end
+    if (cancel_exp.size() != 0 && cancel_exp[0].cyc < cyc) fail("pull cancel missing");
+  endtask
+
+  task automatic monitor_proto();
+    if (h2drx_csr_proto.valid) begin
+      int pick;
+      pick = -1;
+      foreach (proto_exp[i]) begin
+        if (pick < 0 && proto_exp[i].kind == h2drx_csr_proto.kind && proto_exp[i].cqid == h2drx_csr_proto.cqid) begin
+          pick = i;
+        end
+      end
+      if (pick < 0)
+        fail($sformatf(
+             "unexpected protocol error %0d cqid %h", h2drx_csr_proto.kind, h2drx_csr_proto.cqid));
+      proto_exp.delete(pick);
+      errors_seen++;
+    end
+    foreach (proto_exp[i]) begin
+      if (proto_exp[i].cyc + 6 < cyc)
+        fail($sformatf("protocol error %0d not reported", proto_exp[i].kind));
+    end
+  endtask
+  // ===========================================================================
+  // Host: requests in, GO and data out
+  // ===========================================================================
+  function automatic longint host_delay();
+    if (mode == ModeRandom) begin
+      return longint'($urandom_range(2, 50));
+    end
+    return longint'(HostLoop);
+  endfunction
+
+  function automatic h2d_rsp_t make_rsp(h2d_rsp_opcode_e opcode, go_state_e state, cqid_t cqid);
+    h2d_rsp_t rsp;
+    rsp.opcode = opcode;
+    rsp.state  = state;
+    rsp.cqid   = cqid;
+    rsp.uqid   = host_id_t'($urandom);
+    return rsp;
+  endfunction
+
+  task automatic plan_rsp(longint due, h2d_rsp_t rsp, bit error, proto_err_e kind, bit real_go);
+    rsp_list.push_back('{due: due, rsp: rsp, error: error, error_kind: kind, real_go: real_go
+                       });
+  endtask
+
+  task automatic plan_data(longint due, int t);
+    h2d_data_t data;
+    data.cqid = trk_cqid(trk_idx_t'(t));
+    data.data = tm[t].line;
+    data_list.push_back('{due: due, data: data, error: 1'b0, error_kind: ProtoDataIdle});
+  endtask
+
+  task automatic host_plan(int t);
+    cqid_t     cqid;
+    go_state_e go;
+    int        pick;
+    bit        random_mode;
+    random_mode        = mode == ModeRandom;
+    cqid               = trk_cqid(trk_idx_t'(t));
+    tm[t].line         = random_line();
+    tm[t].expects_go   = tm[t].kind != TrkRdCurr;
+    tm[t].expects_data = tm[t].kind inside {TrkRdShared, TrkRdAny, TrkRdCurr, TrkRdOwn};
+    pick               = int'($urandom_range(99));
+    case (tm[t].kind)
+      TrkRdShared: begin
+        go = GoS;
+        if (random_mode) begin
+          go = pick < 80 ? GoS : pick < 87 ? GoI : pick < 94 ? GoErr : GoE;
+        end
+        tm[t].go_plan = go == GoE ? GoI : go;
+        plan_rsp(cyc + host_delay(), make_rsp(H2dGo, go, cqid), go == GoE, ProtoGoState, go != GoE);
+        plan_data(cyc + host_delay(), t);
+        if (random_mode && chance(4)) begin
+          rsp_urgent.push_back('{due: cyc + 1, rsp: make_rsp(H2dWritePull, GoI, cqid),
+                               error: 1'b1, error_kind: ProtoPullRead, real_go: 1'b0});
+        end
+      end
+      TrkRdAny: begin
+        go = pick < 30 ? GoS : pick < 55 ? GoE : pick < 80 ? GoM : pick < 90 ? GoI : GoErr;
+        tm[t].go_plan = go;
+        plan_rsp(cyc + host_delay(), make_rsp(H2dGo, go, cqid), 1'b0, ProtoGoIdle, 1'b1);
+        plan_data(cyc + host_delay(), t);
+      end
+      TrkRdCurr: begin
+        plan_data(cyc + host_delay(), t);
+        if (random_mode && chance(10)) begin
+          rsp_urgent.push_back('{due: cyc + 1, rsp: make_rsp(H2dGo, GoS, cqid), error: 1'b1,
+                               error_kind: ProtoGoState, real_go: 1'b0});
+        end
+      end
+      TrkRdOwn, TrkRdOwnNoData: begin
+        go = pick < 40 ? GoE : pick < 80 ? GoM : pick < 90 ? GoI : GoErr;
+        tm[t].go_plan = go;
+        plan_rsp(cyc + host_delay(), make_rsp(H2dGo, go, cqid), 1'b0, ProtoGoIdle, 1'b1);
+        if (tm[t].kind == TrkRdOwn) begin
+          plan_data(cyc + host_delay(), t);
+        end
+      end
+      TrkItoMWr, TrkWrCur, TrkWrInv: begin
+        longint go_due;
+        go_due = cyc + host_delay();
+        if (pick < 65) begin
+          tm[t].go_plan = GoI;
+          plan_rsp(go_due, make_rsp(H2dGoWritePull, GoI, cqid), 1'b0, ProtoGoIdle, 1'b1);
+        end else if (pick < 90) begin
+          tm[t].go_plan = GoI;
+          plan_rsp(go_due, make_rsp(H2dGo, GoI, cqid), 1'b0, ProtoGoIdle, 1'b1);
+          plan_rsp(cyc + host_delay(), make_rsp(H2dWritePull, GoI, cqid), 1'b0, ProtoGoIdle, 1'b0);
+        end else begin
+          tm[t].go_plan = GoErr;
+          plan_rsp(go_due, make_rsp(H2dGo, GoErr, cqid), 1'b0, ProtoGoIdle, 1'b1);
+        end
+        if (random_mode && chance(5)) begin
+          rsp_urgent.push_back('{due: cyc + 1, rsp: make_rsp(H2dGo, GoE, cqid), error: 1'b1,
+                               error_kind: ProtoGoState, real_go: 1'b0});
+        end
+      end
+      default: begin
+        tm[t].go_plan = GoI;
+        plan_rsp(cyc + host_delay(), make_rsp(H2dGo, GoI, cqid), 1'b0, ProtoGoIdle, 1'b1);
+      end
+    endcase
+  endtask
+
+  task automatic monitor_d2h();
+    cqid_fields_t fields;
+    if (!d2h_req_valid) return;
+    fields = cqid_fields_t'(d2h_req.cqid);
+    if (fields.kind == CqidEvict) begin
+      evict_seen++;
+    end else begin
+      int t;
+      t = int'(fields.index);
+      if (t >= int'(NumTrackers) || !tm[t].live || tm[t].sent) fail("request for an idle tracker");
+      if (order_queue[tm[t].bank].size() == 0 || order_queue[tm[t].bank][0] != t) begin
+        fail("request out of allocation order");
+      end
+      void'(order_queue[tm[t].bank].pop_front());
+      if (d2h_req.opcode != expected_opcode(tm[t].kind) || d2h_req.addr != tm[t].addr) begin
+        fail($sformatf(
+             "request opcode %0d for kind %0d or address wrong", d2h_req.opcode, tm[t].kind));
+      end
+      if (mode == ModeLoop && cyc - tm[t].alloc_cyc > 4)
+        fail("allocation to request over 4 cycles");
+      tm[t].sent     = 1'b1;
+      tm[t].send_cyc = cyc;
+      host_plan(t);
+      checks++;
+    end
+    d2h_owed++;
+  endtask
+
+  // Earliest due message at or before the given cycle
+  function automatic int earliest_rsp(longint at);
+    int pick;
+    pick = -1;
+    foreach (rsp_list[i]) begin
+      if (rsp_list[i].due <= at && (pick < 0 || rsp_list[i].due < rsp_list[pick].due)) pick = i;
+    end
+    return pick;
+  endfunction
+
+  function automatic int earliest_data(longint at);
+    int pick;
+    pick = -1;
+    foreach (data_list[i]) begin
+      if (data_list[i].due <= at && (pick < 0 || data_list[i].due < data_list[pick].due)) pick = i;
+    end
+    return pick;
+  endfunction
+
+  // Messages for the next cycle; one protocol error per cycle at most, so
+  // that none is lost in the error register
+  task automatic host_drive();
+    longint    next;
+    bit        rsp_sent;
+    bit        rsp_error;
+    rsp_item_t rsp_item;
+    next = cyc + 1;
+    host_rsp_credits += int'(h2d_rsp_credit_return);
+    host_data_credits += int'(h2d_data_credit_return);
+    h2d_rsp_valid  <= 1'b0;
+    h2d_data_valid <= 1'b0;
+    rsp_sent  = 1'b0;
+    rsp_error = 1'b0;
+
+    // Response channel
+    while (rsp_urgent.size() != 0 && rsp_urgent[0].due < next) void'(rsp_urgent.pop_front());
+    if (host_rsp_credits > 0) begin
+      int pick;
+      pick = earliest_rsp(next);
+      if (rsp_urgent.size() != 0 && rsp_urgent[0].due == next) begin
+        rsp_item = rsp_urgent.pop_front();
+        rsp_sent = 1'b1;
+      end else if (pick >= 0) begin
+        rsp_item = rsp_list[pick];
+        rsp_list.delete(pick);
+        rsp_sent = 1'b1;
+      end else if (generate_new && mode == ModeRandom && chance(
+              1
+          ) && next - last_error_cyc > 4) begin
+        cqid_fields_t idle;
+        idle.kind = chance(50) ? CqidEvict : CqidTracker;
+        idle.index = idle.kind == CqidEvict ? (CqidWidth - 1)'($urandom_range(NumEvictEntries - 1))
+            : (CqidWidth - 1)'(NumTrackers + $urandom_range(100));
+        rsp_item = '{
+            due: next,
+            rsp: make_rsp(chance(50) ? H2dGo : H2dWritePull, GoI, cqid_t'(idle)),
+            error: 1'b1,
+            error_kind: ProtoGoIdle,
+            real_go: 1'b0
+        };
+        if (rsp_item.rsp.opcode == H2dWritePull) rsp_item.error_kind = ProtoPullIdle;
+        rsp_sent = 1'b1;
+      end
+      if (rsp_sent) begin
+        host_rsp_credits--;
+        h2d_rsp_valid <= 1'b1;
+        h2d_rsp       <= rsp_item.rsp;
+        if (rsp_item.error) begin
+          proto_exp.push_back('{kind: rsp_item.error_kind, cqid: rsp_item.rsp.cqid, cyc: next});
+          errors_injected++;
+          last_error_cyc = next;
+          rsp_error      = 1'b1;
+        end else if (rsp_item.real_go && mode == ModeRandom && chance(
+                3
+            ) && next - last_error_cyc > 4) begin
+          rsp_urgent.push_front('{due: next + 1, rsp: make_rsp(H2dGo, GoI, rsp_item.rsp.cqid),
+                                error: 1'b1, error_kind: ProtoGoTwice, real_go: 1'b0});
+        end
+      end
+    end
+
+    // Data channel
+    while (data_urgent.size() != 0 && data_urgent[0].due < next) void'(data_urgent.pop_front());
+    if (host_data_credits > 0) begin
+      int         pick;
+      bit         sent;
+      data_item_t item;
+      sent = 1'b0;
+      pick = earliest_data(next);
+      if (data_urgent.size() != 0 && data_urgent[0].due == next && !rsp_error) begin
+        item = data_urgent.pop_front();
+        sent = 1'b1;
+      end else if (pick >= 0) begin
+        item = data_list[pick];
+        data_list.delete(pick);
+        sent = 1'b1;
+        if (mode == ModeRandom && chance(3) && next - last_error_cyc > 4) begin
+          data_urgent.push_front('{due: next + 1, data: item.data, error: 1'b1,
+                                 error_kind: ProtoDataTwice});
+        end
+      end else if (rsp_sent && !rsp_error && rsp_item.real_go && mode == ModeRandom && chance(
+              10
+          ) && next - last_error_cyc > 4) begin
+        int           t;
+        cqid_fields_t fields;
+        fields = cqid_fields_t'(rsp_item.rsp.cqid);
+        t      = int'(fields.index);
+        if (!tm[t].expects_data) begin
+          item.due        = next;
+          item.data.cqid  = rsp_item.rsp.cqid;
+          item.data.data  = random_line();
+          item.error      = 1'b1;
+          item.error_kind = ProtoDataNoData;
+          sent            = 1'b1;
+        end
+      end else if (!rsp_error && generate_new && mode == ModeRandom && chance(
+              1
+          ) && next - last_error_cyc > 4) begin
+        cqid_fields_t idle;
+        idle.kind       = CqidEvict;
+        idle.index      = (CqidWidth - 1)'($urandom_range(NumEvictEntries - 1));
+        item.due        = next;
+        item.data.cqid  = cqid_t'(idle);
+        item.data.data  = random_line();
+        item.error      = 1'b1;
+        item.error_kind = ProtoDataIdle;
+        sent            = 1'b1;
+      end
+      if (sent) begin
+        host_data_credits--;
+        h2d_data_valid <= 1'b1;
+        h2d_data       <= item.data;
+        data_lines++;
+        if (item.error) begin
+          proto_exp.push_back('{kind: item.error_kind, cqid: item.data.cqid, cyc: next});
+          errors_injected++;
+          last_error_cyc = next;
+        end
+      end
+    end
+
+    // D2H Req credits, with starvation windows in random mode
+    if (mode == ModeRandom && $urandom_range(1999) == 0) begin
+      starve_until = cyc + 100;
+    end
+    d2h_req_credit_return <= 1'b0;
+    if (d2h_owed > 0 && cyc >= starve_until) begin
+      d2h_owed--;
+      d2h_req_credit_return <= 1'b1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Eviction stand-in: pulls and eviction requests
+  // ===========================================================================
+  task automatic evict_drive();
+    if (h2drx_evict_rsp.valid) begin
+      if (!h2drx_evict_rsp.to_tracker) fail("eviction response for an idle entry");
+      if (h2drx_evict_rsp.opcode != H2dGo) begin
+        int t;
+        t = int'(h2drx_evict_rsp.trk);
+        if (!tm[t].live || !kind_write(tm[t].kind)) fail("pull for a tracker that is not a write");
+        pull_queue.push_back(t);
+        pull_due.push_back(cyc + (mode == ModeRandom ? longint'($urandom_range(1, 8)) : 1));
+      end
+    end
+    evict_mshr_pull_done <= '0;
+    if (pull_queue.size() != 0 && pull_due[0] <= cyc + 1) begin
+      evict_mshr_pull_done.valid <= 1'b1;
+      evict_mshr_pull_done.trk   <= trk_idx_t'(pull_queue.pop_front());
+      void'(pull_due.pop_front());
+    end
+    if (evict_d2h_req_valid && d2h_evict_req_ready) begin
+      evict_d2h_req_valid <= 1'b0;
+      evict_sent++;
+    end else if (!evict_d2h_req_valid && mode == ModeRandom && chance(2)) begin
+      cqid_fields_t fields;
+      fields.kind  = CqidEvict;
+      fields.index = (CqidWidth - 1)'($urandom_range(NumEvictEntries - 1));
+      evict_d2h_req_valid  <= 1'b1;
+      evict_d2h_req.opcode <= D2hDirtyEvict;
+      evict_d2h_req.cqid   <= cqid_t'(fields);
+      evict_d2h_req.addr   <= line_addr_t'({$urandom, $urandom});
+    end
+  endtask
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+  int replay_release_now[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        i_req[b]               <= -1;
+        t1_req[b]              <= -1;
+        t2_req[b]              <= -1;
+        tag_outcome_t3[b]      <= '0;
+        arb_mshr_fill_grant[b] <= 1'b0;
+      end
+      h2d_rsp_valid         <= 1'b0;
+      h2d_data_valid        <= 1'b0;
+      d2h_req_credit_return <= 1'b0;
+      evict_mshr_pull_done  <= '0;
+      evict_d2h_req_valid   <= 1'b0;
+      for (int p = 0; p < NumPorts; p++) begin
+        port_mshr_cpl_ready[p] <= 1'b0;
+      end
+    end else begin
+      replay_release_now = pending_replay_release;
+      pending_replay_release.delete();
+      for (int b = 0; b < NumBanks; b++) begin
+        tag_outcome_t3[b] <= '0;
+      end
+
+      // Events that take effect before this cycle's lookups
+      monitor_flush_done();
+      for (int b = 0; b < NumBanks; b++) begin
+        check_t2(b);
+      end
+
+      // Events decided in this cycle
+      apply_replay_releases(replay_release_now);
+      monitor_grants();
+      monitor_receive();
+      monitor_f2();
+      monitor_cpl();
+      monitor_wake();
+      monitor_credit();
+      monitor_release();
+      monitor_cancel();
+      monitor_proto();
+      monitor_d2h();
+      host_drive();
+      evict_drive();
+
+      // Pipeline and stand-in randomness for the next cycle
+      for (int b = 0; b < NumBanks; b++) begin
+        t2_req[b] <= t1_req[b];
+        t1_req[b] <= i_req[b];
+      end
+      issue_ops();
+      for (int p = 0; p < NumPorts; p++) begin
+        port_mshr_cpl_ready[p] <= chance(ready_percent);
+      end
+      grant_roll <= chance(grant_percent);
+    end
+  end
+
+  // Fill grants follow the request in the same cycle
+  logic grant_roll;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      arb_mshr_fill_grant[b] = mshr_arb_fill_req[b] && grant_roll;
+    end
+  end
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
+  function automatic bit quiet();
+    for (int id = 0; id < NumReqs; id++) begin
+      if (reqs[id].state != ReqFree) return 1'b0;
+    end
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (tm[t].live) return 1'b0;
+    end
+    return rsp_list.size() == 0 && data_list.size() == 0 && credit_list.size() == 0 &&
+           release_exp.size() == 0 && wake_exp.size() == 0 && proto_exp.size() == 0 &&
+           pull_queue.size() == 0 && !evict_d2h_req_valid;
+  endfunction
+
+  task automatic model_reset();
+    for (int id = 0; id < NumReqs; id++) begin
+      reqs[id].state = ReqFree;
+    end
+    for (int t = 0; t < NumTrackers; t++) begin
+      tm[t] = blank_trk();
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      order_queue[b].delete();
+      fill_queue[b].delete();
+    end
+    for (int p = 0; p < NumPartitions; p++) begin
+      credit_taken[p] = 0;
+      credit_back[p]  = 0;
+    end
+    flush_queue.delete();
+    credit_list.delete();
+    wake_exp.delete();
+    release_exp.delete();
+    grant_exp.delete();
+    cancel_exp.delete();
+    pending_replay_release.delete();
+    rsp_list.delete();
+    data_list.delete();
+    rsp_urgent.delete();
+    data_urgent.delete();
+    proto_exp.delete();
+    pull_queue.delete();
+    pull_due.delete();
+    host_rsp_credits  = 0;
+    host_data_credits = 0;
+    d2h_owed          = 64;
+    starve_until      = 0;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    model_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic drain(string phase);
+    longint start;
+    generate_new = 1'b0;
+    start        = cyc;
+    while (!quiet()) begin
+      @(posedge clk);
+      if (cyc - start > 20000) begin
+        fail($sformatf("%s did not drain: requests or trackers still live", phase));
+      end
+    end
+    repeat (8) @(posedge clk);
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (mshr_csr_trk_live[t]) fail($sformatf("%s: tracker %0d still live after drain", phase, t));
+    end
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (credit_taken[p] != credit_back[p]) begin
+        fail($sformatf(
+             "%s: partition %0d took %0d credits, got %0d back",
+             phase,
+             p,
+             credit_taken[p],
+             credit_back[p]
+             ));
+      end
+    end
+    $display("tb_mshr: %s drained at cycle %0d, %0d requests done, %0d checks", phase, cyc,
+             reqs_done, checks);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    longint      window_start;
+    longint      window_lines;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    cyc   = 0;
+    mode  = ModeIdle;
+    generate_new   = 1'b0;
+    grant_percent  = 75;
+    ready_percent  = 85;
+    new_percent    = 30;
+    last_error_cyc = 0;
+    for (int k = 0; k < NumCov; k++) begin
+      cov[k] = 0;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int l = 0; l < LinesPerBank; l++) begin
+        line_addr[b][l] = line_addr_t'({$urandom, $urandom});
+        line_addr[b][l][BankWidth-1:0] = BankWidth'(b);
+        line_addr[b][l][BankWidth+:SetWidth] = SetWidth'(l);
+      end
+    end
+    model_reset();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n        = 1'b1;
+
+    // Random traffic: every kind, GO and data in either order, injected errors
+    mode         = ModeRandom;
+    generate_new = 1'b1;
+    repeat (30000) @(posedge clk);
+    drain("random");
+    if (errors_seen == 0 || errors_seen != errors_injected) begin
+      fail($sformatf("protocol errors: %0d injected, %0d reported", errors_injected, errors_seen));
+    end
+
+    // Tracker loop with a fixed 144-cycle host, one request at a time
+    mode          = ModeLoop;
+    grant_percent = 100;
+    ready_percent = 100;
+    for (int k = 0; k < 8; k++) begin
+      int id;
+      id = find_free_req();
+      new_request(id, k % NumBanks, TrkRdShared, OpRead, 1'b0);
+      reqs[id].addr = line_addr[k%NumBanks][k%LinesPerBank];
+      drain("loop");
+    end
+    $display("tb_mshr: tracker loop %0d cycles worst, budget %0d", loop_max, LoopBudget);
+
+    // Streaming reads with the same host
+    mode         = ModeStream;
+    new_percent  = 100;
+    loop_max     = 0;
+    loop_count   = 0;
+    loop_sum     = 0;
+    generate_new = 1'b1;
+    repeat (1500) @(posedge clk);
+    window_start = cyc;
+    window_lines = data_lines;
+    repeat (3000) @(posedge clk);
+    window_lines = data_lines - window_lines;
+    drain("stream");
+    $display(
+        "tb_mshr: streaming %0d lines in %0d cycles (%0.3f per cycle), loop %0d worst %0.1f mean",
+        window_lines, cyc - window_start - (cyc - window_start - 3000),
+        real'(window_lines) / 3000.0, loop_max, real'(loop_sum) / real'(loop_count));
+    if (NumTrackers == MaxTrackers && real'(window_lines) / 3000.0 < 0.8) begin
+      fail("streaming below 0.8 lines per cycle");
+    end
+
+    // Reset in mid-traffic, then traffic from the first cycle after reset
+    mode          = ModeRandom;
+    grant_percent = 75;
+    ready_percent = 85;
+    new_percent   = 30;
+    generate_new  = 1'b1;
+    repeat (3000) @(posedge clk);
+    apply_reset(3);
+    generate_new = 1'b1;
+    repeat (8000) @(posedge clk);
+    drain("after reset");
+    if (evict_seen != evict_sent && evict_seen + 1 != evict_sent) fail("eviction requests lost");
+
+    for (int k = 0; k < NumCov; k++) begin
+      cov_e which;
+      which = cov_e'(k);
+      $display("tb_mshr: path %-20s %0d", which.name(), cov[k]);
+      if (cov[k] == 0) fail($sformatf("path %s never exercised", which.name()));
+    end
+    $display("tb_mshr: %0d requests, %0d checks, %0d protocol errors injected and reported",
+             reqs_done, checks, errors_seen);
+    $display("TEST PASSED mshr");
+    $finish;
+  end
+endmodule

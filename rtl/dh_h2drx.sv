@@ -1,0 +1,271 @@
+// -----------------------------------------------------------------------------
+// dh_h2drx.sv : H2D response and data receive, protocol checks
+// -----------------------------------------------------------------------------
+module dh_h2drx
+  import dh_pkg::*;
+  import dh_mshr_pkg::*;
+#(
+    parameter int unsigned NumTrackers = DefaultTrackers
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    // host channels
+    input  logic          h2d_rsp_valid,
+    input  h2d_rsp_t      h2d_rsp,
+    output logic          h2d_rsp_credit_return,
+    input  logic          h2d_data_valid,
+    input  h2d_data_t     h2d_data,
+    output logic          h2d_data_credit_return,
+    // trackers and eviction entries
+    input  trk_status_t   mshr_h2drx_status     [    NumTrackers],
+    input  evict_status_t evict_h2drx_status    [NumEvictEntries],
+    output trk_go_t       h2drx_mshr_go,
+    output trk_data_t     h2drx_mshr_data,
+    output line_data_t    h2drx_mshr_data_line,
+    output evict_rsp_t    h2drx_evict_rsp,
+    output proto_err_t    h2drx_csr_proto
+);
+
+  localparam int unsigned RowWidth = unsigned'($clog2(NumTrackers));
+  localparam int unsigned IndexWidth = CqidWidth - 1;
+  localparam int unsigned CreditWidth = 3;
+
+  // ===========================================================================
+  // Input registers
+  // ===========================================================================
+  // Every message is decoded in the cycle after it arrives, so one register
+  // per channel is the whole input buffer and its credit returns at once.
+  logic      rsp_valid_q;
+  h2d_rsp_t  rsp_q;
+  logic      data_valid_q;
+  h2d_data_t data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q  <= 1'b0;
+      data_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q  <= h2d_rsp_valid;
+      data_valid_q <= h2d_data_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (h2d_rsp_valid) begin
+      rsp_q <= h2d_rsp;
+    end
+    if (h2d_data_valid) begin
+      data_q <= h2d_data;
+    end
+  end
+
+  // ===========================================================================
+  // Credit return
+  // ===========================================================================
+  logic [CreditWidth-1:0] rsp_owed_q;
+  logic [CreditWidth-1:0] data_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_owed_q             <= CreditWidth'(H2dRspCredits);
+      data_owed_q            <= CreditWidth'(H2dDataCredits);
+      h2d_rsp_credit_return  <= 1'b0;
+      h2d_data_credit_return <= 1'b0;
+    end else begin
+      h2d_rsp_credit_return <= rsp_owed_q != '0;
+      h2d_data_credit_return <= data_owed_q != '0;
+      rsp_owed_q <= rsp_owed_q - CreditWidth'(rsp_owed_q != '0) + CreditWidth'(rsp_valid_q);
+      data_owed_q <= data_owed_q - CreditWidth'(data_owed_q != '0) + CreditWidth'(data_valid_q);
+    end
+  end
+
+  // ===========================================================================
+  // Response decode
+  // ===========================================================================
+  // The tracker and entry status lags the outputs by one cycle, so the GO and
+  // data sent in the previous cycle are merged in here.
+  cqid_fields_t rsp_cqid;
+  cqid_fields_t data_cqid;
+  trk_idx_t     rsp_trk;
+  trk_idx_t     data_trk;
+  evict_idx_t   rsp_evict;
+  logic         rsp_trk_range;
+  logic         data_trk_range;
+  logic         rsp_evict_range;
+  logic         rsp_live;
+  trk_kind_e    rsp_kind;
+  logic         rsp_go_seen;
+  logic         data_live;
+  trk_kind_e    data_kind;
+  logic         data_seen;
+  logic         evict_live;
+  logic         evict_go_seen;
+
+  assign rsp_cqid = cqid_fields_t'(rsp_q.cqid);
+  assign data_cqid = cqid_fields_t'(data_q.cqid);
+  assign rsp_trk = rsp_cqid.index[TrkIdxWidth-1:0];
+  assign data_trk = data_cqid.index[TrkIdxWidth-1:0];
+  assign rsp_evict = rsp_cqid.index[EvictIdxWidth-1:0];
+
+  assign rsp_trk_range = rsp_cqid.index < IndexWidth'(NumTrackers);
+  assign data_trk_range = data_cqid.index < IndexWidth'(NumTrackers);
+  assign rsp_evict_range = rsp_cqid.index < IndexWidth'(NumEvictEntries);
+
+  assign rsp_live = mshr_h2drx_status[rsp_trk[RowWidth-1:0]].live && rsp_trk_range;
+  assign rsp_kind = mshr_h2drx_status[rsp_trk[RowWidth-1:0]].kind;
+  assign rsp_go_seen = mshr_h2drx_status[rsp_trk[RowWidth-1:0]].go_seen ||
+                       (h2drx_mshr_go.valid && h2drx_mshr_go.trk == rsp_trk);
+  assign data_live = mshr_h2drx_status[data_trk[RowWidth-1:0]].live && data_trk_range;
+  assign data_kind = mshr_h2drx_status[data_trk[RowWidth-1:0]].kind;
+  assign data_seen   = mshr_h2drx_status[data_trk[RowWidth-1:0]].data_seen ||
+                       (h2drx_mshr_data.valid && h2drx_mshr_data.trk == data_trk);
+  assign evict_live = evict_h2drx_status[rsp_evict].live && rsp_evict_range;
+  assign evict_go_seen = evict_h2drx_status[rsp_evict].go_seen ||
+                         (h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
+                          h2drx_evict_rsp.opcode != H2dWritePull &&
+                          h2drx_evict_rsp.evict == rsp_evict);
+
+  trk_go_t    go_d;
+  evict_rsp_t evict_d;
+  proto_err_t rsp_err;
+  proto_err_t data_err;
+  trk_data_t  data_d;
+
+  always_comb begin
+    logic has_go;
+    logic has_pull;
+
+    has_go             = rsp_q.opcode != H2dWritePull;
+    has_pull           = rsp_q.opcode != H2dGo;
+
+    go_d.valid         = 1'b0;
+    go_d.trk           = rsp_trk;
+    go_d.state         = rsp_q.state;
+
+    evict_d.valid      = 1'b0;
+    evict_d.opcode     = rsp_q.opcode;
+    evict_d.state      = rsp_q.state;
+    evict_d.to_tracker = rsp_cqid.kind == CqidTracker;
+    evict_d.trk        = rsp_trk;
+    evict_d.evict      = rsp_evict;
+    evict_d.uqid       = rsp_q.uqid;
+
+    rsp_err.valid      = 1'b0;
+    rsp_err.kind       = ProtoGoIdle;
+    rsp_err.cqid       = rsp_q.cqid;
+
+    if (rsp_valid_q) begin
+      if (rsp_cqid.kind == CqidEvict) begin
+        // Eviction entry
+        if (!evict_live) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = has_pull ? ProtoPullIdle : ProtoGoIdle;
+        end else if (has_go && evict_go_seen) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoGoTwice;
+        end else begin
+          evict_d.valid = 1'b1;
+        end
+      end else if (!has_pull) begin
+        // GO for a tracker
+        if (!rsp_live) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoGoIdle;
+        end else if (rsp_go_seen) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoGoTwice;
+        end else if (!go_allowed(rsp_kind, rsp_q.state)) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoGoState;
+          if (go_demotes(rsp_kind)) begin
+            go_d.valid = 1'b1;
+            go_d.state = GoI;
+          end
+        end else begin
+          go_d.valid = 1'b1;
+        end
+      end else begin
+        // WritePull or GO_WritePull for a tracker
+        if (!rsp_live) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoPullIdle;
+        end else if (!trk_is_write(rsp_kind)) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoPullRead;
+        end else if (has_go && rsp_go_seen) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoGoTwice;
+        end else if (has_go && !go_allowed(rsp_kind, rsp_q.state)) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoGoState;
+        end else begin
+          evict_d.valid = 1'b1;
+          go_d.valid    = has_go;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Data decode
+  // ===========================================================================
+  always_comb begin
+    data_d.valid = 1'b0;
+    data_d.trk = data_trk;
+
+    data_err.valid = 1'b0;
+    data_err.kind = ProtoDataIdle;
+    data_err.cqid = data_q.cqid;
+
+    if (data_valid_q) begin
+      if (data_cqid.kind == CqidEvict || !data_live) begin
+        data_err.valid = 1'b1;
+      end else if (!trk_expects_data(data_kind)) begin
+        data_err.valid = 1'b1;
+        data_err.kind  = ProtoDataNoData;
+      end else if (data_seen) begin
+        data_err.valid = 1'b1;
+        data_err.kind  = ProtoDataTwice;
+      end else begin
+        data_d.valid = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  // A response error and a data error in one cycle are reported in two
+  // cycles; a third error arriving while one waits is counted once only.
+  proto_err_t err_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h2drx_mshr_go   <= '0;
+      h2drx_mshr_data <= '0;
+      h2drx_evict_rsp <= '0;
+      h2drx_csr_proto <= '0;
+      err_wait_q      <= '0;
+    end else begin
+      h2drx_mshr_go   <= go_d;
+      h2drx_mshr_data <= data_d;
+      h2drx_evict_rsp <= evict_d;
+      if (err_wait_q.valid) begin
+        h2drx_csr_proto <= err_wait_q;
+        err_wait_q      <= rsp_err.valid ? rsp_err : data_err;
+      end else if (rsp_err.valid) begin
+        h2drx_csr_proto <= rsp_err;
+        err_wait_q      <= data_err;
+      end else begin
+        h2drx_csr_proto <= data_err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_d.valid) begin
+      h2drx_mshr_data_line <= data_q.data;
+    end
+  end
+
+endmodule

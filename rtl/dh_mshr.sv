@@ -1,0 +1,261 @@
+// -----------------------------------------------------------------------------
+// dh_mshr.sv : host request trackers, fill buffer and fill lane
+// -----------------------------------------------------------------------------
+module dh_mshr
+  import dh_pkg::*;
+  import dh_mshr_pkg::*;
+#(
+    parameter int unsigned NumTrackers   = DefaultTrackers,
+    parameter int unsigned NumPorts      = DefaultPorts,
+    // Partition indices arrive ready-made; the size is checked by the checker only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NumPartitions = DefaultPartitions,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned CapacityKib   = DefaultCapacityKib
+) (
+    input  logic           clk,
+    input  logic           rst_n,
+    // lookup lane
+    input  pipe_op_t       arb_tag_op_i          [   NumBanks],
+    output trk_lookup_t    mshr_tag_lookup_t2    [   NumBanks],
+    output trk_offer_t     mshr_tag_offer        [   NumBanks],
+    input  trk_alloc_t     tag_mshr_alloc_t2     [   NumBanks],
+    input  outcome_t       tag_outcome_t3        [   NumBanks],
+    // host receive
+    input  trk_go_t        h2drx_mshr_go,
+    input  trk_data_t      h2drx_mshr_data,
+    input  line_data_t     h2drx_mshr_data_line,
+    output trk_status_t    mshr_h2drx_status     [NumTrackers],
+    // host requests
+    output logic           mshr_d2h_req_valid    [   NumBanks],
+    output d2h_req_t       mshr_d2h_req          [   NumBanks],
+    input  logic           d2h_mshr_req_ready    [   NumBanks],
+    // fill lane
+    output logic           mshr_arb_fill_req     [   NumBanks],
+    output logic           mshr_arb_fill_group   [   NumBanks],
+    input  logic           arb_mshr_fill_grant   [   NumBanks],
+    output fill_write_t    mshr_data_fill_f2     [   NumBanks],
+    output line_data_t     mshr_data_fill_line_f2[   NumBanks],
+    output fill_state_t    mshr_tag_fill_f2      [   NumBanks],
+    // ports
+    output trk_wake_t      mshr_port_wake,
+    output port_cpl_t      mshr_port_cpl,
+    output line_data_t     mshr_port_cpl_line,
+    input  logic           port_mshr_cpl_ready   [   NumPorts],
+    // releases and credits
+    output trk_release_t   mshr_rel_trk          [   NumBanks],
+    output credit_return_t mshr_arb_credit       [ NumBanks+1],
+    // write pulls
+    input  pull_done_t     evict_mshr_pull_done,
+    output pull_done_t     mshr_evict_pull_cancel,
+    // status
+    output logic           mshr_csr_trk_live     [NumTrackers],
+    output logic           mshr_csr_flush_done
+);
+
+  localparam int unsigned ReleaseDepth = 8;
+  localparam int unsigned RelCountWidth = unsigned'($clog2(ReleaseDepth + 1));
+  localparam int unsigned NumFree = NumBanks + 1;
+  localparam int unsigned RowWidth = unsigned'($clog2(NumTrackers));
+  localparam int unsigned CountWidth = unsigned'($clog2(NumTrackers + 1));
+
+  // ===========================================================================
+  // Parameter range
+  // ===========================================================================
+  if (NumTrackers < MinTrackers || NumTrackers > MaxTrackers || NumPorts > MaxPorts ||
+      NumPartitions > MaxPartitions) begin : g_size_error
+    $error("dh_mshr: parameter out of range");
+  end
+
+  // ===========================================================================
+  // Tracker table
+  // ===========================================================================
+  trk_entry_t                       table_entry      [NumTrackers];
+  logic           [NumTrackers-1:0] table_addr_live;
+  logic           [NumTrackers-1:0] table_go_seen;
+  go_state_e                        table_go_state   [NumTrackers];
+  trk_done_t                        table_done       [          3];
+  trk_free_t                        table_replay_free[   NumBanks];
+  logic           [NumTrackers-1:0] trk_live;
+  trk_f2_result_t                   fill_table_f2;
+  trk_free_t                        fill_free_f2;
+
+  dh_mshr_table #(
+      .NumTrackers(NumTrackers)
+  ) u_table (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
+      .h2drx_mshr_go         (h2drx_mshr_go),
+      .h2drx_mshr_data       (h2drx_mshr_data),
+      .evict_mshr_pull_done  (evict_mshr_pull_done),
+      .tag_outcome_t3        (tag_outcome_t3),
+      .fill_table_f2         (fill_table_f2),
+      .table_entry           (table_entry),
+      .table_addr_live       (table_addr_live),
+      .table_go_seen         (table_go_seen),
+      .table_go_state        (table_go_state),
+      .table_done            (table_done),
+      .table_replay_free     (table_replay_free),
+      .mshr_h2drx_status     (mshr_h2drx_status),
+      .mshr_csr_trk_live     (trk_live),
+      .mshr_evict_pull_cancel(mshr_evict_pull_cancel)
+  );
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      mshr_csr_trk_live[t] = trk_live[t];
+    end
+  end
+
+  // ===========================================================================
+  // Address search
+  // ===========================================================================
+  line_addr_t table_addr[NumTrackers];
+  trk_kind_e  table_kind[NumTrackers];
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      table_addr[t] = table_entry[t].addr;
+      table_kind[t] = table_entry[t].kind;
+    end
+  end
+
+  dh_mshr_cam #(
+      .NumTrackers(NumTrackers)
+  ) u_cam (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .arb_tag_op_i      (arb_tag_op_i),
+      .tag_mshr_alloc_t2 (tag_mshr_alloc_t2),
+      .table_addr        (table_addr),
+      .table_addr_live   (table_addr_live),
+      .table_kind        (table_kind),
+      .table_go_seen     (table_go_seen),
+      .table_go_state    (table_go_state),
+      .h2drx_mshr_go     (h2drx_mshr_go),
+      .mshr_tag_lookup_t2(mshr_tag_lookup_t2)
+  );
+
+  // ===========================================================================
+  // Free list
+  // ===========================================================================
+  logic     [NumBanks-1:0] offer_taken;
+  logic     [ NumFree-1:0] free_valid;
+  trk_idx_t                free_trk    [NumFree];
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      offer_taken[b] = tag_mshr_alloc_t2[b].valid;
+      free_valid[b]  = table_replay_free[b].valid;
+      free_trk[b]    = table_replay_free[b].trk;
+    end
+    free_valid[NumBanks] = fill_free_f2.valid;
+    free_trk[NumBanks]   = fill_free_f2.trk;
+  end
+
+  dh_mshr_freelist #(
+      .NumTrackers(NumTrackers),
+      .NumFree    (NumFree)
+  ) u_freelist (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .offer_taken   (offer_taken),
+      .free_valid    (free_valid),
+      .free_trk      (free_trk),
+      .mshr_tag_offer(mshr_tag_offer)
+  );
+
+  // ===========================================================================
+  // Host request queues, in allocation order
+  // ===========================================================================
+  // The queues are as deep as the tracker count; fullness is for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  NumBanks-1:0] request_full;
+  logic [CountWidth-1:0] request_count[NumBanks];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_request
+    trk_idx_t                    head_trk;
+    logic         [RowWidth-1:0] head_row;
+    logic                        empty;
+    cqid_fields_t                cqid;
+
+    dh_fifo #(
+        .Depth(NumTrackers),
+        .Width(TrkIdxWidth)
+    ) u_request_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (tag_mshr_alloc_t2[b].valid),
+        .push_data(tag_mshr_alloc_t2[b].trk),
+        .pop      (d2h_mshr_req_ready[b] && !empty),
+        .pop_data (head_trk),
+        .empty    (empty),
+        .full     (request_full[b]),
+        .count    (request_count[b])
+    );
+
+    assign head_row = head_trk[RowWidth-1:0];
+    assign cqid.kind = CqidTracker;
+    assign cqid.index = (CqidWidth - 1)'(head_trk);
+
+    assign mshr_d2h_req_valid[b] = !empty;
+    assign mshr_d2h_req[b].opcode = trk_opcode(table_entry[head_row].kind);
+    assign mshr_d2h_req[b].cqid = cqid;
+    assign mshr_d2h_req[b].addr = table_entry[head_row].addr;
+  end
+
+  // ===========================================================================
+  // Fill lane
+  // ===========================================================================
+  logic [     RowWidth-1:0] fill_f1_row;
+  logic [RelCountWidth-1:0] release_count[NumBanks];
+
+  dh_mshr_fill #(
+      .NumTrackers  (NumTrackers),
+      .NumPorts     (NumPorts),
+      .CapacityKib  (CapacityKib),
+      .RelCountWidth(RelCountWidth)
+  ) u_fill (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .table_done            (table_done),
+      .mshr_arb_fill_req     (mshr_arb_fill_req),
+      .mshr_arb_fill_group   (mshr_arb_fill_group),
+      .arb_mshr_fill_grant   (arb_mshr_fill_grant),
+      .h2drx_mshr_data       (h2drx_mshr_data),
+      .h2drx_mshr_data_line  (h2drx_mshr_data_line),
+      .fill_f1_row           (fill_f1_row),
+      .fill_f1_entry         (table_entry[fill_f1_row]),
+      .fill_f1_go_state      (table_go_state[fill_f1_row]),
+      .release_count         (release_count),
+      .mshr_data_fill_f2     (mshr_data_fill_f2),
+      .mshr_data_fill_line_f2(mshr_data_fill_line_f2),
+      .mshr_tag_fill_f2      (mshr_tag_fill_f2),
+      .mshr_port_cpl         (mshr_port_cpl),
+      .mshr_port_cpl_line    (mshr_port_cpl_line),
+      .port_mshr_cpl_ready   (port_mshr_cpl_ready),
+      .mshr_port_wake        (mshr_port_wake),
+      .fill_table_f2         (fill_table_f2),
+      .fill_free_f2          (fill_free_f2),
+      .mshr_csr_flush_done   (mshr_csr_flush_done)
+  );
+
+  // ===========================================================================
+  // Releases and credits
+  // ===========================================================================
+  dh_mshr_release #(
+      .QueueDepth   (ReleaseDepth),
+      .RelCountWidth(RelCountWidth)
+  ) u_release (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .table_replay_free(table_replay_free),
+      .fill_free_f2     (fill_free_f2),
+      .mshr_rel_trk     (mshr_rel_trk),
+      .mshr_arb_credit  (mshr_arb_credit),
+      .release_count    (release_count)
+  );
+
+endmodule

@@ -1,0 +1,246 @@
+// -----------------------------------------------------------------------------
+// dh_mshr_chk.sv : assertions for dh_mshr
+// -----------------------------------------------------------------------------
+module dh_mshr_chk
+  import dh_pkg::*;
+#(
+    parameter int unsigned NumTrackers   = DefaultTrackers,
+    parameter int unsigned NumPorts      = DefaultPorts,
+    parameter int unsigned NumPartitions = DefaultPartitions,
+    parameter int unsigned RingWidth     = unsigned'($clog2(NumTrackers + 1)),
+    parameter int unsigned RelCountWidth = 4
+) (
+    // Each property looks at a few fields of the buses it watches
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                               clk,
+    input logic                               rst_n,
+    input trk_offer_t                         mshr_tag_offer     [   NumBanks],
+    input trk_alloc_t                         tag_mshr_alloc_t2  [   NumBanks],
+    input trk_lookup_t                        mshr_tag_lookup_t2 [   NumBanks],
+    input line_addr_t                         table_addr         [NumTrackers],
+    input logic           [  NumTrackers-1:0] table_addr_live,
+    input logic           [  NumTrackers-1:0] trk_live,
+    input logic           [    RingWidth-1:0] ring_count,
+    input logic           [              1:0] slot_count         [   NumBanks],
+    input logic                               mshr_arb_fill_req  [   NumBanks],
+    input logic                               arb_mshr_fill_grant[   NumBanks],
+    input logic                               mshr_d2h_req_valid [   NumBanks],
+    input d2h_req_t                           mshr_d2h_req       [   NumBanks],
+    input logic                               d2h_mshr_req_ready [   NumBanks],
+    input fill_write_t                        mshr_data_fill_f2  [   NumBanks],
+    input fill_state_t                        mshr_tag_fill_f2   [   NumBanks],
+    input port_cpl_t                          mshr_port_cpl,
+    input trk_wake_t                          mshr_port_wake,
+    input credit_return_t                     mshr_arb_credit    [ NumBanks+1],
+    input trk_go_t                            h2drx_mshr_go,
+    input trk_data_t                          h2drx_mshr_data,
+    input logic           [RelCountWidth-1:0] release_count      [   NumBanks],
+    input logic           [     NumBanks-1:0] request_full,
+    input logic           [    RingWidth-1:0] misc_count
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Checks start one cycle after reset so that rst_n stays an asynchronous net
+  logic check_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= 1'b1;
+    end
+  end
+
+  localparam int unsigned RowWidth = unsigned'($clog2(NumTrackers));
+
+  // ===========================================================================
+  // Offers and allocation
+  // ===========================================================================
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic     addr_taken;
+    d2h_req_t request;
+
+    d2h_req_t request_q;
+    logic     waiting_q;
+
+    assign request = mshr_d2h_req[b];
+
+    // Explicit history registers; $past inside a generate scope is avoided
+    always_ff @(posedge clk) begin
+      request_q <= request;
+      waiting_q <= mshr_d2h_req_valid[b] && !d2h_mshr_req_ready[b];
+    end
+
+    always_comb begin
+      addr_taken = 1'b0;
+      for (int unsigned t = 0; t < NumTrackers; t++) begin
+        addr_taken = addr_taken ||
+                     (table_addr_live[t] && table_addr[t] == tag_mshr_alloc_t2[b].addr);
+      end
+    end
+
+    a_offer_idle :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     mshr_tag_offer[b].valid |-> !trk_live[mshr_tag_offer[b].trk[RowWidth-1:0]])
+    else $error("dh_mshr: live tracker offered");
+
+    a_alloc_offered :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     tag_mshr_alloc_t2[b].valid |->
+                     mshr_tag_offer[b].valid && tag_mshr_alloc_t2[b].trk == mshr_tag_offer[b].trk)
+    else $error("dh_mshr: allocation of a tracker that was not offered");
+
+    a_alloc_bank :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].kind != TrkCacheFlush |->
+                     tag_mshr_alloc_t2[b].addr[BankWidth-1:0] == BankWidth'(unsigned'(b)))
+    else $error("dh_mshr: allocation in the wrong bank");
+
+    a_alloc_unique :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].kind != TrkCacheFlush |->
+                     !addr_taken)
+    else $error("dh_mshr: second tracker for a line");
+
+    a_lookup_live :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     mshr_tag_lookup_t2[b].hit |->
+                     table_addr_live[mshr_tag_lookup_t2[b].trk[RowWidth-1:0]])
+    else $error("dh_mshr: lookup names a tracker without an address");
+
+    a_grant_requested :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     arb_mshr_fill_grant[b] |-> mshr_arb_fill_req[b])
+    else $error("dh_mshr: fill grant without a request");
+
+    a_request_held :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     waiting_q |-> mshr_d2h_req_valid[b] && request == request_q)
+    else $error("dh_mshr: host request changed before ready");
+
+    a_data_fill_state :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     mshr_data_fill_f2[b].valid |-> mshr_tag_fill_f2[b].valid &&
+                     mshr_tag_fill_f2[b].state != MesiI &&
+                     mshr_tag_fill_f2[b].way == mshr_data_fill_f2[b].way &&
+                     mshr_tag_fill_f2[b].set == mshr_data_fill_f2[b].set)
+    else $error("dh_mshr: data fill without its state update");
+
+    a_request_room :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     tag_mshr_alloc_t2[b].valid |-> !request_full[b])
+    else $error("dh_mshr: host request queue full");
+
+    a_release_room :
+    assert property (@(posedge clk) disable iff (!check_q) int'(release_count[b]) < 8)
+    else $error("dh_mshr: release queue full");
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_pair
+    for (genvar c = b + 1; c < NumBanks; c++) begin : g_other
+      a_offer_distinct :
+      assert property (@(posedge clk) disable iff (!check_q)
+                       mshr_tag_offer[b].valid && mshr_tag_offer[c].valid |->
+                       mshr_tag_offer[b].trk != mshr_tag_offer[c].trk)
+      else $error("dh_mshr: one tracker offered to two banks");
+    end
+  end
+
+  // ===========================================================================
+  // Tracker conservation
+  // ===========================================================================
+  int offered;
+
+  always_comb begin
+    offered = 0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      offered = offered + int'(slot_count[b]);
+    end
+  end
+
+  a_conserved :
+  assert property (@(posedge clk) disable iff (!check_q) int'(ring_count) + offered + $countones(
+      trk_live
+  ) == int'(NumTrackers))
+  else $error("dh_mshr: tracker index lost or duplicated");
+
+  // ===========================================================================
+  // Fill lane and host inputs
+  // ===========================================================================
+  logic [NumBanks-1:0] fill_req_vec;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      fill_req_vec[b] = mshr_arb_fill_req[b];
+    end
+  end
+
+  a_misc_live :
+  assert property (@(posedge clk) disable iff (!check_q) int'(misc_count) <= $countones(trk_live))
+  else $error("dh_mshr: completion queue holds more than the live trackers");
+
+  a_one_fill_request :
+  assert property (@(posedge clk) disable iff (!check_q) $onehot0(fill_req_vec))
+  else $error("dh_mshr: two fill requests at once");
+
+  a_go_live :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   h2drx_mshr_go.valid |-> trk_live[h2drx_mshr_go.trk[RowWidth-1:0]])
+  else $error("dh_mshr: GO for an idle tracker");
+
+  a_data_live :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   h2drx_mshr_data.valid |-> trk_live[h2drx_mshr_data.trk[RowWidth-1:0]])
+  else $error("dh_mshr: data for an idle tracker");
+
+  a_cpl_port :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   mshr_port_cpl.valid |-> int'(mshr_port_cpl.port) < int'(NumPorts))
+  else $error("dh_mshr: completion to a missing port");
+
+  a_wake_port :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   mshr_port_wake.valid |-> int'(mshr_port_wake.port) < int'(NumPorts))
+  else $error("dh_mshr: wake to a missing port");
+
+  for (genvar k = 0; k <= NumBanks; k++) begin : g_credit
+    a_credit_part :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     mshr_arb_credit[k].valid |-> int'(mshr_arb_credit[k].part) < int'(NumPartitions))
+    else $error("dh_mshr: credit for a missing partition");
+  end
+
+endmodule
+
+bind dh_mshr dh_mshr_chk #(
+    .NumTrackers  (NumTrackers),
+    .NumPorts     (NumPorts),
+    .NumPartitions(NumPartitions),
+    .RelCountWidth(RelCountWidth)
+) u_mshr_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .mshr_tag_offer     (mshr_tag_offer),
+    .tag_mshr_alloc_t2  (tag_mshr_alloc_t2),
+    .mshr_tag_lookup_t2 (mshr_tag_lookup_t2),
+    .table_addr         (table_addr),
+    .table_addr_live    (table_addr_live),
+    .trk_live           (trk_live),
+    .ring_count         (u_freelist.ring_count_q),
+    .slot_count         (u_freelist.slot_count_q),
+    .mshr_arb_fill_req  (mshr_arb_fill_req),
+    .arb_mshr_fill_grant(arb_mshr_fill_grant),
+    .mshr_d2h_req_valid (mshr_d2h_req_valid),
+    .mshr_d2h_req       (mshr_d2h_req),
+    .d2h_mshr_req_ready (d2h_mshr_req_ready),
+    .mshr_data_fill_f2  (mshr_data_fill_f2),
+    .mshr_tag_fill_f2   (mshr_tag_fill_f2),
+    .mshr_port_cpl      (mshr_port_cpl),
+    .mshr_port_wake     (mshr_port_wake),
+    .mshr_arb_credit    (mshr_arb_credit),
+    .h2drx_mshr_go      (h2drx_mshr_go),
+    .h2drx_mshr_data    (h2drx_mshr_data),
+    .release_count      (release_count),
+    .request_full       (request_full),
+    .misc_count         (u_fill.misc_count)
+);

@@ -1,0 +1,448 @@
+// -----------------------------------------------------------------------------
+// dh_mshr_fill.sv : fill and completion queues, fill lane to F2
+// -----------------------------------------------------------------------------
+module dh_mshr_fill
+  import dh_pkg::*;
+  import dh_mshr_pkg::*;
+#(
+    parameter int unsigned NumTrackers   = DefaultTrackers,
+    parameter int unsigned NumPorts      = DefaultPorts,
+    parameter int unsigned CapacityKib   = DefaultCapacityKib,
+    parameter int unsigned RelCountWidth = 4,
+    parameter int unsigned RamAddrWidth  = unsigned'($clog2(NumTrackers))
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  trk_done_t                          table_done            [       3],
+    output logic                               mshr_arb_fill_req     [NumBanks],
+    output logic                               mshr_arb_fill_group   [NumBanks],
+    input  logic                               arb_mshr_fill_grant   [NumBanks],
+    input  trk_data_t                          h2drx_mshr_data,
+    input  line_data_t                         h2drx_mshr_data_line,
+    output logic           [ RamAddrWidth-1:0] fill_f1_row,
+    // The upgrade and pull fields play no part at F2
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  trk_entry_t                         fill_f1_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  go_state_e                          fill_f1_go_state,
+    input  logic           [RelCountWidth-1:0] release_count         [NumBanks],
+    output fill_write_t                        mshr_data_fill_f2     [NumBanks],
+    output line_data_t                         mshr_data_fill_line_f2[NumBanks],
+    output fill_state_t                        mshr_tag_fill_f2      [NumBanks],
+    output port_cpl_t                          mshr_port_cpl,
+    output line_data_t                         mshr_port_cpl_line,
+    input  logic                               port_mshr_cpl_ready   [NumPorts],
+    output trk_wake_t                          mshr_port_wake,
+    output trk_f2_result_t                     fill_table_f2,
+    output trk_free_t                          fill_free_f2,
+    output logic                               mshr_csr_flush_done
+);
+
+  localparam int unsigned SetWidth = unsigned'($clog2(sets_per_bank(CapacityKib)));
+  localparam int unsigned QueueCount = unsigned'($clog2(NumTrackers + 1));
+  localparam int unsigned FillEntryWidth = TrkIdxWidth + 1;
+  localparam int unsigned MiscEntryWidth = TrkIdxWidth + BankWidth;
+  localparam int unsigned MiscPush = 4;
+
+  // A bank whose release queue holds more than this is not admitted, which
+  // leaves room for the four lane stages and the replay releases.
+  localparam logic [RelCountWidth-1:0] ReleaseLimit = RelCountWidth'(2'd3);
+
+  typedef struct packed {
+    trk_idx_t trk;
+    logic     group;
+  } fill_entry_t;
+
+  typedef struct packed {
+    trk_idx_t             trk;
+    logic [BankWidth-1:0] bank;
+  } misc_entry_t;
+
+  typedef struct packed {
+    logic                 valid;
+    trk_idx_t             trk;
+    logic [BankWidth-1:0] bank;
+  } stage_t;
+
+  typedef struct packed {
+    logic                 valid;
+    trk_idx_t             trk;
+    logic [BankWidth-1:0] bank;
+    logic                 ram_write;
+    logic                 tag_update;
+    mesi_e                tag_state;
+    logic                 replay;
+    set_idx_t             set;
+    way_idx_t             way;
+    logic                 wake_fill;
+    logic                 cpl_valid;
+    axi_resp_e            resp;
+    logic                 has_data;
+    logic                 repush_on_nack;
+    port_idx_t            port;
+    port_slot_t           slot;
+    logic                 flush;
+    logic                 broadcast;
+    logic                 credit;
+    part_idx_t            part;
+    line_addr_t           addr;
+  } f2_info_t;
+
+  // ===========================================================================
+  // Bank fill queues, in completion order
+  // ===========================================================================
+  logic [               1:0] fill_push      [NumBanks];
+  logic [FillEntryWidth-1:0] fill_push_data [NumBanks] [2];
+  logic [FillEntryWidth-1:0] fill_head_raw  [NumBanks];
+  logic [FillEntryWidth-1:0] fill_second_raw[NumBanks];
+  logic [      NumBanks-1:0] fill_pop;
+  logic [    QueueCount-1:0] fill_count     [NumBanks];
+  logic [      NumBanks-1:0] fill_empty;
+
+  for (genvar y = 0; y < NumBanks; y++) begin : g_fill_queue
+    localparam logic [BankWidth-1:0] ThisBank = BankWidth'(unsigned'(y));
+
+    always_comb begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        fill_entry_t entry;
+        entry.trk = table_done[k].trk;
+        entry.group = table_done[k].group;
+        fill_push[y][k]      = table_done[k].valid && table_done[k].fill &&
+                               table_done[k].bank == ThisBank;
+        fill_push_data[y][k] = entry;
+      end
+    end
+
+    dh_mshr_queue #(
+        .Depth  (NumTrackers),
+        .Width  (FillEntryWidth),
+        .NumPush(2)
+    ) u_fill_queue (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .push       (fill_push[y]),
+        .push_data  (fill_push_data[y]),
+        .pop        (fill_pop[y]),
+        .pop_data   (fill_head_raw[y]),
+        .second_data(fill_second_raw[y]),
+        .empty      (fill_empty[y]),
+        .count      (fill_count[y])
+    );
+  end
+
+  // ===========================================================================
+  // Completions without a data RAM write
+  // ===========================================================================
+  logic        [      MiscPush-1:0] misc_push;
+  logic        [MiscEntryWidth-1:0] misc_push_data  [MiscPush];
+  logic        [MiscEntryWidth-1:0] misc_head_raw;
+  misc_entry_t                      misc_head;
+  logic                             misc_pop;
+  logic                             misc_empty;
+  misc_entry_t                      repush_entry;
+  // The completion queue holds every tracker at most once and is read at the head
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [MiscEntryWidth-1:0] misc_second_raw;
+  logic        [    QueueCount-1:0] misc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             repush;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      misc_entry_t entry;
+      entry.trk         = table_done[k].trk;
+      entry.bank        = table_done[k].bank;
+      misc_push[k]      = table_done[k].valid && !table_done[k].fill;
+      misc_push_data[k] = entry;
+    end
+    misc_push[3]      = repush;
+    misc_push_data[3] = repush_entry;
+  end
+
+  dh_mshr_queue #(
+      .Depth  (NumTrackers),
+      .Width  (MiscEntryWidth),
+      .NumPush(MiscPush)
+  ) u_misc_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (misc_push),
+      .push_data  (misc_push_data),
+      .pop        (misc_pop),
+      .pop_data   (misc_head_raw),
+      .empty      (misc_empty),
+      .second_data(misc_second_raw),
+      .count      (misc_count)
+  );
+
+  assign misc_head = misc_entry_t'(misc_head_raw);
+
+  // ===========================================================================
+  // Fill request to the arbiter
+  // ===========================================================================
+  // One fill is presented per cycle because the fill buffer has one read port.
+  // The bank rotates every cycle so that a bank whose way group is busy does
+  // not hold the others.
+  logic                        fill_req_valid_q;
+  logic        [BankWidth-1:0] fill_bank_q;
+  logic                        fill_group_q;
+  logic        [BankWidth-1:0] fill_rr_q;
+  logic        [          1:0] misc_wait_q;
+  logic                        fill_take;
+  logic                        misc_take;
+  logic                        misc_starved;
+  logic        [ NumBanks-1:0] fill_eligible;
+  fill_entry_t                 fill_next_head   [NumBanks];
+  logic                        fill_req_valid_d;
+  logic        [BankWidth-1:0] fill_bank_d;
+
+  assign fill_take    = fill_req_valid_q && arb_mshr_fill_grant[fill_bank_q];
+  assign misc_starved = misc_wait_q == 2'd3;
+
+  always_comb begin
+    for (int unsigned y = 0; y < NumBanks; y++) begin
+      logic              popped;
+      logic        [1:0] pushes;
+      fill_entry_t       first_push;
+      popped = fill_take && fill_bank_q == BankWidth'(y);
+      pushes = 2'(fill_push[y][0]) + 2'(fill_push[y][1]);
+      first_push = fill_push[y][0] ? fill_entry_t'(fill_push_data[y][0]) :
+                                     fill_entry_t'(fill_push_data[y][1]);
+      fill_pop[y] = popped;
+      if (popped) begin
+        fill_next_head[y] = (fill_count[y] >= QueueCount'(2'd2)) ?
+                            fill_entry_t'(fill_second_raw[y]) : first_push;
+      end else begin
+        fill_next_head[y] = !fill_empty[y] ? fill_entry_t'(fill_head_raw[y]) : first_push;
+      end
+      fill_eligible[y] = (QueueCount'(pushes) + fill_count[y] > QueueCount'(popped)) &&
+                         release_count[y] <= ReleaseLimit && !misc_starved;
+    end
+  end
+
+  always_comb begin
+    fill_req_valid_d = 1'b0;
+    fill_bank_d      = fill_rr_q;
+    for (int unsigned i = 0; i < NumBanks; i++) begin
+      logic [BankWidth-1:0] bank;
+      bank = fill_rr_q + BankWidth'(i);
+      if (!fill_req_valid_d && fill_eligible[bank]) begin
+        fill_req_valid_d = 1'b1;
+        fill_bank_d      = bank;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_req_valid_q <= 1'b0;
+      fill_bank_q      <= '0;
+      fill_group_q     <= 1'b0;
+      fill_rr_q        <= '0;
+      misc_wait_q      <= '0;
+    end else begin
+      fill_req_valid_q <= fill_req_valid_d;
+      fill_bank_q      <= fill_bank_d;
+      fill_group_q     <= fill_next_head[fill_bank_d].group;
+      if (fill_req_valid_d) begin
+        fill_rr_q <= fill_bank_d + 1'b1;
+      end
+      if (misc_take || misc_empty) begin
+        misc_wait_q <= '0;
+      end else if (!misc_starved) begin
+        misc_wait_q <= misc_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      mshr_arb_fill_req[b]   = fill_req_valid_q && fill_bank_q == BankWidth'(b);
+      mshr_arb_fill_group[b] = fill_group_q;
+    end
+  end
+
+  // ===========================================================================
+  // S0 pick, S1 fill buffer read, F1 decode
+  // ===========================================================================
+  stage_t s1_q;
+  stage_t f1_q;
+  stage_t s0;
+  line_data_t f1_line;
+
+  assign misc_take = !fill_take && !misc_empty && release_count[misc_head.bank] <= ReleaseLimit;
+  assign misc_pop  = misc_take;
+
+  trk_idx_t fill_head_trk;
+
+  assign fill_head_trk = fill_head_raw[fill_bank_q][FillEntryWidth-1-:TrkIdxWidth];
+
+  always_comb begin
+    s0.valid = fill_take || misc_take;
+    s0.trk   = fill_take ? fill_head_trk : misc_head.trk;
+    s0.bank  = fill_take ? fill_bank_q : misc_head.bank;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_q <= '0;
+      f1_q <= '0;
+    end else begin
+      s1_q <= s0;
+      f1_q <= s1_q;
+    end
+  end
+
+  dh_ram_1r1w #(
+      .Depth(NumTrackers),
+      .Width(LineWidth)
+  ) u_fill_buffer (
+      .clk  (clk),
+      .re   (s1_q.valid),
+      .raddr(s1_q.trk[RamAddrWidth-1:0]),
+      .rdata(f1_line),
+      .we   (h2drx_mshr_data.valid),
+      .waddr(h2drx_mshr_data.trk[RamAddrWidth-1:0]),
+      .wdata(h2drx_mshr_data_line),
+      .wmask({LineWidth{1'b1}})
+  );
+
+  assign fill_f1_row = f1_q.trk[RamAddrWidth-1:0];
+
+  f2_info_t   f2_d;
+  f2_info_t   f2_q;
+  line_data_t f2_line_d;
+  line_data_t f2_line_q;
+
+  always_comb begin
+    go_state_e go;
+    logic      cacheable_go;
+    logic      nc_read;
+    logic      own_failed;
+    logic      is_write;
+    logic      failed;
+
+    go = fill_f1_go_state;
+    cacheable_go = go_is_cacheable(go);
+    nc_read      = fill_f1_entry.kind == TrkRdCurr ||
+                   (fill_f1_entry.kind inside {TrkRdShared, TrkRdAny} && !cacheable_go);
+    own_failed = fill_f1_entry.kind inside {TrkRdOwn, TrkRdOwnNoData} && !cacheable_go;
+    is_write = trk_is_write(fill_f1_entry.kind);
+    failed = (go == GoErr && fill_f1_entry.kind != TrkRdCurr) || own_failed;
+
+    f2_d.valid = f1_q.valid;
+    f2_d.trk = f1_q.trk;
+    f2_d.bank = f1_q.bank;
+    f2_d.ram_write = trk_fills_ram(fill_f1_entry.kind) && cacheable_go;
+    f2_d.tag_update = fill_f1_entry.cacheable;
+    f2_d.tag_state = cacheable_go ? go_to_mesi(go) : MesiI;
+    f2_d.replay         = fill_f1_entry.cacheable && cacheable_go &&
+                          fill_f1_entry.primary_kind inside {OpWrite, OpAtomic};
+    f2_d.set = set_idx_t'(fill_f1_entry.addr[BankWidth+:SetWidth]);
+    f2_d.way = fill_f1_entry.way;
+    f2_d.wake_fill = fill_f1_entry.cacheable && cacheable_go;
+    f2_d.cpl_valid = nc_read || own_failed || is_write;
+    f2_d.resp = failed ? AxiRespSlvErr : AxiRespOkay;
+    f2_d.has_data = nc_read || (own_failed && fill_f1_entry.primary_kind == OpAtomic);
+    f2_d.repush_on_nack = is_write && !failed;
+    f2_d.port = fill_f1_entry.port;
+    f2_d.slot = fill_f1_entry.slot;
+    f2_d.flush = trk_is_flush(fill_f1_entry.kind);
+    f2_d.broadcast = fill_f1_entry.kind != TrkCacheFlush;
+    f2_d.credit = op_takes_credit(fill_f1_entry.primary_kind);
+    f2_d.part = fill_f1_entry.part;
+    f2_d.addr = fill_f1_entry.addr;
+
+    // GO-Err data is replaced by all ones whatever the host sent
+    f2_line_d = f1_line;
+    if (failed) begin
+      f2_line_d = {LineWidth{1'b1}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_q <= '0;
+    end else begin
+      f2_q <= f2_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f1_q.valid) begin
+      f2_line_q <= f2_line_d;
+    end
+  end
+
+  // ===========================================================================
+  // F2: install, deliver, wake and release
+  // ===========================================================================
+  logic port_ready;
+  logic nack;
+  logic free;
+
+  always_comb begin
+    port_ready = 1'b0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (f2_q.port == PortIdxWidth'(p)) begin
+        port_ready = port_mshr_cpl_ready[p];
+      end
+    end
+  end
+
+  assign nack = f2_q.valid && f2_q.cpl_valid && !port_ready;
+  assign repush = nack && f2_q.repush_on_nack;
+  assign free = f2_q.valid && !f2_q.replay && !repush;
+
+  assign repush_entry.trk = f2_q.trk;
+  assign repush_entry.bank = f2_q.bank;
+
+  always_comb begin
+    fill_table_f2.valid    = f2_q.valid;
+    fill_table_f2.trk      = f2_q.trk;
+    fill_table_f2.free     = free;
+    fill_table_f2.replay   = f2_q.replay;
+
+    fill_free_f2.valid     = free;
+    fill_free_f2.trk       = f2_q.trk;
+    fill_free_f2.addr      = f2_q.addr;
+    fill_free_f2.broadcast = f2_q.broadcast;
+    fill_free_f2.credit    = f2_q.credit;
+    fill_free_f2.part      = f2_q.part;
+
+    mshr_port_cpl.valid    = f2_q.valid && f2_q.cpl_valid;
+    mshr_port_cpl.port     = f2_q.port;
+    mshr_port_cpl.slot     = f2_q.slot;
+    mshr_port_cpl.resp     = f2_q.resp;
+    mshr_port_cpl.has_data = f2_q.has_data;
+    mshr_port_cpl_line     = f2_line_q;
+
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      mshr_data_fill_f2[b].valid = f2_q.valid && f2_q.ram_write && f2_q.bank == BankWidth'(b);
+      mshr_data_fill_f2[b].set   = f2_q.set;
+      mshr_data_fill_f2[b].way   = f2_q.way;
+      mshr_data_fill_line_f2[b]  = f2_line_q;
+      mshr_tag_fill_f2[b].valid  = f2_q.valid && f2_q.tag_update && f2_q.bank == BankWidth'(b);
+      mshr_tag_fill_f2[b].set    = f2_q.set;
+      mshr_tag_fill_f2[b].way    = f2_q.way;
+      mshr_tag_fill_f2[b].state  = f2_q.tag_state;
+      mshr_tag_fill_f2[b].keep   = f2_q.replay;
+    end
+  end
+
+  // Wakes and flush completion leave one cycle after F2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_port_wake      <= '0;
+      mshr_csr_flush_done <= 1'b0;
+    end else begin
+      mshr_port_wake.valid <= f2_q.valid && (f2_q.wake_fill || (nack && !repush));
+      mshr_port_wake.port  <= f2_q.port;
+      mshr_port_wake.slot  <= f2_q.slot;
+      mshr_port_wake.trk   <= f2_q.trk;
+      mshr_port_wake.retry <= !f2_q.wake_fill;
+      mshr_csr_flush_done  <= f2_q.valid && f2_q.flush;
+    end
+  end
+
+endmodule

@@ -1,0 +1,127 @@
+// -----------------------------------------------------------------------------
+// dh_mshr_freelist.sv : free tracker ring and per-bank offers
+// -----------------------------------------------------------------------------
+module dh_mshr_freelist
+  import dh_pkg::*;
+#(
+    parameter int unsigned NumTrackers = DefaultTrackers,
+    parameter int unsigned NumFree     = NumBanks + 1,
+    parameter int unsigned CountWidth  = unsigned'($clog2(NumTrackers + 1))
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic       [NumBanks-1:0] offer_taken,
+    input  logic       [ NumFree-1:0] free_valid,
+    input  trk_idx_t                  free_trk      [ NumFree],
+    output trk_offer_t                mshr_tag_offer[NumBanks]
+);
+
+  localparam int unsigned PtrWidth = unsigned'($clog2(NumTrackers));
+  localparam int unsigned SumWidth = PtrWidth + 3;
+  localparam int unsigned SlotDepth = 2;
+
+  // ===========================================================================
+  // Ring of free tracker indices
+  // ===========================================================================
+  trk_idx_t ring_q[NumTrackers];
+  logic [PtrWidth-1:0] ring_head_q;
+  logic [PtrWidth-1:0] ring_tail_q;
+  logic [CountWidth-1:0] ring_count_q;
+
+  // Bank offer slots, slot 0 is the offer
+  trk_idx_t slot_q[NumBanks][SlotDepth];
+  logic [1:0] slot_count_q[NumBanks];
+
+  logic [NumBanks-1:0] refill_want;
+  logic [NumBanks-1:0] refill_grant;
+  trk_idx_t refill_trk[NumBanks];
+  logic [SumWidth-1:0] pop_total;
+  logic [SumWidth-1:0] push_total;
+  logic [PtrWidth-1:0] push_ptr[NumFree];
+
+  function automatic logic [PtrWidth-1:0] ptr_add(logic [PtrWidth-1:0] ptr,
+                                                  logic [SumWidth-1:0] offset);
+    logic [SumWidth-1:0] sum;
+    sum = SumWidth'(ptr) + offset;
+    if (sum >= SumWidth'(NumTrackers)) begin
+      sum = sum - SumWidth'(NumTrackers);
+    end
+    return sum[PtrWidth-1:0];
+  endfunction
+
+  // Refill picks use registered slot counts only
+  always_comb begin
+    pop_total = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      refill_want[b]  = slot_count_q[b] < 2'(SlotDepth);
+      refill_grant[b] = refill_want[b] && (pop_total < SumWidth'(ring_count_q));
+      refill_trk[b]   = ring_q[ptr_add(ring_head_q, pop_total)];
+      pop_total       = pop_total + SumWidth'(refill_grant[b]);
+    end
+  end
+
+  always_comb begin
+    push_total = '0;
+    for (int unsigned k = 0; k < NumFree; k++) begin
+      push_ptr[k] = ptr_add(ring_tail_q, push_total);
+      push_total  = push_total + SumWidth'(free_valid[k]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned t = 0; t < NumTrackers; t++) begin
+        ring_q[t] <= TrkIdxWidth'(t);
+      end
+      ring_head_q  <= '0;
+      ring_tail_q  <= '0;
+      ring_count_q <= CountWidth'(NumTrackers);
+    end else begin
+      for (int unsigned k = 0; k < NumFree; k++) begin
+        if (free_valid[k]) begin
+          ring_q[push_ptr[k]] <= free_trk[k];
+        end
+      end
+      ring_head_q  <= ptr_add(ring_head_q, pop_total);
+      ring_tail_q  <= ptr_add(ring_tail_q, push_total);
+      ring_count_q <= CountWidth'(SumWidth'(ring_count_q) + push_total - pop_total);
+    end
+  end
+
+  // ===========================================================================
+  // Bank offer slots
+  // ===========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        slot_q[b][0]    <= '0;
+        slot_q[b][1]    <= '0;
+        slot_count_q[b] <= '0;
+      end
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        logic [1:0] kept;
+        kept = slot_count_q[b] - 2'(offer_taken[b]);
+        if (offer_taken[b]) begin
+          slot_q[b][0] <= slot_q[b][1];
+        end
+        if (refill_grant[b]) begin
+          if (kept == 2'd0) begin
+            slot_q[b][0] <= refill_trk[b];
+          end else begin
+            slot_q[b][1] <= refill_trk[b];
+          end
+        end
+        slot_count_q[b] <= kept + 2'(refill_grant[b]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      mshr_tag_offer[b].valid = slot_count_q[b] != 2'd0;
+      mshr_tag_offer[b].trk   = slot_q[b][0];
+    end
+  end
+
+endmodule

@@ -1,0 +1,147 @@
+// -----------------------------------------------------------------------------
+// dh_mshr_pkg.sv : tracker table types and request class helpers
+// -----------------------------------------------------------------------------
+package dh_mshr_pkg;
+
+  import dh_pkg::*;
+
+  // ===========================================================================
+  // Tracker table
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    TrkIdle   = 2'd0,
+    TrkWait   = 2'd1,
+    TrkQueued = 2'd2,
+    TrkReplay = 2'd3
+  } trk_state_e;
+
+  // Fields written once at allocation
+  typedef struct packed {
+    trk_kind_e  kind;
+    line_addr_t addr;
+    way_idx_t   way;
+    logic       cacheable;
+    logic       upgrade;
+    op_kind_e   primary_kind;
+    port_idx_t  port;
+    port_slot_t slot;
+    part_idx_t  part;
+    pull_idx_t  pull;
+    logic       pull_valid;
+  } trk_entry_t;
+
+  // Tracker that has all it waits for, on its way to a queue
+  typedef struct packed {
+    logic                 valid;
+    trk_idx_t             trk;
+    logic                 fill;
+    logic                 group;
+    logic [BankWidth-1:0] bank;
+  } trk_done_t;
+
+  // Address release and credit of one tracker
+  typedef struct packed {
+    logic       valid;
+    trk_idx_t   trk;
+    line_addr_t addr;
+    logic       broadcast;
+    logic       credit;
+    part_idx_t  part;
+  } trk_free_t;
+
+  // Fill lane verdict on a tracker at F2
+  typedef struct packed {
+    logic     valid;
+    trk_idx_t trk;
+    logic     free;
+    logic     replay;
+  } trk_f2_result_t;
+
+  // ===========================================================================
+  // Request classes
+  // ===========================================================================
+  function automatic d2h_req_opcode_e trk_opcode(trk_kind_e kind);
+    case (kind)
+      TrkRdShared:    return D2hRdShared;
+      TrkRdAny:       return D2hRdAny;
+      TrkRdCurr:      return D2hRdCurr;
+      TrkRdOwn:       return D2hRdOwn;
+      TrkRdOwnNoData: return D2hRdOwnNoData;
+      TrkItoMWr:      return D2hItoMWr;
+      TrkWrCur:       return D2hWrCur;
+      TrkWrInv:       return D2hWrInv;
+      TrkClFlush:     return D2hClFlush;
+      TrkCacheFlush:  return D2hCacheFlushed;
+      default:        return D2hCacheFlushed;
+    endcase
+  endfunction
+
+  function automatic logic trk_is_write(trk_kind_e kind);
+    return kind inside {TrkItoMWr, TrkWrCur, TrkWrInv};
+  endfunction
+
+  function automatic logic trk_is_flush(trk_kind_e kind);
+    return kind inside {TrkClFlush, TrkCacheFlush};
+  endfunction
+
+  // Kinds that receive H2D data
+  function automatic logic trk_expects_data(trk_kind_e kind);
+    return kind inside {TrkRdShared, TrkRdAny, TrkRdCurr, TrkRdOwn};
+  endfunction
+
+  // Kinds whose line is installed from the fill buffer on a cacheable GO
+  function automatic logic trk_fills_ram(trk_kind_e kind);
+    return kind inside {TrkRdShared, TrkRdAny, TrkRdOwn};
+  endfunction
+
+  function automatic logic go_is_cacheable(go_state_e state);
+    return state inside {GoS, GoE, GoM};
+  endfunction
+
+  function automatic mesi_e go_to_mesi(go_state_e state);
+    case (state)
+      GoS:        return MesiS;
+      GoE:        return MesiE;
+      GoM:        return MesiM;
+      GoI, GoErr: return MesiI;
+      default:    return MesiI;
+    endcase
+  endfunction
+
+  // GO states a request accepts (RdCurr takes no GO)
+  function automatic logic go_allowed(trk_kind_e kind, go_state_e state);
+    logic failed;
+    failed = state inside {GoI, GoErr};
+    case (kind)
+      TrkRdShared: return failed || state == GoS;
+      TrkRdAny: return failed || go_is_cacheable(state);
+      TrkRdOwn, TrkRdOwnNoData: return failed || state inside {GoE, GoM};
+      TrkRdCurr: return 1'b0;
+      TrkItoMWr, TrkWrCur, TrkWrInv, TrkClFlush, TrkCacheFlush: return failed;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Reads whose disallowed GO is delivered as GO-I
+  function automatic logic go_demotes(trk_kind_e kind);
+    return kind inside {TrkRdShared, TrkRdAny, TrkRdOwn, TrkRdOwnNoData};
+  endfunction
+
+  // Everything the tracker waits for has arrived
+  function automatic logic trk_complete(trk_kind_e kind, logic go_seen, go_state_e go_state,
+                                        logic data_seen, logic pull_done);
+    case (kind)
+      TrkRdCurr:                                 return data_seen;
+      TrkRdShared, TrkRdAny, TrkRdOwn:           return go_seen && data_seen;
+      TrkItoMWr, TrkWrCur, TrkWrInv:             return go_seen && (pull_done || go_state == GoErr);
+      TrkRdOwnNoData, TrkClFlush, TrkCacheFlush: return go_seen;
+      default:                                   return 1'b0;
+    endcase
+  endfunction
+
+  // Engine operations that took a partition credit at I
+  function automatic logic op_takes_credit(op_kind_e kind);
+    return kind inside {OpRead, OpWrite, OpAtomic};
+  endfunction
+
+endpackage
