@@ -1,0 +1,10 @@
+rtl/dh_pkg.sv
+rtl/dh_evict_offer.sv
+rtl/dh_evict_cam.sv
+rtl/dh_evict_table.sv
+rtl/dh_evict_pull.sv
+rtl/dh_evict_dout.sv
+rtl/dh_evict.sv
+rtl/dh_evict_chk.sv
+dv/unit/evict/lint.vlt
+dv/unit/evict/tb_evict.sv

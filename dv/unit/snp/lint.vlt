@@ -1,0 +1,5 @@
+`verilator_config
+// The shared package defines parameters for every unit; a unit test elaborates only a few.
+lint_off -rule UNUSEDPARAM -file "*rtl/dh_pkg.sv"
+// The testbench reads only the message fields it checks.
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/snp/*"

@@ -1,0 +1,322 @@
+// -----------------------------------------------------------------------------
+// dh_evict.sv : eviction buffer, write-pull slots and D2H Data
+// -----------------------------------------------------------------------------
+module dh_evict
+  import dh_pkg::*;
+#(
+  parameter int unsigned NumPartitions = DefaultPartitions
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // tag pipeline
+  output evict_lookup_t evict_tag_lookup_t2 [NumBanks],
+  output evict_offer_t  evict_tag_offer     [NumBanks],
+  output pull_offer_t   evict_tag_pull_offer[NumBanks],
+  input  pipe_op_t      arb_tag_op_i        [NumBanks],
+  input  evict_alloc_t  tag_evict_alloc_t2  [NumBanks],
+  input  evict_snoop_t  tag_evict_snoop_t2  [NumBanks],
+  input  trk_alloc_t    tag_mshr_alloc_t2   [NumBanks],
+
+  // data pipeline
+  input evict_line_t data_evict_line_d4[NumBanks],
+  input line_data_t  data_evict_data_d4[NumBanks],
+  input line_strb_t  data_evict_strb_d4[NumBanks],
+
+  // D2H Req
+  output logic     evict_d2h_req_valid,
+  output d2h_req_t evict_d2h_req,
+  input  logic     d2h_evict_req_ready,
+
+  // host responses and trackers
+  input  evict_rsp_t    h2drx_evict_rsp,
+  output evict_status_t evict_h2drx_status    [NumEvictEntries],
+  output pull_done_t    evict_mshr_pull_done,
+  input  pull_done_t    mshr_evict_pull_cancel,
+
+  // D2H Data
+  output logic      d2h_data_valid,
+  output d2h_data_t d2h_data,
+  input  logic      d2h_data_credit_return,
+
+  // releases and status
+  output evict_release_t evict_rel,
+  output logic           evict_csr_empty,
+  output logic           evict_csr_drop,
+  input  part_cfg_t      csr_evict_part_cfg[NumPartitions]
+);
+
+  localparam int unsigned EvictReserveWidth = 5;
+  localparam int unsigned PullReserveWidth = 6;
+
+  // ===========================================================================
+  // Write-back entries
+  // ===========================================================================
+  logic           entry_live        [NumEvictEntries];
+  line_addr_t     entry_addr        [NumEvictEntries];
+  logic           entry_go_seen     [NumEvictEntries];
+  mesi_e          entry_state       [NumEvictEntries];
+  logic           entry_fwd_done    [NumEvictEntries];
+  part_idx_t      entry_part        [NumEvictEntries];
+  logic           entry_release_now [NumEvictEntries];
+  logic           entry_fwd_req     [NumEvictEntries];
+  host_id_t       entry_fwd_uqid    [NumEvictEntries];
+  logic           entry_wb_req      [NumEvictEntries];
+  host_id_t       entry_wb_uqid     [NumEvictEntries];
+  logic           entry_stale       [NumEvictEntries];
+  line_data_t     entry_line        [NumEvictEntries];
+  logic           dout_fwd_grant;
+  evict_idx_t     dout_fwd_idx;
+  logic           dout_wb_grant;
+  evict_idx_t     dout_wb_idx;
+  evict_release_t table_release_now;
+  logic           table_drop_now;
+
+  dh_evict_table u_table (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .tag_evict_alloc_t2 (tag_evict_alloc_t2),
+    .tag_evict_snoop_t2 (tag_evict_snoop_t2),
+    .data_evict_line_d4 (data_evict_line_d4),
+    .data_evict_data_d4 (data_evict_data_d4),
+    .evict_d2h_req_valid(evict_d2h_req_valid),
+    .evict_d2h_req      (evict_d2h_req),
+    .d2h_evict_req_ready(d2h_evict_req_ready),
+    .h2drx_evict_rsp    (h2drx_evict_rsp),
+    .evict_h2drx_status (evict_h2drx_status),
+    .entry_live         (entry_live),
+    .entry_addr         (entry_addr),
+    .entry_go_seen      (entry_go_seen),
+    .entry_state        (entry_state),
+    .entry_fwd_done     (entry_fwd_done),
+    .entry_part         (entry_part),
+    .entry_release_now  (entry_release_now),
+    .entry_fwd_req      (entry_fwd_req),
+    .entry_fwd_uqid     (entry_fwd_uqid),
+    .entry_wb_req       (entry_wb_req),
+    .entry_wb_uqid      (entry_wb_uqid),
+    .entry_stale        (entry_stale),
+    .entry_line         (entry_line),
+    .dout_fwd_grant     (dout_fwd_grant),
+    .dout_fwd_idx       (dout_fwd_idx),
+    .dout_wb_grant      (dout_wb_grant),
+    .dout_wb_idx        (dout_wb_idx),
+    .table_release_now  (table_release_now),
+    .table_drop_now     (table_drop_now)
+  );
+
+  // ===========================================================================
+  // Address search
+  // ===========================================================================
+  logic cam_op_t1[NumBanks];
+  logic cam_op_t2[NumBanks];
+
+  dh_evict_cam u_cam (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .arb_tag_op_i       (arb_tag_op_i),
+    .entry_live         (entry_live),
+    .entry_addr         (entry_addr),
+    .entry_go_seen      (entry_go_seen),
+    .entry_state        (entry_state),
+    .entry_fwd_done     (entry_fwd_done),
+    .tag_evict_alloc_t2 (tag_evict_alloc_t2),
+    .evict_tag_lookup_t2(evict_tag_lookup_t2),
+    .cam_op_t1          (cam_op_t1),
+    .cam_op_t2          (cam_op_t2)
+  );
+
+  // ===========================================================================
+  // Write-pull slots
+  // ===========================================================================
+  logic       slot_busy       [NumPullSlots];
+  part_idx_t  slot_part       [NumPullSlots];
+  logic       slot_free_now   [NumPullSlots];
+  logic       slot_send_req   [NumPullSlots];
+  host_id_t   slot_uqid       [NumPullSlots];
+  line_data_t slot_line       [NumPullSlots];
+  line_strb_t slot_strb       [NumPullSlots];
+  logic       dout_slot_grant;
+  pull_idx_t  dout_slot_idx;
+
+  dh_evict_pull u_pull (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
+    .data_evict_line_d4    (data_evict_line_d4),
+    .data_evict_data_d4    (data_evict_data_d4),
+    .data_evict_strb_d4    (data_evict_strb_d4),
+    .h2drx_evict_rsp       (h2drx_evict_rsp),
+    .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
+    .evict_mshr_pull_done  (evict_mshr_pull_done),
+    .slot_busy             (slot_busy),
+    .slot_part             (slot_part),
+    .slot_free_now         (slot_free_now),
+    .slot_send_req         (slot_send_req),
+    .slot_uqid             (slot_uqid),
+    .slot_line             (slot_line),
+    .slot_strb             (slot_strb),
+    .dout_slot_grant       (dout_slot_grant),
+    .dout_slot_idx         (dout_slot_idx)
+  );
+
+  // ===========================================================================
+  // Offers
+  // ===========================================================================
+  logic      [  NumEvictEntries-1:0] entry_busy_vec;
+  logic      [  NumEvictEntries-1:0] entry_free_vec;
+  logic      [     NumPullSlots-1:0] slot_busy_vec;
+  logic      [     NumPullSlots-1:0] slot_free_vec;
+  logic      [EvictReserveWidth-1:0] evict_reserve    [NumPartitions];
+  logic      [ PullReserveWidth-1:0] pull_reserve     [NumPartitions];
+  logic                              evict_alloc_valid[     NumBanks];
+  part_idx_t                         evict_alloc_part [     NumBanks];
+  logic                              pull_alloc_valid [     NumBanks];
+  part_idx_t                         pull_alloc_part  [     NumBanks];
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEvictEntries; e++) begin
+      entry_busy_vec[e] = entry_live[e];
+      entry_free_vec[e] = entry_release_now[e];
+    end
+    for (int unsigned s = 0; s < NumPullSlots; s++) begin
+      slot_busy_vec[s] = slot_busy[s];
+      slot_free_vec[s] = slot_free_now[s];
+    end
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      evict_reserve[p] = csr_evict_part_cfg[p].evict_reserve;
+      pull_reserve[p]  = csr_evict_part_cfg[p].pull_reserve;
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      evict_alloc_valid[b] = tag_evict_alloc_t2[b].valid;
+      evict_alloc_part[b]  = tag_evict_alloc_t2[b].part;
+      pull_alloc_valid[b]  = tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].pull_valid;
+      pull_alloc_part[b]   = tag_mshr_alloc_t2[b].part;
+    end
+  end
+
+  logic                           evict_offer_valid  [NumBanks];
+  evict_idx_t                     evict_offer_idx    [NumBanks];
+  logic       [MaxPartitions-1:0] evict_offer_part_ok[NumBanks];
+  logic                           evict_refused_now;
+  logic                           pull_offer_valid   [NumBanks];
+  pull_idx_t                      pull_offer_idx     [NumBanks];
+  logic       [MaxPartitions-1:0] pull_offer_part_ok [NumBanks];
+  logic                           pull_refused_now;
+
+  dh_evict_offer #(
+    .NumSlots     (NumEvictEntries),
+    .NumPartitions(NumPartitions),
+    .ReserveWidth (EvictReserveWidth)
+  ) u_evict_offer (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slot_busy        (entry_busy_vec),
+    .slot_free_now    (entry_free_vec),
+    .slot_part        (entry_part),
+    .part_reserve     (evict_reserve),
+    .alloc_valid      (evict_alloc_valid),
+    .alloc_part       (evict_alloc_part),
+    .bank_op_t1       (cam_op_t1),
+    .bank_op_t2       (cam_op_t2),
+    .offer_valid      (evict_offer_valid),
+    .offer_idx        (evict_offer_idx),
+    .offer_part_ok    (evict_offer_part_ok),
+    .offer_refused_now(evict_refused_now)
+  );
+
+  dh_evict_offer #(
+    .NumSlots     (NumPullSlots),
+    .NumPartitions(NumPartitions),
+    .ReserveWidth (PullReserveWidth)
+  ) u_pull_offer (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slot_busy        (slot_busy_vec),
+    .slot_free_now    (slot_free_vec),
+    .slot_part        (slot_part),
+    .part_reserve     (pull_reserve),
+    .alloc_valid      (pull_alloc_valid),
+    .alloc_part       (pull_alloc_part),
+    .bank_op_t1       (cam_op_t1),
+    .bank_op_t2       (cam_op_t2),
+    .offer_valid      (pull_offer_valid),
+    .offer_idx        (pull_offer_idx),
+    .offer_part_ok    (pull_offer_part_ok),
+    .offer_refused_now(pull_refused_now)
+  );
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      evict_tag_offer[b].valid        = evict_offer_valid[b];
+      evict_tag_offer[b].evict        = evict_offer_idx[b];
+      evict_tag_offer[b].part_ok      = evict_offer_part_ok[b];
+      evict_tag_pull_offer[b].valid   = pull_offer_valid[b];
+      evict_tag_pull_offer[b].pull    = pull_offer_idx[b];
+      evict_tag_pull_offer[b].part_ok = pull_offer_part_ok[b];
+    end
+  end
+
+  // ===========================================================================
+  // D2H Data
+  // ===========================================================================
+  logic dout_snoop_queue_empty;
+
+  dh_evict_dout u_dout (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .data_evict_line_d4    (data_evict_line_d4),
+    .data_evict_data_d4    (data_evict_data_d4),
+    .entry_fwd_req         (entry_fwd_req),
+    .entry_fwd_uqid        (entry_fwd_uqid),
+    .entry_wb_req          (entry_wb_req),
+    .entry_wb_uqid         (entry_wb_uqid),
+    .entry_stale           (entry_stale),
+    .entry_line            (entry_line),
+    .dout_fwd_grant        (dout_fwd_grant),
+    .dout_fwd_idx          (dout_fwd_idx),
+    .dout_wb_grant         (dout_wb_grant),
+    .dout_wb_idx           (dout_wb_idx),
+    .slot_send_req         (slot_send_req),
+    .slot_uqid             (slot_uqid),
+    .slot_line             (slot_line),
+    .slot_strb             (slot_strb),
+    .dout_slot_grant       (dout_slot_grant),
+    .dout_slot_idx         (dout_slot_idx),
+    .d2h_data_valid        (d2h_data_valid),
+    .d2h_data              (d2h_data),
+    .d2h_data_credit_return(d2h_data_credit_return),
+    .dout_snoop_queue_empty(dout_snoop_queue_empty)
+  );
+
+  // ===========================================================================
+  // Release, wake-up and status
+  // ===========================================================================
+  // Besides entry releases, evict_rel pulses with no entry freed when a
+  // write-pull slot frees or a bank was refused only by its rank, so that an
+  // op parked for an eviction or pull credit always gets a wake-up.
+  evict_release_t rel_q;
+  logic           empty_q;
+  logic           drop_q;
+  logic           wake_now;
+
+  assign wake_now = evict_refused_now || pull_refused_now || (slot_free_vec != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_q   <= '0;
+      empty_q <= 1'b1;
+      drop_q  <= 1'b0;
+    end else begin
+      rel_q.valid <= table_release_now.valid || wake_now;
+      rel_q.evict <= table_release_now.evict;
+      empty_q     <= entry_busy_vec == '0 && slot_busy_vec == '0 && dout_snoop_queue_empty;
+      drop_q      <= table_drop_now;
+    end
+  end
+
+  assign evict_rel       = rel_q;
+  assign evict_csr_empty = empty_q;
+  assign evict_csr_drop  = drop_q;
+
+endmodule

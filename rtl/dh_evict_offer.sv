@@ -1,0 +1,240 @@
+// -----------------------------------------------------------------------------
+// dh_evict_offer.sv : per-bank free slot offers with partition quotas
+// -----------------------------------------------------------------------------
+module dh_evict_offer
+  import dh_pkg::*;
+#(
+  parameter  int unsigned NumSlots      = NumEvictEntries,
+  parameter  int unsigned NumPartitions = DefaultPartitions,
+  parameter  int unsigned ReserveWidth  = 5,
+  localparam int unsigned IdxWidth      = $clog2(NumSlots)
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // occupancy
+  input logic      [    NumSlots-1:0] slot_busy,
+  input logic      [    NumSlots-1:0] slot_free_now,
+  input part_idx_t                    slot_part    [     NumSlots],
+  input logic      [ReserveWidth-1:0] part_reserve [NumPartitions],
+
+  // allocations decided at T2 this cycle
+  input logic      alloc_valid[NumBanks],
+  input part_idx_t alloc_part [NumBanks],
+
+  // lookup-lane occupancy
+  input logic bank_op_t1[NumBanks],
+  input logic bank_op_t2[NumBanks],
+
+  // offers
+  output logic                     offer_valid      [NumBanks],
+  output logic [     IdxWidth-1:0] offer_idx        [NumBanks],
+  output logic [MaxPartitions-1:0] offer_part_ok    [NumBanks],
+  output logic                     offer_refused_now
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int unsigned CountWidth = IdxWidth + 2;
+  localparam int unsigned RankWidth = BankWidth + 1;
+
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [NumSlots-1:0] slot_vec_t;
+  typedef logic [IdxWidth-1:0] slot_idx_t;
+
+  // ===========================================================================
+  // Headroom before this cycle's allocations
+  // ===========================================================================
+  slot_vec_t busy_after_free;
+  count_t    used            [NumPartitions];
+  count_t    reserved        [NumPartitions];
+  count_t    over            [NumPartitions];
+  count_t    reserve_sum;
+  count_t    over_sum;
+  count_t    shared_total;
+  count_t    shared_free;
+
+  assign busy_after_free = slot_busy & ~slot_free_now;
+
+  always_comb begin
+    reserve_sum = '0;
+    over_sum    = '0;
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      count_t reserve;
+      reserve = count_t'(part_reserve[p]);
+      used[p] = '0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        used[p] += count_t'(busy_after_free[s] && slot_part[s] == part_idx_t'(p));
+      end
+      reserved[p] = reserve > used[p] ? reserve - used[p] : '0;
+      over[p]     = used[p] > reserve ? used[p] - reserve : '0;
+      reserve_sum += reserve;
+      over_sum += over[p];
+    end
+    shared_total = count_t'(NumSlots) > reserve_sum ? count_t'(NumSlots) - reserve_sum : '0;
+    shared_free  = shared_total > over_sum ? shared_total - over_sum : '0;
+  end
+
+  // ===========================================================================
+  // Headroom after this cycle's allocations
+  // ===========================================================================
+  // Allocations arrive late in the cycle, so only small counts follow them.
+  count_t alloc_count[NumPartitions];
+  count_t spill_sum;
+  count_t headroom   [NumPartitions];
+
+  always_comb begin
+    spill_sum = '0;
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      alloc_count[p] = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        alloc_count[p] += count_t'(alloc_valid[b] && alloc_part[b] == part_idx_t'(p));
+      end
+      spill_sum += alloc_count[p] > reserved[p] ? alloc_count[p] - reserved[p] : '0;
+    end
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      count_t own;
+      count_t shared_left;
+      own         = reserved[p] > alloc_count[p] ? reserved[p] - alloc_count[p] : '0;
+      shared_left = shared_free > spill_sum ? shared_free - spill_sum : '0;
+      headroom[p] = own + shared_left;
+    end
+  end
+
+  // ===========================================================================
+  // Bank ranks
+  // ===========================================================================
+  // Banks with an op reaching T2 next cycle are ranked from a rotating start.
+  // A bank of rank r is allowed a partition only if r banks ranked ahead of it
+  // could not use up that partition's headroom in the same cycle.
+  logic [BankWidth-1:0] rotate_q;
+  logic [RankWidth-1:0] rank     [NumBanks];
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      logic [BankWidth-1:0] position;
+      position = BankWidth'(b) - rotate_q;
+      rank[b]  = '0;
+      for (int unsigned k = 0; k < NumBanks; k++) begin
+        logic [BankWidth-1:0] other;
+        other = BankWidth'(k) - rotate_q;
+        rank[b] += RankWidth'(bank_op_t1[k] && other < position);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Slot choice
+  // ===========================================================================
+  // A bank keeps its offer until it allocates; others take distinct free
+  // slots, which makes the choice independent of the late allocation signals.
+  slot_vec_t                     offered_vec;
+  slot_vec_t                     pool;
+  logic                          candidate_valid[NumBanks];
+  logic      [     IdxWidth-1:0] candidate_idx  [NumBanks];
+  logic                          need           [NumBanks];
+  logic      [    RankWidth-1:0] need_rank      [NumBanks];
+  logic                          offer_valid_q  [NumBanks];
+  logic      [     IdxWidth-1:0] offer_idx_q    [NumBanks];
+  logic      [MaxPartitions-1:0] offer_ok_q     [NumBanks];
+  logic                          limited_q      [NumBanks];
+
+  always_comb begin
+    slot_vec_t remaining;
+    offered_vec = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (offer_valid_q[b]) begin
+        offered_vec[offer_idx_q[b]] = 1'b1;
+      end
+    end
+    pool      = (~slot_busy | slot_free_now) & ~offered_vec;
+    remaining = pool;
+    for (int unsigned c = 0; c < NumBanks; c++) begin
+      candidate_valid[c] = remaining != '0;
+      candidate_idx[c]   = '0;
+      for (int s = int'(NumSlots) - 1; s >= 0; s--) begin
+        if (remaining[s]) begin
+          candidate_idx[c] = slot_idx_t'(s);
+        end
+      end
+      if (candidate_valid[c]) begin
+        remaining[candidate_idx[c]] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [RankWidth-1:0] needed;
+    needed = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      need[b]      = !offer_valid_q[b] || alloc_valid[b];
+      need_rank[b] = needed;
+      needed += RankWidth'(need[b]);
+    end
+  end
+
+  // ===========================================================================
+  // Next offers
+  // ===========================================================================
+  logic                     next_valid  [NumBanks];
+  logic [     IdxWidth-1:0] next_idx    [NumBanks];
+  logic [MaxPartitions-1:0] next_ok     [NumBanks];
+  logic                     next_limited[NumBanks];
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (need[b]) begin
+        next_valid[b] = candidate_valid[need_rank[b][BankWidth-1:0]];
+        next_idx[b]   = candidate_idx[need_rank[b][BankWidth-1:0]];
+      end else begin
+        next_valid[b] = 1'b1;
+        next_idx[b]   = offer_idx_q[b];
+      end
+
+      next_ok[b]      = '0;
+      next_limited[b] = 1'b0;
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        next_ok[b][p] = next_valid[b] && headroom[p] > count_t'(rank[b]);
+        next_limited[b] |= next_valid[b] && headroom[p] != '0 && headroom[p] <= count_t'(rank[b]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_q <= '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        offer_valid_q[b] <= 1'b0;
+        offer_idx_q[b]   <= '0;
+        offer_ok_q[b]    <= '0;
+        limited_q[b]     <= 1'b0;
+      end
+    end else begin
+      rotate_q <= rotate_q + 1'b1;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        offer_valid_q[b] <= next_valid[b];
+        offer_idx_q[b]   <= next_idx[b];
+        offer_ok_q[b]    <= next_ok[b];
+        limited_q[b]     <= next_limited[b];
+      end
+    end
+  end
+
+  assign offer_valid   = offer_valid_q;
+  assign offer_idx     = offer_idx_q;
+  assign offer_part_ok = offer_ok_q;
+
+  // ===========================================================================
+  // Refusal by rank
+  // ===========================================================================
+  // A bank held back only for the banks ranked ahead, whose op then did not
+  // allocate, may have parked with headroom left; the owner sends a wake-up.
+  always_comb begin
+    offer_refused_now = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      offer_refused_now |= bank_op_t2[b] && limited_q[b] && !alloc_valid[b];
+    end
+  end
+
+endmodule
