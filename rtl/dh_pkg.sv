@@ -51,7 +51,6 @@ package dh_pkg;
   localparam int unsigned MaxPartitions    = 8;
   localparam int unsigned PartIdxWidth     = 3;
   localparam int unsigned MaxSetWidth      = 7;
-  localparam int unsigned MaxTagWidth      = LineAddrWidth - BankWidth - 4;
 
   localparam int unsigned DefaultPorts       = 8;
   localparam int unsigned DefaultTrackers    = 128;
