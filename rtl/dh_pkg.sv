@@ -3,6 +3,10 @@
 // -----------------------------------------------------------------------------
 package dh_pkg;
 
+  // Every unit reads only some of the shared constants, so a unit build sees
+  // the rest unused
+  /* verilator lint_off UNUSEDPARAM */
+
   // ===========================================================================
   // Fixed sizes
   // ===========================================================================
@@ -647,5 +651,7 @@ package dh_pkg;
     FlushPartition = 2'd2,
     FlushAll       = 2'd3
   } flush_cmd_e;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
