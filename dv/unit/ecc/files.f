@@ -1,0 +1,4 @@
+rtl/dh_data_ecc_pkg.sv
+rtl/dh_ecc_enc.sv
+rtl/dh_ecc_dec.sv
+dv/unit/ecc/tb_ecc.sv
