@@ -1,0 +1,61 @@
+# -----------------------------------------------------------------------------
+# synth.tcl : ASAP7 mapping of the default build, cell count and area
+# -----------------------------------------------------------------------------
+yosys -import
+
+set root    [file normalize [file join [file dirname [info script]] ..]]
+set build   [file join $root [expr {[info exists ::env(BUILD)] ? $::env(BUILD) : "build"}] synth]
+set top     [expr {[info exists ::env(DH_SYNTH_TOP)] ? $::env(DH_SYNTH_TOP) : "dh_top"}]
+set period  1739
+set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
+
+# =============================================================================
+# Libraries (slow corner, RVT)
+# =============================================================================
+file mkdir $build
+set cell_libs {}
+foreach name {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
+              SIMPLE_RVT_SS_nldm_211120} {
+  set lib [file join $build asap7sc7p5t_$name.lib]
+  exec gzip -dc [file join $lib_dir asap7sc7p5t_$name.lib.gz] > $lib
+  lappend cell_libs $lib
+}
+set seq_lib [file join $lib_dir asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib]
+lappend cell_libs $seq_lib
+
+set macro_libs {}
+foreach name {fakeram7_256x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64} {
+  lappend macro_libs [file join $lib_dir $name.lib]
+}
+
+foreach lib [concat $cell_libs $macro_libs] {
+  read_liberty -lib $lib
+}
+
+# =============================================================================
+# Design
+# =============================================================================
+cd $root
+read_slang -D SYNTHESIS -D DH_ASAP7_MACROS --ignore-assertions --top $top -f rtl/dh_top.f
+hierarchy -check -top $top
+synth -top $top -flatten
+
+# =============================================================================
+# Mapping
+# =============================================================================
+dfflibmap -liberty $seq_lib
+set abc_args {}
+foreach lib $cell_libs {
+  lappend abc_args -liberty $lib
+}
+abc {*}$abc_args -D $period
+opt_clean -purge
+
+# =============================================================================
+# Reports
+# =============================================================================
+set stat_args {}
+foreach lib [concat $cell_libs $macro_libs] {
+  lappend stat_args -liberty $lib
+}
+tee -o [file join $build stat.txt] stat {*}$stat_args
