@@ -1,0 +1,259 @@
+// -----------------------------------------------------------------------------
+// dh_port_chk.sv : engine port assertions, bound to dh_port
+// -----------------------------------------------------------------------------
+// The checker samples whole structures of which only some fields are checked
+/* verilator lint_off UNUSEDSIGNAL */
+// Reset is sampled by the assertions as well as used to disable them
+/* verilator lint_off SYNCASYNCNET */
+module dh_port_chk
+  import dh_pkg::*;
+  import dh_port_pkg::*;
+#(
+    parameter int unsigned PortIndex = 0
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             eng_awready,
+    input logic                             eng_wready,
+    input axi_w_t                           eng_w,
+    input logic                             eng_bvalid,
+    input logic                             eng_bready,
+    input axi_b_t                           eng_b,
+    input logic                             eng_arready,
+    input logic                             eng_rvalid,
+    input logic                             eng_rready,
+    input axi_r_t                           eng_r,
+    input logic                             port_arb_req_valid,
+    input port_req_t                        port_arb_req,
+    input line_data_t                       port_arb_req_wdata,
+    input line_strb_t                       port_arb_req_wstrb,
+    input logic                             arb_port_req_ready,
+    input outcome_t                         tag_outcome_t3     [       NumBanks],
+    input port_cpl_t                        data_port_cpl_d4   [       NumBanks],
+    input port_cpl_t                        mshr_port_cpl,
+    input logic                             port_mshr_cpl_ready,
+    // outstanding table
+    input entry_t                           ent                [PortOutstanding],
+    input entry_vec_t                       ent_older          [PortOutstanding],
+    input entry_vec_t                       line_busy_vec,
+    input entry_vec_t                       r_live_vec,
+    input entry_vec_t                       b_live_vec,
+    input logic       [PortReturnSlots-1:0] slot_free,
+    input logic                             rd_alloc_valid,
+    input logic                             wr_alloc_valid,
+    input port_slot_t                       wr_idx,
+    input logic                             r_start_valid,
+    input port_slot_t                       r_start_idx,
+    input logic                             b_start_valid,
+    input port_slot_t                       b_start_idx,
+    input logic                             w_handshake,
+    input logic                             w_burst_end
+);
+
+  localparam port_idx_t PortId = port_idx_t'(PortIndex);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !eng_arready && !eng_awready && !eng_wready)
+  else $error("transfer accepted during reset");
+
+  // ===========================================================================
+  // AXI handshakes
+  // ===========================================================================
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_rvalid && !eng_rready |=> eng_rvalid && $stable(
+      eng_r
+  ))
+  else $error("R changed while stalled");
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_bvalid && !eng_bready |=> eng_bvalid && $stable(
+      eng_b
+  ))
+  else $error("B changed while stalled");
+
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) w_handshake |-> (eng_w.last == w_burst_end))
+  else $error("WLAST does not match AWLEN");
+
+  // A held request may only give way to a replay
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_arb_req_valid && !arb_port_req_ready |=>
+      port_arb_req_valid && ($stable(
+      port_arb_req
+  ) || port_arb_req.replay))
+  else $error("line request changed while held");
+
+  a_req_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_arb_req_valid && !arb_port_req_ready |=>
+      ($stable(
+      port_arb_req_wdata
+  ) && $stable(
+      port_arb_req_wstrb
+  )) || port_arb_req.replay)
+  else $error("line request data changed while held");
+
+  // ===========================================================================
+  // Outstanding table
+  // ===========================================================================
+  logic                       free_any;
+  logic                       free_two;
+  int unsigned                held_slots;
+  int unsigned                free_slots;
+  logic                       line_twice;
+  logic                       r_out_of_order;
+  logic                       b_out_of_order;
+  logic                       outcome_stray;
+  logic                       data_stray;
+  logic        [NumBanks-1:0] data_mine;
+
+  always_comb begin
+    free_any       = 1'b0;
+    held_slots     = 0;
+    free_slots     = 0;
+    line_twice     = 1'b0;
+    r_out_of_order = 1'b0;
+    b_out_of_order = 1'b0;
+    for (int unsigned e = 0; e < PortOutstanding; e++) begin
+      free_any |= (ent[e].state == EntIdle);
+      if (ent[e].has_slot) begin
+        held_slots++;
+      end
+      for (int unsigned j = e + 1; j < PortOutstanding; j++) begin
+        line_twice |= line_busy_vec[e] && line_busy_vec[j] && (ent[e].addr == ent[j].addr) &&
+                      !ent[e].line_wait && !ent[j].line_wait;
+      end
+      r_out_of_order |= r_start_valid && r_live_vec[e] && ent_older[r_start_idx][e] &&
+                        (ent[e].seg.id == ent[r_start_idx].seg.id);
+      b_out_of_order |= b_start_valid && b_live_vec[e] && ent_older[b_start_idx][e] &&
+                        (ent[e].seg.id == ent[b_start_idx].seg.id);
+    end
+    for (int unsigned s = 0; s < PortReturnSlots; s++) begin
+      if (slot_free[s]) begin
+        free_slots++;
+      end
+    end
+    free_two = 1'b0;
+    for (int unsigned e = 0; e < PortOutstanding; e++) begin
+      if ((ent[e].state == EntIdle) && (port_slot_t'(e) != wr_idx)) begin
+        free_two = 1'b1;
+      end
+    end
+    outcome_stray = 1'b0;
+    data_stray    = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      outcome_stray |= tag_outcome_t3[b].valid && (tag_outcome_t3[b].src == SrcPort) &&
+                       (tag_outcome_t3[b].port == PortId) &&
+                       (ent[tag_outcome_t3[b].slot].state != EntIssued);
+      data_mine[b] = data_port_cpl_d4[b].valid && (data_port_cpl_d4[b].port == PortId);
+      data_stray |= data_mine[b] && (ent[data_port_cpl_d4[b].slot].state != EntDone);
+    end
+  end
+
+  a_alloc_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_valid |-> free_any)
+  else $error("read allocated into a full table");
+
+  a_alloc_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_alloc_valid |-> (ent[wr_idx].state == EntIdle) && (!rd_alloc_valid || free_two))
+  else $error("write allocated into a full table");
+
+  a_one_line_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice)
+  else $error("two requests of one line in flight");
+
+  a_present_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_arb_req_valid |-> !ent[port_arb_req.slot].line_wait)
+  else $error("request presented behind an older one of its line");
+
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !r_out_of_order)
+  else $error("R line sent ahead of an older line of its ID");
+
+  a_b_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !b_out_of_order)
+  else $error("B sent ahead of an older write of its ID");
+
+  a_slots_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) held_slots + free_slots == PortReturnSlots)
+  else $error("return slots lost or doubled");
+
+  // ===========================================================================
+  // Pipeline inputs
+  // ===========================================================================
+  a_outcome_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) !outcome_stray)
+  else $error("outcome for a request that is not issued");
+
+  a_one_data_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(data_mine))
+  else $error("two data completions in one cycle");
+
+  a_mshr_cpl_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_port_cpl.valid && (mshr_port_cpl.port == PortId) |->
+      (ent[mshr_port_cpl.slot].state == EntOwned))
+  else $error("tracker completion for a request that is not owned");
+
+  a_write_cpl_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_port_cpl.valid && (mshr_port_cpl.port == PortId) &&
+      !ent[mshr_port_cpl.slot].needs_slot |-> port_mshr_cpl_ready)
+  else $error("tracker completion of a write refused");
+
+  a_data_cpl_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !data_stray)
+  else $error("data completion for a request not waiting for one");
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind dh_port dh_port_chk #(
+    .PortIndex(PortIndex)
+) u_port_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .eng_awready        (eng_awready),
+    .eng_wready         (eng_wready),
+    .eng_w              (eng_w),
+    .eng_bvalid         (eng_bvalid),
+    .eng_bready         (eng_bready),
+    .eng_b              (eng_b),
+    .eng_arready        (eng_arready),
+    .eng_rvalid         (eng_rvalid),
+    .eng_rready         (eng_rready),
+    .eng_r              (eng_r),
+    .port_arb_req_valid (port_arb_req_valid),
+    .port_arb_req       (port_arb_req),
+    .port_arb_req_wdata (port_arb_req_wdata),
+    .port_arb_req_wstrb (port_arb_req_wstrb),
+    .arb_port_req_ready (arb_port_req_ready),
+    .tag_outcome_t3     (tag_outcome_t3),
+    .data_port_cpl_d4   (data_port_cpl_d4),
+    .mshr_port_cpl      (mshr_port_cpl),
+    .port_mshr_cpl_ready(port_mshr_cpl_ready),
+    .ent                (u_table.ent_q),
+    .ent_older          (u_table.older_q),
+    .line_busy_vec      (u_table.line_busy_vec),
+    .r_live_vec         (u_table.r_live_vec),
+    .b_live_vec         (u_table.b_live_vec),
+    .slot_free          (u_table.slot_free_q),
+    .rd_alloc_valid     (rd_alloc_valid),
+    .wr_alloc_valid     (wr_alloc_valid),
+    .wr_idx             (table_wr_idx),
+    .r_start_valid      (r_start.valid),
+    .r_start_idx        (r_start.idx),
+    .b_start_valid      (b_start.valid),
+    .b_start_idx        (u_table.b_idx),
+    .w_handshake        (u_wr.w_handshake),
+    .w_burst_end        (u_wr.burst_end)
+);

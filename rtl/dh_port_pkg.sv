@@ -1,0 +1,235 @@
+// -----------------------------------------------------------------------------
+// dh_port_pkg.sv : engine port entry types and burst helpers
+// -----------------------------------------------------------------------------
+package dh_port_pkg;
+  import dh_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int unsigned RetSlotWidth = $clog2(PortReturnSlots);
+  localparam int unsigned BeatCountWidth = 9;
+  localparam int unsigned LaneWidth = $clog2(AxiStrbWidth);
+  localparam int unsigned MaxAxiSize = LaneWidth;
+  localparam int unsigned RamWidth = LineWidth + LineBytes;
+  localparam int unsigned PageLineWidth = 6;
+
+  typedef logic [RetSlotWidth-1:0] ret_slot_t;
+  typedef logic [BeatCountWidth-1:0] beat_count_t;
+  typedef logic [LineOffsetWidth-1:0] line_offset_t;
+  typedef logic [AxiStrbWidth-1:0] lane_mask_t;
+  typedef logic [PortOutstanding-1:0] entry_vec_t;
+
+  // ===========================================================================
+  // Entry types
+  // ===========================================================================
+  typedef enum logic [3:0] {
+    EntIdle       = 4'd0,
+    EntFill       = 4'd1,
+    EntWait       = 4'd2,
+    EntPresent    = 4'd3,
+    EntIssued     = 4'd4,
+    EntParkTrk    = 4'd5,
+    EntParkEvict  = 4'd6,
+    EntParkSet    = 4'd7,
+    EntParkCredit = 4'd8,
+    EntOwned      = 4'd9,
+    EntDone       = 4'd10,
+    EntComplete   = 4'd11
+  } ent_state_e;
+
+  // R beats of one line segment
+  typedef struct packed {
+    axi_id_t      id;
+    line_offset_t offset;
+    logic [2:0]   size;
+    line_offset_t wrap_mask;
+    beat_count_t  beats;
+    logic         last;
+  } seg_t;
+
+  // New outstanding table entry
+  typedef struct packed {
+    op_kind_e   kind;
+    logic       line_req;
+    line_addr_t addr;
+    logic       alloc;
+    amo_op_t    amo;
+    logic       uses_r;
+    logic       uses_b;
+    logic       follower;
+    logic       needs_slot;
+    axi_resp_e  resp;
+    seg_t       seg;
+    port_slot_t head_idx;
+  } ent_alloc_t;
+
+  // Outstanding table entry
+  typedef struct packed {
+    ent_state_e state;
+    op_kind_e   kind;
+    logic       line_req;
+    line_addr_t addr;
+    logic       alloc;
+    logic       full;
+    amo_op_t    amo;
+    logic       replay;
+    trk_idx_t   trk;
+    logic       both_groups;
+    logic       uses_r;
+    logic       uses_b;
+    logic       follower;
+    logic       needs_slot;
+    logic       has_slot;
+    ret_slot_t  slot;
+    axi_resp_e  resp;
+    seg_t       seg;
+    port_slot_t head_idx;
+    logic       split_done;
+    port_slot_t line_pred;
+    logic       line_wait;
+    logic       line_tail;
+    port_slot_t r_pred;
+    logic       r_wait;
+    logic       r_tail;
+    logic       r_sent;
+    port_slot_t b_pred;
+    logic       b_wait;
+    logic       b_tail;
+    logic       b_sent;
+    trk_idx_t   park_trk;
+    logic       park_tick;
+  } entry_t;
+
+  // Write segment fully assembled
+  typedef struct packed {
+    logic       valid;
+    port_slot_t idx;
+    port_slot_t head_idx;
+    logic       full;
+    logic       burst_last;
+  } wr_finish_t;
+
+  // Source of the first beat of an R line
+  typedef enum logic [1:0] {
+    RSrcSlot = 2'd0,
+    RSrcData = 2'd1,
+    RSrcMshr = 2'd2,
+    RSrcZero = 2'd3
+  } r_src_e;
+
+  typedef struct packed {
+    logic       valid;
+    port_slot_t idx;
+    ret_slot_t  slot;
+    r_src_e     src;
+    axi_resp_e  resp;
+    seg_t       seg;
+  } r_start_t;
+
+  typedef struct packed {
+    logic      valid;
+    axi_id_t   id;
+    axi_resp_e resp;
+  } b_start_t;
+
+  function automatic axi_resp_e resp_merge(axi_resp_e first, axi_resp_e second);
+    logic [1:0] merged;
+    merged = first | second;
+    return axi_resp_e'(merged);
+  endfunction
+
+  // Burst decode shared by the read and write paths
+  typedef struct packed {
+    logic                     err;
+    logic                     small_wrap;
+    line_offset_t             wrap_mask;
+    logic [PageLineWidth-1:0] line_mask;
+  } burst_info_t;
+
+  // ===========================================================================
+  // Burst helpers
+  // ===========================================================================
+  function automatic line_offset_t align_offset(line_offset_t offset, logic [2:0] size);
+    line_offset_t low_bits;
+    low_bits = (line_offset_t'(1) << size) - line_offset_t'(1);
+    return offset & ~low_bits;
+  endfunction
+
+  // Byte lanes of one beat; container selects the whole size-aligned container
+  function automatic lane_mask_t lane_mask(logic [LaneWidth-1:0] offset, logic [2:0] size,
+                                           logic container);
+    logic         [LaneWidth:0] base;
+    line_offset_t               aligned;
+    logic         [LaneWidth:0] first;
+    logic         [LaneWidth:0] limit;
+    logic         [LaneWidth:0] lane_one;
+    lane_mask_t                 mask;
+    lane_one = 1;
+    aligned = align_offset({1'b0, offset}, size);
+    base    = aligned[LaneWidth:0];
+    first = container ? base : {1'b0, offset};
+    limit = base + (lane_one << size);
+    for (int unsigned lane = 0; lane < AxiStrbWidth; lane++) begin
+      mask[lane] = ((LaneWidth + 1)'(lane) >= first) && ((LaneWidth + 1)'(lane) < limit);
+    end
+    return mask;
+  endfunction
+
+  function automatic beat_count_t beats_to_line_end(line_offset_t offset, logic [2:0] size);
+    logic [LineOffsetWidth:0] remaining;
+    remaining = (LineOffsetWidth + 1)'(LineBytes) - {1'b0, align_offset(offset, size)};
+    return beat_count_t'(remaining) >> size;
+  endfunction
+
+  function automatic line_offset_t next_offset(line_offset_t offset, logic [2:0] size,
+                                               line_offset_t wrap_mask);
+    line_offset_t sum;
+    sum = align_offset(offset, size) + (line_offset_t'(1) << size);
+    return (offset & ~wrap_mask) | (sum & wrap_mask);
+  endfunction
+
+  // Bursts never cross a 4 KiB page, so only the page's line bits advance
+  function automatic line_addr_t next_line(line_addr_t addr, logic [PageLineWidth-1:0] mask);
+    logic [PageLineWidth-1:0] low;
+    logic [PageLineWidth-1:0] line_one;
+    line_one = 1;
+    low      = addr[PageLineWidth-1:0] + line_one;
+    return {addr[LineAddrWidth-1:PageLineWidth], (addr[PageLineWidth-1:0] & ~mask) | (low & mask)};
+  endfunction
+
+  function automatic burst_info_t burst_decode(axi_burst_e burst, logic [7:0] len, logic [2:0] size,
+                                               line_offset_t offset);
+    burst_info_t       info;
+    logic        [3:0] region_log2;
+    logic              len_ok;
+    info.err        = 1'b0;
+    info.small_wrap = 1'b0;
+    info.wrap_mask  = '1;
+    info.line_mask  = '1;
+    len_ok          = 1'b1;
+    case (len)
+      8'd1:  region_log2 = 4'(size) + 4'd1;
+      8'd3:  region_log2 = 4'(size) + 4'd2;
+      8'd7:  region_log2 = 4'(size) + 4'd3;
+      8'd15: region_log2 = 4'(size) + 4'd4;
+      default: begin
+        region_log2 = 4'(size);
+        len_ok      = 1'b0;
+      end
+    endcase
+    if (((burst != AxiBurstIncr) && (burst != AxiBurstWrap)) || (size > 3'(MaxAxiSize))) begin
+      info.err = 1'b1;
+    end else if (burst == AxiBurstWrap) begin
+      info.err = !len_ok || (align_offset(offset, size) != offset);
+      if (region_log2 <= 4'(LineOffsetWidth)) begin
+        info.small_wrap = 1'b1;
+        info.wrap_mask  = line_offset_t'((7'd1 << region_log2) - 7'd1);
+      end else begin
+        info.line_mask = PageLineWidth'((10'd1 << (region_log2 - 4'(LineOffsetWidth))) - 10'd1);
+      end
+    end
+    return info;
+  endfunction
+
+endpackage

@@ -1,0 +1,132 @@
+// -----------------------------------------------------------------------------
+// dh_port_rd.sv : AR burst split into line segments
+// -----------------------------------------------------------------------------
+module dh_port_rd
+  import dh_pkg::*;
+  import dh_port_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       eng_arvalid,
+    // Exclusive reads are served as normal reads, and ARPROT is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axi_ar_t    eng_ar,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       eng_arready,
+    input  logic       table_rd_ok,
+    output logic       rd_alloc_valid,
+    output ent_alloc_t rd_alloc
+);
+
+  // ===========================================================================
+  // Burst in progress
+  // ===========================================================================
+  logic                             busy_q;
+  line_addr_t                       line_q;
+  beat_count_t                      beats_left_q;
+  logic         [              2:0] size_q;
+  logic         [PageLineWidth-1:0] line_mask_q;
+  axi_id_t                          id_q;
+  logic                             alloc_q;
+
+  // ===========================================================================
+  // New burst decode
+  // ===========================================================================
+  burst_info_t                      ar_info;
+  beat_count_t                      ar_beats;
+  beat_count_t                      ar_in_line;
+  beat_count_t                      ar_seg_beats;
+  line_offset_t                     ar_offset;
+  logic                             ar_alloc;
+  logic                             ar_handshake;
+
+  assign ar_offset    = eng_ar.addr[LineOffsetWidth-1:0];
+  assign ar_info      = burst_decode(eng_ar.burst, eng_ar.len, eng_ar.size, ar_offset);
+  assign ar_beats     = beat_count_t'(eng_ar.len) + beat_count_t'(1);
+  assign ar_in_line   = ar_info.small_wrap ? ar_beats : beats_to_line_end(ar_offset, eng_ar.size);
+  assign ar_seg_beats = (ar_in_line < ar_beats) ? ar_in_line : ar_beats;
+  assign ar_alloc     = eng_ar.cache[1] && (eng_ar.cache[3] || eng_ar.cache[2]);
+
+  assign eng_arready  = !busy_q && table_rd_ok;
+  assign ar_handshake = eng_arvalid && eng_arready;
+
+
+  // ===========================================================================
+  // Continuation segment
+  // ===========================================================================
+  beat_count_t cont_in_line;
+  beat_count_t cont_seg_beats;
+
+  assign cont_in_line   = beats_to_line_end('0, size_q);
+  assign cont_seg_beats = (cont_in_line < beats_left_q) ? cont_in_line : beats_left_q;
+
+  // ===========================================================================
+  // Entry request
+  // ===========================================================================
+  always_comb begin
+    rd_alloc               = '0;
+    rd_alloc.kind          = OpRead;
+    rd_alloc.uses_r        = 1'b1;
+    rd_alloc.resp          = AxiRespOkay;
+    rd_alloc.seg.wrap_mask = '1;
+    if (busy_q) begin
+      rd_alloc.line_req   = 1'b1;
+      rd_alloc.needs_slot = 1'b1;
+      rd_alloc.addr       = line_q;
+      rd_alloc.alloc      = alloc_q;
+      rd_alloc.seg.id     = id_q;
+      rd_alloc.seg.size   = size_q;
+      rd_alloc.seg.beats  = cont_seg_beats;
+      rd_alloc.seg.last   = (cont_seg_beats == beats_left_q);
+    end else if (ar_info.err) begin
+      rd_alloc.resp      = AxiRespSlvErr;
+      rd_alloc.seg.id    = eng_ar.id;
+      rd_alloc.seg.size  = 3'(MaxAxiSize);
+      rd_alloc.seg.beats = ar_beats;
+      rd_alloc.seg.last  = 1'b1;
+    end else begin
+      rd_alloc.line_req      = 1'b1;
+      rd_alloc.needs_slot    = 1'b1;
+      rd_alloc.addr          = eng_ar.addr[PaddrWidth-1:LineOffsetWidth];
+      rd_alloc.alloc         = ar_alloc;
+      rd_alloc.seg.id        = eng_ar.id;
+      rd_alloc.seg.offset    = ar_offset;
+      rd_alloc.seg.size      = eng_ar.size;
+      rd_alloc.seg.wrap_mask = ar_info.wrap_mask;
+      rd_alloc.seg.beats     = ar_seg_beats;
+      rd_alloc.seg.last      = (ar_seg_beats == ar_beats);
+    end
+  end
+
+  assign rd_alloc_valid = busy_q ? table_rd_ok : ar_handshake;
+
+  // ===========================================================================
+  // Burst state
+  // ===========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q       <= 1'b0;
+      line_q       <= '0;
+      beats_left_q <= '0;
+      size_q       <= '0;
+      line_mask_q  <= '0;
+      id_q         <= '0;
+      alloc_q      <= 1'b0;
+    end else if (busy_q) begin
+      if (table_rd_ok) begin
+        busy_q       <= (cont_seg_beats != beats_left_q);
+        line_q       <= next_line(line_q, line_mask_q);
+        beats_left_q <= beats_left_q - cont_seg_beats;
+      end
+    end else if (ar_handshake && !ar_info.err && (ar_seg_beats != ar_beats)) begin
+      busy_q       <= 1'b1;
+      line_q       <= next_line(eng_ar.addr[PaddrWidth-1:LineOffsetWidth], ar_info.line_mask);
+      beats_left_q <= ar_beats - ar_seg_beats;
+      size_q       <= eng_ar.size;
+      line_mask_q  <= ar_info.line_mask;
+      id_q         <= eng_ar.id;
+      alloc_q      <= ar_alloc;
+    end
+  end
+
+endmodule
