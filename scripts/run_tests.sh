@@ -55,7 +55,7 @@ run_unit() {
 run_top() {
   local out=$build/top list=dv/tests/list.txt
   mkdir -p "$out"
-  if ! verilator "${vflags[@]}" --top-module tb_top -f rtl/dh_top.f -f dv/tb/files.f \
+  if ! verilator "${vflags[@]}" --top-module tb_top -f rtl/dh_top.f -f rtl/dh_chk.f -f dv/tb/files.f \
        -Mdir "$out" -o sim >"$out/build.log" 2>&1; then
     while read -r name seed _; do
       [ -n "$name" ] && record "$name/$seed" fail "$out/build.log"

@@ -18,6 +18,8 @@ export SDC_FILE           = $(DH_ROOT)/syn/constraint.sdc
 # Synthesis
 # =============================================================================
 export SYNTH_HDL_FRONTEND = slang
+# dh_port_table nests its per-entry loops past the default unroll limit of 4000
+export SYNTH_SLANG_ARGS   = --unroll-limit=100000
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 

@@ -1,7 +1,8 @@
 # -----------------------------------------------------------------------------
 # elab.ys : whole-design elaboration and structural checks
 # -----------------------------------------------------------------------------
-read_slang -f rtl/dh_top.f --top dh_top
+# dh_port_table nests its per-entry loops past the default unroll limit of 4000
+read_slang -f rtl/dh_top.f --top dh_top --unroll-limit=100000
 hierarchy -check -top dh_top
 proc
 opt_clean

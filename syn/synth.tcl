@@ -36,7 +36,8 @@ foreach lib [concat $cell_libs $macro_libs] {
 # Design
 # =============================================================================
 cd $root
-read_slang -D SYNTHESIS -D DH_ASAP7_MACROS --ignore-assertions --top $top -f rtl/dh_top.f
+# dh_port_table nests its per-entry loops past the default unroll limit of 4000
+read_slang --unroll-limit=100000 -D SYNTHESIS -D DH_ASAP7_MACROS --ignore-assertions --top $top -f rtl/dh_top.f
 hierarchy -check -top $top
 synth -top $top -flatten
 

@@ -1,0 +1,65 @@
+# -----------------------------------------------------------------------------
+# Makefile : lint, test, elab and sign-off targets
+# -----------------------------------------------------------------------------
+SHELL      := /bin/bash
+BUILD      ?= build
+TOP_F      := rtl/dh_top.f
+CHK_F      := rtl/dh_chk.f
+JOBS       ?= $(shell nproc)
+VFLAGS     := --timing --assert -Wall --x-initial unique --x-assign unique \
+              -O2 --output-split 20000 -j $(JOBS)
+UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
+
+.PHONY: all lint test elab model unit top synth pnr mutants clean
+
+all: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+lint:
+	verilator --lint-only -Wall --top-module dh_top -f $(TOP_F) -f $(CHK_F)
+	slang --top dh_top -f $(TOP_F) -f $(CHK_F) -Weverything --color-diagnostics=false -q
+
+# =============================================================================
+# Tests
+# =============================================================================
+unit:
+	scripts/run_tests.sh unit $(UNIT)
+
+top:
+	scripts/run_tests.sh top $(TEST)
+
+test:
+	scripts/run_tests.sh all
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# =============================================================================
+# Protocol models (outside CI)
+# =============================================================================
+model:
+	dv/model/run.sh $(BUILD)/model
+
+# =============================================================================
+# Synthesis and layout (outside CI)
+# =============================================================================
+synth:
+	mkdir -p $(BUILD)/synth
+	TMPDIR=/tmp yosys -l $(BUILD)/synth/yosys.log -s syn/synth.ys
+
+pnr:
+	mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS)
+
+mutants:
+	scripts/mutants.sh run
+
+clean:
+	rm -rf $(BUILD)

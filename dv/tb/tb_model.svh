@@ -1,0 +1,784 @@
+// -----------------------------------------------------------------------------
+// tb_model.svh : transaction-level reference model and scoreboard
+// -----------------------------------------------------------------------------
+
+// =============================================================================
+// Value history of one line
+// =============================================================================
+// Every byte keeps the values a reader may still see. A value stays legal for
+// a read window [ts, te] when it was written no later than te and was not yet
+// superseded at ts.
+typedef struct packed {
+  logic [7:0] val;
+  longint     start;
+  longint     fin;
+  longint     dropped;
+  int         wid;
+} cand_t;
+
+class line_hist;
+  cand_t byte_hist[LineBytesTb][$];
+endclass
+
+class write_rec;
+  int         wid;
+  line_addr_t line;
+  line_t      data;
+  mask_t      mask;
+  longint     start;
+endclass
+
+// In-flight engine access to one line
+class eng_access;
+  int     port;
+  bit     is_write;
+  bit     is_atomic;
+  bit     alloc;
+  bit     full;
+  longint t_begin;
+endclass
+
+// Device view of one line at the pins
+class dev_line;
+  mesi_e  state;
+  bit     dirty;
+  bit     maybe_dirty;
+  longint last_fill;
+  bit     ev_live;
+  mesi_e  ev_state;
+  bit     ev_go;
+  bit     ev_fwd;
+  bit     ev_inv;
+  longint ev_time;
+  int     req_live;
+  bit     snooped;
+  mesi_e  snooped_prior;
+  bit     snooped_fwd;
+  bit     snooped_inv;
+  mesi_e  snooped_final;
+  function new();
+    state     = MesiI;
+    last_fill = -1000;
+  endfunction
+endclass
+
+// D2H request at the pins, until its responses are complete
+class pin_req;
+  d2h_req_t req;
+  longint   time_sent;
+  bit       go_seen;
+  go_state_e go_state;
+  bit       data_seen;
+  bit       pull_seen;
+  host_id_t pull_uqid;
+  bit       pull_data_seen;
+  bit       was_upgrade;
+  bit       atomic_primary;
+endclass
+
+// Snoop at the pins
+class pin_snoop;
+  h2d_req_t req;
+  longint   time_sent;
+  longint   ref_time;
+  bit       rsp_seen;
+  d2h_rsp_t rsp;
+  bit       data_seen;
+  bit       from_entry;
+  bit       entry_live;
+  bit       entry_go;
+  mesi_e    entry_state;
+  mesi_e    tag_state;
+  bit       tag_may_m;
+endclass
+
+class dh_ref_model;
+  tb_cfg   cfg;
+  longint  now;
+  int      errors;
+  int      checks;
+  string   test_name;
+  bit      trace;
+
+  line_hist  hist[line_addr_t];
+  write_rec  writes[int];
+  int        next_wid;
+  longint    open_reads[int];
+  int        next_read;
+
+  eng_access inflight[line_addr_t][$];
+  dev_line   dev[line_addr_t];
+  pin_req    reqs[cqid_t];
+  pin_req    pulls[host_id_t];
+  pin_snoop  snoops[host_id_t];
+
+  // statistics
+  longint    snoop_latency[$];
+  int        d2h_count[d2h_req_opcode_e];
+  longint    h2d_data_lines;
+  longint    req_times[$];
+  longint    last_write_done[line_addr_t];
+  int        rsp_count[string];
+
+  function new(tb_cfg cfg);
+    this.cfg  = cfg;
+    next_wid  = 1;
+    next_read = 1;
+  endfunction
+
+  // ===========================================================================
+  // Errors
+  // ===========================================================================
+  function void error(string msg);
+    errors++;
+    $display("[%0d] ERROR %s", now, msg);
+    if (errors >= int'(cfg.max_errors)) $fatal(1, "[%0d] %s: stopped after %0d errors", now, test_name, errors);
+  endfunction
+
+  function void tb_error(string msg);
+    error({"testbench: ", msg});
+  endfunction
+
+  // ===========================================================================
+  // Value model
+  // ===========================================================================
+  function line_hist get_hist(line_addr_t line);
+    line_hist h;
+    line_t    init;
+    if (hist.exists(line)) return hist[line];
+    h    = new();
+    init = initial_line(line);
+    for (int b = 0; b < LineBytesTb; b++) begin
+      cand_t c;
+      c.val     = init[b*8+:8];
+      c.start   = 0;
+      c.fin     = 0;
+      c.dropped = Never;
+      c.wid     = 0;
+      h.byte_hist[b].push_back(c);
+    end
+    hist[line] = h;
+    return h;
+  endfunction
+
+  function longint oldest_read();
+    longint oldest = now;
+    foreach (open_reads[k]) if (open_reads[k] < oldest) oldest = open_reads[k];
+    return oldest;
+  endfunction
+
+  function void collect(line_hist h, int b);
+    longint oldest;
+    if (h.byte_hist[b].size() < 24) return;
+    oldest = oldest_read();
+    for (int i = h.byte_hist[b].size() - 1; i >= 0; i--)
+      if (h.byte_hist[b][i].dropped < oldest) h.byte_hist[b].delete(i);
+  endfunction
+
+  function int write_begin(line_addr_t line, line_t data, mask_t mask, longint start);
+    line_hist h = get_hist(line);
+    write_rec w = new();
+    w.wid   = next_wid;
+    next_wid++;
+    w.line  = line;
+    w.data  = data;
+    w.mask  = mask;
+    w.start = start;
+    writes[w.wid] = w;
+    for (int b = 0; b < LineBytesTb; b++) begin
+      if (mask[b]) begin
+        cand_t c;
+        c.val     = data[b*8+:8];
+        c.start   = start;
+        c.fin     = Never;
+        c.dropped = Never;
+        c.wid     = w.wid;
+        h.byte_hist[b].push_back(c);
+      end
+    end
+    return w.wid;
+  endfunction
+
+  // outcome: 0 performed, 1 not performed, 2 unknown (part of a failed burst)
+  function void write_end(int wid, int outcome, longint fin);
+    write_rec w;
+    line_hist h;
+    if (!writes.exists(wid)) begin
+      tb_error($sformatf("write %0d ended twice", wid));
+      return;
+    end
+    w = writes[wid];
+    h = get_hist(w.line);
+    for (int b = 0; b < LineBytesTb; b++) begin
+      if (!w.mask[b]) continue;
+      for (int i = 0; i < h.byte_hist[b].size(); i++) begin
+        if (h.byte_hist[b][i].wid != wid) continue;
+        if (outcome == 1) begin
+          h.byte_hist[b].delete(i);
+          break;
+        end
+        h.byte_hist[b][i].fin = fin;
+        if (outcome == 0) begin
+          for (int j = 0; j < h.byte_hist[b].size(); j++) begin
+            if (j == i) continue;
+            if (h.byte_hist[b][j].dropped != Never) continue;
+            if (h.byte_hist[b][j].fin == Never) continue;
+            if (h.byte_hist[b][j].fin <= w.start) h.byte_hist[b][j].dropped = fin;
+          end
+        end
+        break;
+      end
+      collect(h, b);
+    end
+    writes.delete(wid);
+  endfunction
+
+  // Instant write by the host CPU or a line reverting to memory
+  function void write_now(line_addr_t line, line_t data, mask_t mask);
+    int wid = write_begin(line, data, mask, now);
+    write_end(wid, 0, now);
+  endfunction
+
+  function int read_open(longint ts);
+    int token = next_read;
+    next_read++;
+    open_reads[token] = ts;
+    return token;
+  endfunction
+
+  function void read_close(int token);
+    if (open_reads.exists(token)) open_reads.delete(token);
+  endfunction
+
+  // Check bytes seen in the window [ts, te]; narrow keeps later reads to the
+  // order this read chose
+  function bit check_bytes(line_addr_t line, line_t data, mask_t mask, longint ts, longint te,
+                           bit narrow, string who);
+    line_hist h = get_hist(line);
+    bit       ok = 1;
+    checks++;
+    for (int b = 0; b < LineBytesTb; b++) begin
+      bit   legal;
+      logic [7:0] v;
+      if (!mask[b]) continue;
+      v     = data[b*8+:8];
+      legal = 0;
+      foreach (h.byte_hist[b][i])
+        if (h.byte_hist[b][i].val === v && h.byte_hist[b][i].start <= te &&
+            h.byte_hist[b][i].dropped > ts)
+          legal = 1;
+      if (!legal) begin
+        string allowed = "";
+        foreach (h.byte_hist[b][i])
+          if (h.byte_hist[b][i].start <= te && h.byte_hist[b][i].dropped > ts)
+            allowed = {allowed, $sformatf(" %02h", h.byte_hist[b][i].val)};
+        if (trace) foreach (h.byte_hist[b][i])
+          $display("  candidate %02h write %0d start %0d end %0d superseded %0d", h.byte_hist[b][i].val,
+                   h.byte_hist[b][i].wid, h.byte_hist[b][i].start, h.byte_hist[b][i].fin,
+                   h.byte_hist[b][i].dropped);
+        error($sformatf("%s line 0x%0h byte %0d: seen %02h, expected one of {%s } (window %0d..%0d)",
+                        who, line, b, v, allowed, ts, te));
+        ok = 0;
+        break;
+      end
+      if (narrow) begin
+        foreach (h.byte_hist[b][i])
+          if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
+              h.byte_hist[b][i].fin <= ts && h.byte_hist[b][i].val !== v)
+            h.byte_hist[b][i].dropped = te;
+      end
+    end
+    return ok;
+  endfunction
+
+  // The single value of a quiet line (no write in flight), for atomics
+  function bit current(line_addr_t line, output line_t value);
+    line_hist h = get_hist(line);
+    value = '0;
+    for (int b = 0; b < LineBytesTb; b++) begin
+      int live = 0;
+      foreach (h.byte_hist[b][i]) begin
+        if (h.byte_hist[b][i].dropped == Never) begin
+          live++;
+          value[b*8+:8] = h.byte_hist[b][i].val;
+        end
+      end
+      if (live != 1) return 0;
+    end
+    return 1;
+  endfunction
+
+  // After a reset the device holds nothing, so each line is what the host has
+  function void reset_lines(line_t host_value[line_addr_t]);
+    hist.delete();
+    writes.delete();
+    open_reads.delete();
+    foreach (host_value[line]) begin
+      line_hist h = get_hist(line);
+      for (int b = 0; b < LineBytesTb; b++) begin
+        h.byte_hist[b].delete();
+        h.byte_hist[b].push_back('{val: host_value[line][b*8+:8], start: 0, fin: 0,
+                                   dropped: Never, wid: 0});
+      end
+    end
+    inflight.delete();
+    dev.delete();
+    reqs.delete();
+    pulls.delete();
+    snoops.delete();
+  endfunction
+
+  // ===========================================================================
+  // Engine accesses in flight
+  // ===========================================================================
+  function eng_access eng_open(line_addr_t line, int port, bit is_write, bit is_atomic, bit alloc,
+                               bit full);
+    eng_access a = new();
+    a.port      = port;
+    a.is_write  = is_write;
+    a.is_atomic = is_atomic;
+    a.alloc     = alloc;
+    a.full      = full;
+    a.t_begin   = now;
+    inflight[line].push_back(a);
+    return a;
+  endfunction
+
+  function void eng_close(line_addr_t line, eng_access a, bit performed);
+    if (!inflight.exists(line)) return;
+    foreach (inflight[line][i]) begin
+      if (inflight[line][i] == a) begin
+        inflight[line].delete(i);
+        break;
+      end
+    end
+    if (inflight[line].size() == 0) inflight.delete(line);
+    // a write completed on an owned line makes it dirty
+    if (performed && (a.is_write || a.is_atomic)) begin
+      dev_line d = get_dev(line);
+      last_write_done[line] = now;
+      if (d.state == MesiE || d.state == MesiM) begin
+        if (a.is_atomic) d.maybe_dirty = 1;
+        else d.dirty = 1;
+      end
+    end
+  endfunction
+
+  function bit has_access(line_addr_t line, int kind, bit alloc, int full);
+    // kind 0 read, 1 write, 2 atomic; full -1 means either
+    if (!inflight.exists(line)) return 0;
+    foreach (inflight[line][i]) begin
+      eng_access a = inflight[line][i];
+      int k = a.is_atomic ? 2 : (a.is_write ? 1 : 0);
+      if (k != kind) continue;
+      if (kind != 2 && a.alloc != alloc) continue;
+      if (full >= 0 && a.full != full[0]) continue;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit writes_pending(line_addr_t line);
+    return has_access(line, 1, 1, -1) || has_access(line, 2, 1, -1) || has_access(line, 2, 0, -1);
+  endfunction
+
+  // ===========================================================================
+  // Device state at the pins
+  // ===========================================================================
+  function dev_line get_dev(line_addr_t line);
+    if (!dev.exists(line)) dev[line] = new();
+    return dev[line];
+  endfunction
+
+  function void on_d2h_req(d2h_req_t req);
+    dev_line      d = get_dev(req.addr);
+    pin_req       r = new();
+    cqid_fields_t id = req.cqid;
+    string        what = $sformatf("D2H %s line 0x%0h cqid 0x%0h", req.opcode.name(), req.addr, req.cqid);
+    bit           after_snoop;
+    bit           racing;
+    if (d2h_count.exists(req.opcode)) d2h_count[req.opcode]++;
+    else d2h_count[req.opcode] = 1;
+    if (reqs.exists(req.cqid)) error({what, ": cqid still in use by an earlier request"});
+    r.req       = req;
+    r.time_sent = now;
+    req_times.push_back(now);
+
+    // eviction entries
+    if (req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) begin
+      if (id.kind != CqidEvict) error({what, ": eviction without an eviction-entry cqid"});
+      if (d.ev_live) error({what, ": second eviction of a line already in the eviction buffer"});
+      // A snoop answered from the eviction entry may reach the pins ahead of
+      // the eviction request itself; the entry then carries the snoop's marks.
+      after_snoop = d.snooped && !(d.state inside {MesiE, MesiM});
+      if (req.opcode == D2hDirtyEvict) begin
+        if (after_snoop) begin
+          if (d.snooped_prior != MesiM)
+            error($sformatf("%s: DirtyEvict after a snoop found the line %s", what, mesi_name(d.snooped_prior)));
+        end else if (!(d.state == MesiM || (d.state == MesiE && (d.dirty || d.maybe_dirty || writes_pending(req.addr)))))
+          error($sformatf("%s: DirtyEvict of a line held %s and never written", what, mesi_name(d.state)));
+        d.ev_state = MesiM;
+      end else begin
+        if (after_snoop) begin
+          if (d.snooped_prior != MesiE)
+            error($sformatf("%s: CleanEvict after a snoop found the line %s", what, mesi_name(d.snooped_prior)));
+        end else begin
+          if (d.state != MesiE)
+            error($sformatf("%s: CleanEvict of a line held %s", what, mesi_name(d.state)));
+          if (d.state == MesiE && d.dirty)
+            error({what, ": CleanEvict of a written line drops its dirty data"});
+        end
+        d.ev_state = MesiE;
+      end
+      d.ev_live  = 1;
+      d.ev_go    = 0;
+      if (after_snoop) d.ev_state = d.snooped_final;
+      d.ev_fwd   = after_snoop && d.snooped_fwd;
+      d.ev_inv   = after_snoop && d.snooped_inv;
+      d.snooped  = 0;
+      d.ev_time  = now;
+      d.state    = MesiI;
+      d.dirty    = 0;
+      d.maybe_dirty = 0;
+      reqs[req.cqid] = r;
+      return;
+    end
+
+    if (id.kind != CqidTracker) error({what, ": request without a tracker cqid"});
+    // a snoop in flight may already have taken the line
+    racing    = snoop_pending(req.addr);
+    d.snooped = 0;
+    if (req.opcode != D2hCacheFlushed) begin
+      if (d.req_live > 0) error({what, ": second tracker request for one line"});
+      if (d.ev_live && req.opcode != D2hClFlush)
+        error({what, ": request for a line still in the eviction buffer"});
+    end
+    case (req.opcode)
+      D2hRdShared, D2hRdAny: begin
+        if (req.opcode == D2hRdAny && !cfg.allow_rdany) error({what, ": RdAny while no partition selects it"});
+        if (!(d.state inside {MesiI, MesiS}) && !racing)
+          error($sformatf("%s: read miss on a line held %s", what, mesi_name(d.state)));
+        if (!has_access(req.addr, 0, 1, -1)) error({what, ": no allocating engine read in flight"});
+        d.state = MesiI;
+      end
+      D2hRdCurr: begin
+        if (!(d.state inside {MesiI, MesiS}) && !racing)
+          error($sformatf("%s: RdCurr on a line held %s", what, mesi_name(d.state)));
+        if (!has_access(req.addr, 0, 0, -1)) error({what, ": no non-allocating engine read in flight"});
+        d.state = MesiI;
+      end
+      D2hRdOwn: begin
+        if (!(d.state inside {MesiI, MesiS}) && !racing)
+          error($sformatf("%s: RdOwn on a line held %s", what, mesi_name(d.state)));
+        if (!has_access(req.addr, 1, 1, -1) && !has_access(req.addr, 2, 1, -1) && !has_access(req.addr, 2, 0, -1))
+          error({what, ": no allocating engine write or atomic in flight"});
+        r.was_upgrade    = (d.state == MesiS);
+        r.atomic_primary = has_access(req.addr, 2, 1, -1) || has_access(req.addr, 2, 0, -1);
+      end
+      D2hRdOwnNoData: begin
+        if (!(d.state inside {MesiI, MesiS}) && !racing)
+          error($sformatf("%s: RdOwnNoData on a line held %s", what, mesi_name(d.state)));
+        if (!has_access(req.addr, 1, 1, 1)) error({what, ": no allocating full-line engine write in flight"});
+        r.was_upgrade = (d.state == MesiS);
+      end
+      D2hItoMWr, D2hWrCur: begin
+        if (req.opcode == D2hWrCur && !cfg.allow_wrcur) error({what, ": WrCur while no partition selects it"});
+        if ((d.state inside {MesiE, MesiM}) && !racing)
+          error($sformatf("%s: non-allocating write on a line held %s", what, mesi_name(d.state)));
+        if (!has_access(req.addr, 1, 0, 1) && !has_access(req.addr, 1, 1, 1))
+          error({what, ": no full-line engine write in flight"});
+        d.state = MesiI;
+      end
+      D2hWrInv: begin
+        if ((d.state inside {MesiE, MesiM}) && !racing)
+          error($sformatf("%s: WrInv on a line held %s", what, mesi_name(d.state)));
+        if (!has_access(req.addr, 1, 0, -1) && !has_access(req.addr, 1, 1, -1))
+          error({what, ": no engine write in flight"});
+        d.state = MesiI;
+      end
+      D2hClFlush: begin
+        if ((d.state inside {MesiE, MesiM}) && !racing)
+          error($sformatf("%s: CLFlush of a line still held %s", what, mesi_name(d.state)));
+        d.state = MesiI;
+      end
+      D2hCacheFlushed: begin
+        foreach (dev[line])
+          if (dev[line].state inside {MesiE, MesiM})
+            error($sformatf("%s: CacheFlushed while line 0x%0h is held %s", what, line,
+                            mesi_name(dev[line].state)));
+        foreach (dev[line]) dev[line].state = MesiI;
+      end
+      default: error({what, ": unknown opcode"});
+    endcase
+    if (req.opcode != D2hCacheFlushed) d.req_live++;
+    reqs[req.cqid] = r;
+  endfunction
+
+  function bit snoop_pending(line_addr_t line);
+    foreach (snoops[u]) if (snoops[u].req.addr == line && !snoops[u].rsp_seen) return 1;
+    return 0;
+  endfunction
+
+  function bit needs_go(pin_req r);
+    return r.req.opcode != D2hRdCurr;
+  endfunction
+
+  function bit needs_data(pin_req r);
+    return r.req.opcode inside {D2hRdCurr, D2hRdShared, D2hRdAny, D2hRdOwn};
+  endfunction
+
+  function void try_retire(pin_req r);
+    dev_line d = get_dev(r.req.addr);
+    bit      done;
+    bit      is_pull_kind = r.req.opcode inside {D2hItoMWr, D2hWrCur, D2hWrInv, D2hDirtyEvict,
+                                                  D2hCleanEvict};
+    if (is_pull_kind) begin
+      // only a CleanEvict may end at GO-I without a pull
+      if (r.req.opcode == D2hCleanEvict) done = r.go_seen && (!r.pull_seen || r.pull_data_seen);
+      else done = r.go_seen && r.pull_seen && r.pull_data_seen;
+      if (r.go_seen && r.go_state == GoErr) done = 1;
+    end else begin
+      done = (!needs_go(r) || r.go_seen) && (!needs_data(r) || r.data_seen);
+    end
+    if (!done) return;
+    if (r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) d.ev_live = 0;
+    else if (r.req.opcode != D2hCacheFlushed && d.req_live > 0) d.req_live--;
+    if (r.pull_seen && pulls.exists(r.pull_uqid)) pulls.delete(r.pull_uqid);
+    reqs.delete(r.req.cqid);
+  endfunction
+
+  // H2D Rsp as sent by the host
+  function void on_h2d_rsp(h2d_rsp_t rsp);
+    pin_req  r;
+    dev_line d;
+    if (!reqs.exists(rsp.cqid)) begin
+      tb_error($sformatf("H2D Rsp for idle cqid 0x%0h", rsp.cqid));
+      return;
+    end
+    r = reqs[rsp.cqid];
+    d = get_dev(r.req.addr);
+    if (rsp.opcode inside {H2dWritePull, H2dGoWritePull}) begin
+      r.pull_seen = 1;
+      r.pull_uqid = rsp.uqid;
+      pulls[rsp.uqid] = r;
+    end
+    if (rsp.opcode inside {H2dGo, H2dGoWritePull}) begin
+      r.go_seen  = 1;
+      r.go_state = rsp.state;
+      if (r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) d.ev_go = 1;
+      else d.snooped = 0;
+      case (r.req.opcode)
+        D2hRdShared, D2hRdAny: begin
+          case (rsp.state)
+            GoS: d.state = MesiS;
+            GoE: d.state = MesiE;
+            GoM: begin
+              d.state = MesiM;
+              d.dirty = 1;
+            end
+            default: d.state = MesiI;
+          endcase
+        end
+        D2hRdOwn, D2hRdOwnNoData: begin
+          if (rsp.state inside {GoE, GoM}) begin
+            if (r.atomic_primary) begin
+              d.state       = rsp.state == GoM ? MesiM : MesiE;
+              d.maybe_dirty = 1;
+            end else begin
+              d.state = MesiM;
+              d.dirty = 1;
+            end
+          end else begin
+            d.state = MesiI;
+          end
+        end
+        default: ;
+      endcase
+      if (r.data_seen || !needs_data(r)) d.last_fill = now;
+    end
+    try_retire(r);
+  endfunction
+
+  // H2D Data as sent by the host
+  function void on_h2d_data(h2d_data_t data);
+    pin_req r;
+    if (!reqs.exists(data.cqid)) begin
+      tb_error($sformatf("H2D Data for idle cqid 0x%0h", data.cqid));
+      return;
+    end
+    r = reqs[data.cqid];
+    r.data_seen = 1;
+    h2d_data_lines++;
+    if (r.go_seen || r.req.opcode == D2hRdCurr) get_dev(r.req.addr).last_fill = now;
+    try_retire(r);
+  endfunction
+
+  // H2D Req as sent by the host
+  function void on_h2d_req(h2d_req_t req);
+    pin_snoop s = new();
+    dev_line  d = get_dev(req.addr);
+    if (snoops.exists(req.uqid)) tb_error($sformatf("snoop uqid 0x%0h reused", req.uqid));
+    s.req       = req;
+    s.time_sent = now;
+    s.tag_state   = d.state;
+    s.tag_may_m   = d.dirty || d.maybe_dirty || writes_pending(req.addr);
+    s.entry_live  = d.ev_live;
+    s.entry_go    = d.ev_go;
+    s.entry_state = d.ev_state;
+    snoops[req.uqid] = s;
+  endfunction
+
+  function void snoop_final(h2d_snp_opcode_e op, mesi_e prior, output mesi_e final_state);
+    case (op)
+      SnpData: final_state = (prior == MesiI) ? MesiI : MesiS;
+      SnpInv:  final_state = MesiI;
+      default: final_state = (prior == MesiM) ? MesiS : prior;
+    endcase
+  endfunction
+
+  function void on_d2h_rsp(d2h_rsp_t rsp);
+    pin_snoop s;
+    dev_line  d;
+    mesi_e    expect_final;
+    bit       prior_ok;
+    string    what;
+    if (!snoops.exists(rsp.uqid)) begin
+      error($sformatf("D2H Rsp for unknown snoop uqid 0x%0h", rsp.uqid));
+      return;
+    end
+    s = snoops[rsp.uqid];
+    d = get_dev(s.req.addr);
+    what = $sformatf("%s line 0x%0h uqid 0x%0h answered %s->%s fwd %0b", s.req.opcode.name(),
+                     s.req.addr, rsp.uqid, mesi_name(rsp.prior_state), mesi_name(rsp.final_state),
+                     rsp.fwd_data);
+    if (s.rsp_seen) error({what, ": second response"});
+    s.rsp_seen = 1;
+    s.rsp      = rsp;
+
+    // Judge the prior state by the line as it was when the snoop was sent. It
+    // may sit in the eviction buffer, or move there while the snoop is in flight.
+    case (s.tag_state)
+      MesiI: prior_ok = rsp.prior_state == MesiI;
+      MesiS: prior_ok = rsp.prior_state inside {MesiS, MesiI};
+      MesiE: prior_ok = rsp.prior_state == MesiE ||
+                        (rsp.prior_state == MesiM && (s.tag_may_m || d.dirty || d.maybe_dirty ||
+                                                      writes_pending(s.req.addr)));
+      default: prior_ok = rsp.prior_state == MesiM;
+    endcase
+    if (s.entry_live && !s.entry_go) begin
+      if (rsp.prior_state == s.entry_state) prior_ok = 1;
+      if (s.entry_state == MesiE && rsp.prior_state == MesiS) prior_ok = 1;
+    end
+    if (s.entry_live && s.entry_go && rsp.prior_state == MesiI) prior_ok = 1;
+    s.from_entry = d.ev_live && !d.ev_go;
+    if (!prior_ok)
+      error($sformatf("%s: prior state not possible, model held %s when the snoop was sent%s", what,
+                      mesi_name(s.tag_state),
+                      s.entry_live ? $sformatf(" (eviction of %s in flight)", mesi_name(s.entry_state)) : ""));
+    snoop_final(s.req.opcode, rsp.prior_state, expect_final);
+    if (rsp.final_state != expect_final)
+      error($sformatf("%s: final state should be %s", what, mesi_name(expect_final)));
+    if (rsp.fwd_data != (rsp.prior_state == MesiM))
+      error($sformatf("%s: forwarded-data flag should be %0b", what, rsp.prior_state == MesiM));
+    if (s.data_seen && !rsp.fwd_data) error({what, ": data sent without the forwarded flag"});
+
+    if (s.from_entry) begin
+      if (rsp.fwd_data) d.ev_fwd = 1;
+      if (s.req.opcode == SnpInv) d.ev_inv = 1;
+      d.ev_state = (rsp.final_state == MesiI) ? MesiI : rsp.final_state;
+    end else if (!(d.ev_live && d.ev_go)) begin
+      // an entry may be snooped more than once before its request shows
+      if (!d.snooped) begin
+        d.snooped       = 1;
+        d.snooped_prior = rsp.prior_state;
+        d.snooped_fwd   = 0;
+        d.snooped_inv   = 0;
+      end
+      d.snooped_fwd   = d.snooped_fwd || rsp.fwd_data;
+      d.snooped_final = rsp.final_state;
+      d.snooped_inv = d.snooped_inv || s.req.opcode == SnpInv;
+      d.state = rsp.final_state;
+      if (rsp.final_state != MesiM && rsp.fwd_data) begin
+        d.dirty       = 0;
+        d.maybe_dirty = 0;
+      end
+      if (rsp.final_state inside {MesiS, MesiI}) begin
+        d.dirty       = 0;
+        d.maybe_dirty = 0;
+      end
+    end
+    begin
+      string key = $sformatf("%s %s->%s", s.req.opcode.name(), mesi_name(rsp.prior_state),
+                             mesi_name(rsp.final_state));
+      if (rsp_count.exists(key)) rsp_count[key] = rsp_count[key] + 1;
+      else rsp_count[key] = 1;
+    end
+    s.ref_time = (d.last_fill > s.time_sent) ? d.last_fill : s.time_sent;
+    // a snoop held for a fill also waits for the write that the fill serves
+    if (d.last_fill > s.time_sent && last_write_done.exists(s.req.addr) &&
+        last_write_done[s.req.addr] > s.ref_time)
+      s.ref_time = last_write_done[s.req.addr];
+    snoop_latency.push_back(now - s.ref_time);
+    if (!rsp.fwd_data || s.data_seen) snoops.delete(rsp.uqid);
+  endfunction
+
+  function void on_d2h_data(d2h_data_t data);
+    if (snoops.exists(data.uqid)) begin
+      pin_snoop s = snoops[data.uqid];
+      string    what = $sformatf("snoop data uqid 0x%0h line 0x%0h", data.uqid, s.req.addr);
+      if (s.data_seen) error({what, ": sent twice"});
+      if (s.rsp_seen && !s.rsp.fwd_data) error({what, ": sent for a response without forwarded data"});
+      if (data.byte_en != '1) error({what, ": byte enables not all set"});
+      if (data.stale) error({what, ": marked stale"});
+      void'(check_bytes(s.req.addr, data.data, '1, s.time_sent, now, 0, what));
+      s.data_seen = 1;
+      if (s.rsp_seen) snoops.delete(data.uqid);
+      return;
+    end
+    if (pulls.exists(data.uqid)) begin
+      pin_req  r = pulls[data.uqid];
+      dev_line d = get_dev(r.req.addr);
+      string   what = $sformatf("pull data for %s line 0x%0h", r.req.opcode.name(), r.req.addr);
+      if (r.pull_data_seen) error({what, ": sent twice"});
+      r.pull_data_seen = 1;
+      if (r.req.opcode != D2hWrInv && data.byte_en != '1) begin
+        error({what, ": byte enables not all set"});
+      end
+      // stale exactly when a snoop forwarded the entry or left it invalid
+      if (r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) begin
+        bit expect_stale = d.ev_fwd || d.ev_state == MesiI;
+        if (expect_stale && !data.stale)
+          error({what, ": not marked stale after a snoop forwarded or invalidated the entry"});
+        if (!expect_stale && data.stale)
+          error({what, ": marked stale with no snoop on the entry, so its data is dropped"});
+      end else if (data.stale) begin
+        error({what, ": write data marked stale"});
+      end
+      if (!data.stale)
+        void'(check_bytes(r.req.addr, data.data, data.byte_en, r.time_sent, now, 0, what));
+      try_retire(r);
+      return;
+    end
+    error($sformatf("D2H Data for unknown uqid 0x%0h", data.uqid));
+  endfunction
+
+  // ===========================================================================
+  // End of test
+  // ===========================================================================
+  function void final_checks();
+    foreach (snoops[u]) begin
+      if (!snoops[u].rsp_seen) error($sformatf("snoop uqid 0x%0h line 0x%0h never answered", u, snoops[u].req.addr));
+      else if (snoops[u].rsp.fwd_data && !snoops[u].data_seen)
+        error($sformatf("snoop uqid 0x%0h forwarded data never sent", u));
+    end
+    foreach (pulls[u])
+      if (!pulls[u].pull_data_seen)
+        error($sformatf("pull uqid 0x%0h for line 0x%0h never answered with data", u, pulls[u].req.addr));
+  endfunction
+
+  function longint max_snoop_latency();
+    longint worst = 0;
+    foreach (snoop_latency[i]) if (snoop_latency[i] > worst) worst = snoop_latency[i];
+    return worst;
+  endfunction
+endclass
