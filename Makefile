@@ -44,7 +44,7 @@ elab:
 # Protocol models (outside CI)
 # =============================================================================
 model:
-	dv/model/run.sh $(BUILD)/model
+	MODEL_BUILD=$(CURDIR)/$(BUILD)/model dv/model/run.sh
 
 # =============================================================================
 # Synthesis and layout (outside CI)

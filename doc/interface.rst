@@ -1,0 +1,821 @@
+=====================================
+Dehradun-DCOH Interface Specification
+=====================================
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Overview
+========
+
+Dehradun-DCOH is the CXL.cache coherency agent of a Type 1 accelerator. It keeps a
+MESI cache of host memory, 8-way and four-bank, that is shared by up to eight AXI5
+engine ports, and it exchanges coherence messages with the host home agent on the six
+CXL.cache channels. Engine reads, writes and atomics are served from the cache when the
+line is held in a suitable state and otherwise become requests to the host. The host
+snoops the cache on its own channel. Partitions give each group of ports its own ways,
+tracker quota and write-back slots. Registers, counters and flush commands sit on APB4.
+
+The messages at the host channels are the block's own enumerations from the package
+``dh_pkg``. Their encoding into flits, the ARB/MUX and any clock crossing belong to the
+link layer outside the block. The protocol subset follows "CXL 4.0 Internals, Ch 7:
+CXL.cache", in its sections on the D2H and H2D messages, on cache state and GO
+responses, and on the snoop flow.
+
+Terms used below are these. A *line* is 64 bytes at a 64-byte aligned address. The
+*line address* is ``paddr[51:6]``. A *tracker* holds one request to the host. An
+*eviction entry* holds one victim line until the host has pulled it. *Allocating*
+means that the access may install the line in the cache.
+
+Parameters
+==========
+
+The block is built with the parameters below. The default build is the first column.
+
+================== ========== ============= ==========================================
+Parameter          Default    Range         Effect
+================== ========== ============= ==========================================
+``NumPorts``       8          2 to 8        AXI5 engine ports
+``NumTrackers``    128        32 to 128     outstanding requests to the host
+``CapacityKib``    128        32 to 256     cache size; sets per bank = CapacityKib/8
+``NumPartitions``  8          1 to 8        partitions with their own registers
+================== ========== ============= ==========================================
+
+The fixed sizes that verification needs are listed in the next table.
+
+================================== =========
+Quantity                           Value
+================================== =========
+Ways                               8 (two way groups, ways 0 to 3 and 4 to 7)
+Banks                              4, selected by ``paddr[7:6]``
+Eviction (write-back) entries      16
+Write-pull slots                   32
+Snoop queue (H2D Req credits)      16
+H2D Rsp and H2D Data buffers       4 each
+D2H credit counters                up to 64 each
+Line requests in flight per port   32
+Read return slots per port         4
+AXI ID width                       8 bits
+Host ID (``uqid``) width           12 bits
+================================== =========
+
+A physical address splits into the line offset ``[5:0]``, the bank ``[7:6]``, the set
+``[7+SetWidth:8]`` and the tag above it, where ``SetWidth`` is log2 of the sets per
+bank (6 at 128 KiB). Sequential lines rotate across the banks.
+
+Clock and reset
+===============
+
+The block has one clock, ``clk``, for every port, and one active-low reset, ``rst_n``.
+Every port therefore lies in the single reset domain, and there is no reset of a part
+of the block.
+
+=========== ====== =====================================================================
+Signal      Dir    Description
+=========== ====== =====================================================================
+``clk``     in     rising-edge clock, 575 MHz target
+``rst_n``   in     active-low reset, asserted asynchronously, released through a
+                   two-flop synchronizer inside the block
+=========== ====== =====================================================================
+
+While reset is asserted and until the synchronized release, the outputs hold the values
+in the table below, so no port accepts a transfer.
+
+========================================= =============================================
+Output                                    Value in reset
+========================================= =============================================
+``eng_awready``, ``eng_wready``,          0
+``eng_arready``
+``eng_bvalid``, ``eng_rvalid``            0
+``d2h_req_valid``, ``d2h_rsp_valid``,     0
+``d2h_data_valid``
+``h2d_req_credit_return``,                0
+``h2d_rsp_credit_return``,
+``h2d_data_credit_return``
+``apb_pready``, ``apb_pslverr``           0
+``irq``                                   0
+========================================= =============================================
+
+Reset clears every control state: valid, pending and MESI bits (every line becomes
+invalid), trackers, eviction entries, pull slots, snoop queue, port tables, credit
+counters, flush state, error logs, counters and registers (to the reset values of
+section 6). The contents of the data and tag RAMs are not cleared and are never used
+before a line is installed again.
+
+A reset in the middle of traffic abandons every transfer in flight on every port. AXI
+transactions in flight get no response, and host messages in flight are lost, so the
+engines, the link layer and the host side must be reset together with the block. After
+the release the block behaves exactly as after a power-on reset: it returns its H2D
+credits (section 5.2), starts every D2H credit counter at zero, and can accept an AXI
+address or an APB transfer in the first cycle after the synchronized release.
+
+The reset tests are: reset alone with no traffic, reset asserted in the middle of mixed
+traffic on every port and channel, and an AXI read, an AXI write, an APB access and a
+host credit return each in the first cycle after the release.
+
+Engine ports
+============
+
+Signals
+-------
+
+Each of the ``NumPorts`` ports is an AXI5 subordinate with a 256-bit data bus. The
+channel payloads are packed structures from ``dh_pkg``, one element per port.
+
+=============== ====== ============== ==================================================
+Signal          Dir    Type           Fields
+=============== ====== ============== ==================================================
+``eng_awvalid`` in     bit per port
+``eng_awready`` out    bit per port
+``eng_aw``      in     ``axi_aw_t``   ``id[7:0]``, ``addr[51:0]``, ``len[7:0]``,
+                                      ``size[2:0]``, ``burst``, ``lock``,
+                                      ``cache[3:0]``, ``prot[2:0]``, ``atop[5:0]``
+``eng_wvalid``  in     bit per port
+``eng_wready``  out    bit per port
+``eng_w``       in     ``axi_w_t``    ``data[255:0]``, ``strb[31:0]``, ``last``
+``eng_bvalid``  out    bit per port
+``eng_bready``  in     bit per port
+``eng_b``       out    ``axi_b_t``    ``id[7:0]``, ``resp``
+``eng_arvalid`` in     bit per port
+``eng_arready`` out    bit per port
+``eng_ar``      in     ``axi_ar_t``   ``id``, ``addr``, ``len``, ``size``, ``burst``,
+                                      ``lock``, ``cache``, ``prot``
+``eng_rvalid``  out    bit per port
+``eng_rready``  in     bit per port
+``eng_r``       out    ``axi_r_t``    ``id``, ``data[255:0]``, ``resp``, ``last``
+=============== ====== ============== ==================================================
+
+``prot`` is accepted and ignored. ``resp`` uses ``AxiRespOkay`` (0) and
+``AxiRespSlvErr`` (2) only.
+
+Supported transactions
+----------------------
+
+The port supports the AXI5 properties in the table below. Anything not listed is
+answered as an unsupported request (section 8).
+
+================ ===============================================================
+Property         Support
+================ ===============================================================
+Burst            INCR with ``len`` 0 to 255, and WRAP with 2, 4, 8 or 16 beats.
+                 FIXED bursts are answered with SLVERR on every beat and on B,
+                 and nothing is accessed. A burst must not cross 4 KiB.
+Size             1 to 32 bytes per beat (``size`` 0 to 5), unaligned start
+                 addresses allowed for INCR. Narrow beats use the lanes given by
+                 the address, as AXI defines.
+Write strobes    Any pattern. Bytes with a low strobe are not written.
+Cache            A request is allocating when ``cache[1]`` (Modifiable) is set
+                 and at least one of ``cache[2]`` and ``cache[3]`` (allocate
+                 hints) is set. Any other value makes it non-allocating. Every
+                 access is coherent whatever ``cache`` says.
+Lock             Exclusive accesses (``lock`` = 1) are not supported. An
+                 exclusive read is performed as a normal read and answered OKAY.
+                 An exclusive write writes nothing and is answered OKAY
+                 (exclusive failure).
+Atomics          ``atop`` as in the table of section 4.4. Executed in the cache
+                 on a line held E or M.
+Ordering         Responses with one ID on one channel return in request order.
+                 Different IDs, and reads against writes, are not ordered.
+Outstanding      Up to 32 line requests per port. ``awready``, ``wready`` and
+                 ``arready`` are deasserted when the port is full.
+================ ===============================================================
+
+Line requests
+-------------
+
+A burst is split into line requests, one per line it touches, issued in address order.
+A write line is assembled with its byte mask before it is issued, so a line request
+never waits for the engine's W channel. A read burst returns its beats in burst order.
+The port returns read data through its 4 return slots. One slot is always kept for the
+line that is next in R order, so the oldest line can always leave.
+
+Within one port, at most one line request per line is in flight, and two line requests
+of the port to one line are performed in the order in which the port formed them (W
+before R when an AW and an AR are accepted in the same cycle). B is sent when every line
+of the write burst is done, and BRESP is SLVERR when any line failed.
+
+Atomics
+-------
+
+Atomics are single-beat INCR transactions (``len`` = 0) aligned to their data size and
+contained in one line. ``atop`` is decoded as in the table below.
+
+============ ========================= ==================== =========================
+``atop``     Operation                 Sizes (bytes)        Response
+============ ========================= ==================== =========================
+00_xxxxxx    not atomic
+01_e_ooo     AtomicStore               1, 2, 4, 8           B
+10_e_ooo     AtomicLoad                1, 2, 4, 8           R (old value) and B
+110000       AtomicSwap                1, 2, 4, 8           R (old value) and B
+110001       AtomicCompare             2, 4, 8, 16, 32      R (old value) and B
+                                       outbound
+============ ========================= ==================== =========================
+
+Bit ``e`` selects big-endian operands. ``ooo`` selects ADD (0), CLR (1), EOR (2),
+SET (3), SMAX (4), SMIN (5), UMAX (6) and UMIN (7). An atomic to a line held I or S is
+obtained with RdOwn and executed after the fill. Atomics ignore ``cache`` and always
+allocate, except in no-allocate mode (section 7), where they wait for the end of the
+flush. An atomic with another size, a length above 0, a misaligned address or a FIXED
+or WRAP burst is answered SLVERR and not performed.
+
+Host channels
+=============
+
+Channels and messages
+---------------------
+
+The six channels carry one message per cycle each. A message is valid for exactly one
+cycle and is consumed in that cycle, with no ready signal.
+
+============================ ===== =============== ====================================
+Signal                       Dir   Type            Meaning
+============================ ===== =============== ====================================
+``d2h_req_valid``            out   bit             D2H Req message valid
+``d2h_req``                  out   ``d2h_req_t``   device request
+``d2h_req_credit_return``    in    bit             one D2H Req credit returned
+``d2h_rsp_valid``            out   bit             D2H Rsp message valid
+``d2h_rsp``                  out   ``d2h_rsp_t``   snoop response
+``d2h_rsp_credit_return``    in    bit             one D2H Rsp credit returned
+``d2h_data_valid``           out   bit             D2H Data message valid
+``d2h_data``                 out   ``d2h_data_t``  pulled or snooped line
+``d2h_data_credit_return``   in    bit             one D2H Data credit returned
+``h2d_req_valid``            in    bit             H2D Req message valid
+``h2d_req``                  in    ``h2d_req_t``   snoop
+``h2d_req_credit_return``    out   bit             one H2D Req credit returned
+``h2d_rsp_valid``            in    bit             H2D Rsp message valid
+``h2d_rsp``                  in    ``h2d_rsp_t``   GO, WritePull, GO_WritePull
+``h2d_rsp_credit_return``    out   bit             one H2D Rsp credit returned
+``h2d_data_valid``           in    bit             H2D Data message valid
+``h2d_data``                 in    ``h2d_data_t``  line for a device read
+``h2d_data_credit_return``   out   bit             one H2D Data credit returned
+============================ ===== =============== ====================================
+
+The fields of every message are given in the next table, most significant first.
+
+================ =============== ======= ===============================================
+Message          Field           Bits    Meaning
+================ =============== ======= ===============================================
+``d2h_req_t``    ``opcode``      4       ``d2h_req_opcode_e``: RdCurr 0, RdShared 1,
+                                         RdOwn 2, RdAny 3, RdOwnNoData 4, ItoMWr 5,
+                                         WrCur 6, WrInv 7, CLFlush 8, CleanEvict 9,
+                                         DirtyEvict 10, CacheFlushed 11
+\                ``cqid``        12      ``[11]`` kind (0 tracker, 1 eviction entry),
+                                         ``[10:0]`` index. CacheFlushed uses a tracker.
+\                ``addr``        46      line address ``paddr[51:6]`` (0 for
+                                         CacheFlushed)
+``d2h_rsp_t``    ``uqid``        12      the snoop's ``uqid``
+\                ``prior_state`` 2       ``mesi_e`` (I 0, S 1, E 2, M 3) before the
+                                         snoop
+\                ``final_state`` 2       ``mesi_e`` after the snoop
+\                ``fwd_data``    1       a D2H Data message with the line follows
+``d2h_data_t``   ``uqid``        12      ``uqid`` of the pull, or of the snoop that
+                                         forwarded the line
+\                ``data``        512     the line, byte 0 in bits ``[7:0]``
+\                ``byte_en``     64      all ones, except the engine's byte mask for
+                                         WrInv
+\                ``stale``       1       the host must discard the data (section 5.6)
+``h2d_req_t``    ``opcode``      2       ``h2d_snp_opcode_e``: SnpData 0, SnpInv 1,
+                                         SnpCur 2
+\                ``uqid``        12      host tag, returned in D2H Rsp and snoop data
+\                ``addr``        46      line address
+``h2d_rsp_t``    ``opcode``      2       ``h2d_rsp_opcode_e``: GO 0, WritePull 1,
+                                         GO_WritePull 2
+\                ``state``       3       ``go_state_e``: I 0, S 1, E 2, M 3, Err 4.
+                                         Ignored for WritePull, I or Err for
+                                         GO_WritePull
+\                ``cqid``        12      the tracker or eviction entry named by the
+                                         request
+\                ``uqid``        12      host tag of a pull, returned in D2H Data
+``h2d_data_t``   ``cqid``        12      the tracker of the read
+\                ``data``        512     the line
+================ =============== ======= ===============================================
+
+Credits
+-------
+
+Each D2H channel has a credit counter in the block. It is zero after reset, counts up
+by one in every cycle in which the channel's ``*_credit_return`` is high (up to 64), and
+counts down by one for every message sent. A D2H message is sent only when the counter
+is above zero. A message and a credit return in the same cycle leave the counter
+unchanged.
+
+Each H2D channel has a buffer in the block: 16 entries for H2D Req, 4 for H2D Rsp and 4
+for H2D Data. After reset the block raises ``*_credit_return`` for one cycle at a time,
+in consecutive cycles, until it has returned its whole buffer depth, and then once for
+every entry freed. The host sends a message only when it holds a credit. H2D Rsp and H2D
+Data are always drained within a few cycles, whatever the engines do. H2D Req entries
+are held until the snoop is answered.
+
+Requests to the host
+--------------------
+
+Every device request names its tracker or eviction entry in ``cqid``, and every H2D Rsp
+and H2D Data names it back, so GO and data pair by index and may arrive in either order.
+The request is chosen from the engine access and the line state as in the table below.
+
+====================================== =========== ======================================
+Engine access                          Line state  D2H request
+====================================== =========== ======================================
+read, allocating                       I           RdShared, or RdAny when the
+                                                   partition's ``read_any`` is set
+read, non-allocating                   I           RdCurr, line not cached
+read                                   S, E, M     none (hit)
+write, allocating, partial line        I or S      RdOwn
+write, allocating, all 64 bytes        I or S      RdOwnNoData
+write (any)                            E, M        none, line becomes M
+write, non-allocating, all 64 bytes    I           ItoMWr, or WrCur when the partition's
+                                                   ``write_cur`` is set
+write, non-allocating, partial line    I           WrInv with the byte mask
+write, non-allocating                  S           S copy dropped, then as I
+atomic                                 I or S      RdOwn, then executed in the cache
+victim of an allocation                S           none (dropped silently)
+victim of an allocation                E           CleanEvict
+victim of an allocation                M           DirtyEvict
+flush by address                       any         line evicted as a victim, then CLFlush
+end of flush-all                                   CacheFlushed
+====================================== =========== ======================================
+
+A "line" in this table is the part of one burst that falls in one line. The D2H
+requests of one bank leave in allocation order. Requests of different banks, and
+evictions against tracker requests, are not ordered.
+
+GO outcomes
+-----------
+
+The host answers each request as in the table below. "Data" is H2D Data naming the
+tracker. A read request (RdShared, RdAny, RdCurr, RdOwn) always receives exactly one
+H2D Data message, also with GO-I and GO-Err, and its tracker is held until both GO and
+data have arrived.
+
+================================ ================= =========================================
+Request                          GO                Result at the engine and in the cache
+================================ ================= =========================================
+RdShared                         S                 line installed S; the read is served
+RdAny                            S, E, M           line installed in that state
+RdCurr                           no GO             data returned once, OKAY, not cached
+RdOwn, RdOwnNoData               E, M              line installed, the write or atomic is
+                                                   performed, line M
+RdShared, RdAny                  I                 data returned once, OKAY, not cached
+RdShared, RdAny                  Err               all-ones data with SLVERR, not cached
+RdOwn, RdOwnNoData (write)       I                 SLVERR, nothing written, S copy dropped
+RdOwn, RdOwnNoData (write)       Err               SLVERR, nothing written, S copy dropped
+RdOwn (atomic)                   I, Err            SLVERR, no update, S copy dropped
+ItoMWr, WrCur, WrInv             GO_WritePull, or  data sent on the pull; B OKAY after GO
+                                 GO-I and          and pull
+                                 WritePull in
+                                 either order
+ItoMWr, WrCur, WrInv             Err               no data sent, B SLVERR
+CleanEvict                       GO-I              entry freed, no data
+CleanEvict                       GO_WritePull      data sent, entry freed
+DirtyEvict                       GO_WritePull, or  data sent, entry freed after GO and pull
+                                 GO-I and
+                                 WritePull
+CleanEvict, DirtyEvict           Err               no data sent, entry freed; a DirtyEvict
+                                                   line is dropped, counted in
+                                                   ``DROP_COUNT`` and IRQ bit 4
+CLFlush, CacheFlushed            I or Err          flush command ends
+================================ ================= =========================================
+
+A GO-I on RdOwn carrying a write is answered SLVERR in this build. A GO state that the
+request does not allow is a host protocol error (section 5.7). A read tracker with a
+disallowed GO state completes as if it had GO-I, so RdShared with GO-E returns its data
+once and does not cache it. A read that finds no return slot when non-cacheable data
+arrives has the data discarded, its tracker freed, and goes back to its port as a new
+request, which sends a new D2H request.
+
+After the fill of a cacheable read the read is re-presented and served as a hit. A snoop
+that was waiting for the same line is served first, so the re-presented read can find
+the line gone. It is then a new request and sends a new D2H request.
+
+Snoop outcomes
+--------------
+
+Snoops to one line are answered in arrival order. Snoops to different lines may be
+answered in any order. A snoop to a stable line is answered as in the table below, as
+prior state, final state and forwarded-data flag.
+
+============ ===================== ===================== ===================== =====================
+Snoop        I                     S                     E                     M
+============ ===================== ===================== ===================== =====================
+SnpData      I, I, no (RspIHitI)   S, S, no (RspSHitSE)  E, S, no (RspSHitSE)  M, S, yes (RspSFwdM)
+SnpInv       I, I, no (RspIHitI)   S, I, no              E, I, no              M, I, yes (RspIFwdM)
+SnpCur       I, I, no (RspIHitI)   S, S, no              E, E, no              M, S, yes (RspSFwdM)
+============ ===================== ===================== ===================== =====================
+
+When the line is in transit the snoop is answered as in the next table.
+
+==================================================== ======================================
+Snoop finds                                          Answer
+==================================================== ======================================
+a tracker with GO-S, GO-E or GO-M whose address is   waits until the tracker releases the
+not released                                         address (fill done and, for a write or
+                                                     atomic, the write done), then answered
+                                                     from the new state
+a tracker without GO, or with GO-I or GO-Err         answered from the cache state: I for a
+                                                     miss, S for an S line being upgraded
+an eviction entry before its GO                      answered from the entry state by the
+                                                     stable table; dirty data forwarded from
+                                                     the entry once; the entry takes the
+                                                     final state
+an eviction entry after its GO                       I, I, no
+==================================================== ======================================
+
+A snoop that follows the GO-E or GO-M of a write's RdOwn therefore sees the write: the
+line is M when it is answered, and SnpInv is answered M, I, with data (RspIFwdM). A GO
+and a snoop to one line that reach the block in the same cycle are ordered GO first.
+When the snoop forwards data, D2H Rsp and D2H Data are sent independently, in either
+order. Snoop data has priority over pull data on D2H Data.
+
+Write pulls and the stale flag
+------------------------------
+
+Write data reaches the host only on a pull (WritePull or GO_WritePull), as a D2H Data
+message that carries the pull's ``uqid``. Non-allocating write data waits in one of 32
+write-pull slots, and victim lines wait in one of 16 eviction entries.
+
+The ``stale`` flag is set on the pull data of an eviction entry that a snoop reached
+before the entry's GO, when that snoop forwarded the data or left the entry in state I.
+The host has then already received the line (or the line was clean and invalidated) and
+must discard the pulled data. In every other case ``stale`` is 0.
+
+Host protocol errors
+--------------------
+
+The messages in the table below are host protocol errors. Each is logged in
+``PROTO_ERR_LOG`` (first error only), counted in ``PROTO_ERR_COUNT``, and sets IRQ bit 2.
+
+===================== ==== ===================================================================
+``proto_err_e``       Code Case
+===================== ==== ===================================================================
+``ProtoGoIdle``       0    GO or GO_WritePull naming an idle tracker or eviction entry
+``ProtoGoTwice``      1    a second GO for one request
+``ProtoGoState``      2    a GO state the request does not allow, including any GO for RdCurr
+``ProtoDataIdle``     3    H2D Data naming an idle tracker
+``ProtoDataNoData``   4    H2D Data for a request without data (RdOwnNoData, writes, CLFlush)
+``ProtoPullRead``     5    WritePull naming a read tracker
+``ProtoPullIdle``     6    WritePull naming an idle tracker or eviction entry, or a second pull
+``ProtoDataTwice``    7    a second H2D Data for one tracker
+===================== ==== ===================================================================
+
+The offending message is dropped, except that a disallowed GO state for a live read
+tracker completes it as GO-I so that nothing waits forever.
+
+Host obligations
+----------------
+
+The protocol checks of section 11 assume a host that keeps the rules below.
+
+* A GO for a line is observed before a snoop to that line sent later: a snoop does not
+  reach the block ahead of an earlier GO to the same line.
+* The host sends at most one snoop per line at a time, and no pull for a line while a
+  snoop to it is outstanding.
+* The host holds a new device request to a line until the pulled data of its earlier
+  write to that line (write-back or non-allocating write) has arrived.
+* Every read request receives one H2D Data message, all ones with GO-Err.
+* RdShared is answered with GO-S (or GO-I or GO-Err).
+
+APB4 registers and interrupt
+============================
+
+Signals
+-------
+
+The register port is an APB4 completer with a 12-bit byte address.
+
+================= ===== =========================================================
+Signal            Dir   Description
+================= ===== =========================================================
+``apb_psel``      in    select
+``apb_penable``   in    access phase
+``apb_pwrite``    in    write
+``apb_paddr``     in    byte address, bits ``[1:0]`` ignored
+``apb_pwdata``    in    write data
+``apb_pstrb``     in    byte strobes; a register byte is written only with its strobe
+``apb_pprot``     in    ignored
+``apb_pready``    out   transfer done; 1 in the access phase (no wait states)
+``apb_prdata``    out   read data
+``apb_pslverr``   out   1 for an address at or above 0x800
+``irq``           out   level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+================= ===== =========================================================
+
+Register map
+------------
+
+The registers are 32 bits wide. Unlisted addresses below 0x800 read 0 and ignore
+writes. Addresses from 0x800 up read 0, ignore writes and answer PSLVERR. ``n`` is a
+partition (0 to ``NumPartitions``-1) and ``p`` a port. Registers of absent partitions
+read 0.
+
+============== ==================== =========== ============================================
+Offset         Name                 Reset       Fields
+============== ==================== =========== ============================================
+0x000          ID                   RO          [31:0] 0x44434F48 ("DCOH")
+0x004          VERSION              RO          [15:0] 0x0100
+0x008          CONFIG               RO          [3:0] NumPorts, [7:4] NumPartitions-1,
+                                                [15:8] NumTrackers/2,
+                                                [23:16] CapacityKib/4
+0x010          PORT_PART            0           port ``p`` partition in [4p+2:4p]
+0x014          WRR_WEIGHT_LO        0x01010101  port ``k`` (0 to 3) weight in [8k+7:8k]
+0x018          WRR_WEIGHT_HI        0x01010101  port ``4+k`` weight in [8k+7:8k]
+0x020          IRQ_STATUS           0           W1C. [0] uncorrectable ECC, [1] correctable
+                                                ECC, [2] host protocol error, [3] flush done,
+                                                [4] dirty line dropped on GO-Err
+0x024          IRQ_ENABLE           0           same bits as IRQ_STATUS
+0x030          FLUSH_CMD            0           W. [1:0] ``flush_cmd_e``, [6:4] partition.
+                                                A write starts a flush, ignored while busy
+0x034          FLUSH_ADDR_LO        0           [31:6] ``paddr[31:6]``
+0x038          FLUSH_ADDR_HI        0           [19:0] ``paddr[51:32]``
+0x03C          FLUSH_STATUS         0           RO. [0] busy, [1] last flush done
+0x040          ECC_CE_COUNT         0           RO. correctable errors, saturating
+0x044          ECC_UE_COUNT         0           RO. uncorrectable errors, saturating
+0x048          ECC_UE_ADDR_LO       0           RO. first UE line, ``paddr[31:6]`` in [31:6]
+0x04C          ECC_UE_ADDR_HI       0           RO. [19:0] ``paddr[51:32]``, [31] valid
+0x050          PROTO_ERR_COUNT      0           RO. host protocol errors, saturating
+0x054          PROTO_ERR_LOG        0           RO. first error: [2:0] ``proto_err_e``,
+                                                [27:16] ``cqid``, [31] valid
+0x058          DROP_COUNT           0           RO. DirtyEvict lines dropped on GO-Err
+0x100+0x10n    PART_WAYMASK(n)      0xFF        [7:0] ways the partition may allocate
+0x104+0x10n    PART_TRK(n)          see note    [7:0] tracker reserve, [23:16] pool cap
+0x108+0x10n    PART_EVICT(n)        0           [4:0] eviction entries reserved,
+                                                [13:8] write-pull slots reserved
+0x10C+0x10n    PART_POLICY(n)       0           [0] ``read_any``, [1] ``write_cur``
+0x400+0x40n+8k PART_COUNTER(n,k)    0           RO. k: 0 hits, 1 misses, 2 snoops,
+                                                3 evictions, 4 tracker-full cycles.
+                                                [31:0] at +0, [47:32] in [15:0] at +4
+============== ==================== =========== ============================================
+
+PART_TRK resets to reserve 0 and pool cap ``NumTrackers``. A reading of a counter's low
+word latches its high word, so a read of +0 followed by +4 gives one consistent 48-bit
+value. Writes to read-only registers are ignored without an error.
+
+Partition settings
+------------------
+
+Each port belongs to the partition in PORT_PART. A partition allocates lines only in the
+ways of its PART_WAYMASK (a mask of 0 makes all its accesses non-allocating). Hits are
+served in any way. A partition may hold its reserved trackers plus trackers from the
+shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. Eviction
+entries and write-pull slots are handed out the same way from their reserves and the
+unreserved rest. A request with no tracker credit waits in the arbiter and counts one
+tracker-full cycle per cycle. Weights take effect for the next arbitration round. Ports
+with weight 0 are served only when no other port of the bank is waiting. Settings must
+be changed only while the affected ports are idle, and the result of changing them under
+traffic is not specified.
+
+Counters count per partition of the requester for hits and misses, of the line's owner
+(the partition that allocated it) for snoops and evictions, and per partition for
+tracker-full cycles. They saturate at the maximum value.
+
+Interrupt
+---------
+
+``irq`` is high while any bit of IRQ_STATUS is set with its IRQ_ENABLE bit. A status
+bit is set by its event in any cycle and cleared by writing 1. An event in the same
+cycle as the clearing write leaves the bit set.
+
+Maintenance
+===========
+
+A flush is started by writing FLUSH_CMD while FLUSH_STATUS.busy is 0. Busy reads 1 from
+the cycle after the write until the flush ends, when ``last flush done`` and IRQ bit 3
+are set. ``last flush done`` is cleared by the next command. The three commands are
+given in the table below.
+
+================== ========================================================================
+Command            Behaviour
+================== ========================================================================
+FlushAddr (1)      The line at FLUSH_ADDR is evicted if present (E and M through the
+                   eviction buffer, S dropped). Then CLFlush is sent for it, after the
+                   line's eviction entry is released. The flush ends at the CLFlush GO.
+FlushPartition (2) The partition enters no-allocate mode. When the trackers that were live
+                   at the start have released, every set and way is visited and each line
+                   owned by the partition is evicted. The flush ends when the walk is done
+                   and its evictions have finished. No CacheFlushed is sent.
+FlushAll (3)       As FlushPartition for every partition at once. When the eviction buffer
+                   is empty, CacheFlushed is sent, and the flush ends at its GO.
+================== ========================================================================
+
+In no-allocate mode the partition's read misses are sent as RdCurr, its write misses as
+ItoMWr or WrInv, its atomics wait (they need an owned line) until the flush ends, and its
+hits are served as usual. The mode ends when the flush ends. Ports are never held by a
+flush.
+
+Errors
+======
+
+The error responses are summarised in the table below.
+
+================================== ================================= =======================
+Case                               Engine response                   Record
+================================== ================================= =======================
+GO-Err on a read                   R all ones, SLVERR                none
+GO-Err on RdOwn write or atomic    SLVERR, nothing written           none
+GO-I on RdOwn write or atomic      SLVERR, nothing written           none
+GO-Err on a non-allocating write   B SLVERR                          none
+GO-Err on DirtyEvict               none (no engine waits)            DROP_COUNT, IRQ bit 4
+Uncorrectable ECC on a read        R SLVERR with the stored data     ECC_UE_COUNT, first
+                                                                     address, IRQ bit 0
+Uncorrectable ECC in a partial     B or R SLVERR, write aborted, the same as above
+write or atomic                    stored code word kept
+Uncorrectable ECC in a victim or   none; the line is sent with its   same as above
+snooped line                       stored data
+Correctable ECC                    none; data corrected              ECC_CE_COUNT, IRQ bit 1
+Host protocol error                as in section 5.7                 PROTO_ERR_*, IRQ bit 2
+FIXED burst                        SLVERR on every R beat or on B    none
+Unsupported atomic                 SLVERR (R and B where the         none
+                                   operation returns data)
+``size`` above 5, WRAP of another  SLVERR, nothing accessed          none
+length
+Exclusive access                   OKAY, exclusive write not         none
+                                   performed
+APB address at or above 0x800      PSLVERR                           none
+================================== ================================= =======================
+
+There is no poison path in this build. A line with an uncorrectable error that is
+forwarded to the host or written back carries the stored data, and nothing marks it.
+
+Requests that meet
+==================
+
+The table below gives the outcome wherever two requests meet on one address or
+resource. "Order free" means that either order is a correct result, and a checker must
+accept both and then hold later reads to the order observed.
+
+==================================================== ====================================================
+Meeting                                              Outcome
+==================================================== ====================================================
+two ports read one line                              both served; order free
+two ports write one line                             performed one at a time in the bank; bytes written
+                                                     by only one of them are never lost; for common
+                                                     bytes order free
+two atomics from two ports on one line               performed one after the other; each sees the
+                                                     other's result or the line before it; no update lost
+a read and a write from two ports on one line        the read sees all bytes of the write's line or none
+                                                     of them; order free
+two requests of one port on one line                 one at a time, in the order the port formed them
+an engine access and a snoop on one line             order free, except that a snoop reaching the block
+                                                     after the GO of the access's RdOwn sees the write
+GO and snoop to one line in one cycle                GO first
+a miss to a line in the eviction buffer              waits until the entry is released (after its GO and
+                                                     pull), then sends a new request
+a request to a line with a live tracker              waits for the tracker's release; no secondary merge
+                                                     in this build
+a snoop to a line with a tracker holding a           waits for the release (fill and primary write done)
+cacheable GO
+a snoop to a line in the eviction buffer before its  answered from the entry; later pull data stale
+GO
+a fill and an engine access to one line              the access waits until the fill is written
+a cacheable read re-presented after its fill and a   the snoop first; the read may become a new request
+snoop waiting on the same tracker
+non-cacheable data with no return slot               data discarded; the request is sent again
+an allocation whose allowed ways are all pending     waits for a tracker release in the bank
+a victim candidate with a partial write or atomic    never chosen; the allocation waits
+not yet written
+a flush beside traffic                               hits continue; the partition's misses become
+                                                     non-allocating; atomics wait to the end; order free
+                                                     against the walk
+flush by address and an engine access to that line   order free; the engine may fetch the line again
+two snoops to one line                               arrival order
+snoops to different lines                            order free
+a partition out of tracker credit                    its requests wait in the arbiter; other partitions
+                                                     and snoops continue
+==================================================== ====================================================
+
+Limits
+======
+
+The figures that verification measures or relies on are collected in the table below.
+The limits are the specification's.
+
+============================================== =====================================================
+Item                                           Value
+============================================== =====================================================
+Idle read hit, AR handshake to first R beat    at most 10 cycles (8 nominal)
+Streaming distinct-line reads, host at 144     at least 0.8 H2D data lines per cycle (tracker loop
+cycles                                         at most 154 cycles)
+Snoop answer                                   within 40 cycles of H2D Req, or of the awaited data
+                                               and pending write, with D2H credits available
+Write-back throughput, host at 144 cycles      0.11 lines per cycle (16 eviction entries)
+Write-pull throughput, host at 144 cycles      0.22 lines per cycle (32 pull slots)
+Secondary merge                                not in this build; a second request to a line with
+                                               a live tracker waits for its release
+GO-I on RdOwn carrying a write                 SLVERR in this build
+Poison                                         none; a line with an uncorrectable error is sent
+                                               with its stored data
+============================================== =====================================================
+
+Protocol model
+==============
+
+Two rumur models in ``dv/model`` check the protocol. ``make model`` runs them through
+``dv/model/run.sh``, which fails on any error and on a run longer than five minutes.
+
+Message model
+-------------
+
+``dh_msg.m`` holds a home agent with a snoop filter, a host cache, memory, the device
+cache, two trackers and one eviction entry on unordered channels. The only ordering
+between channels is GO before snoop. A message that its receiver does not expect is an
+error. Data is two bytes, byte 0 written by the engines and byte 1 by the host CPU, and
+every write stores the complement of the latest value of its byte. The properties are:
+one writer or many readers across device and host, every read and every cached copy
+equal to the latest write in the host's serialization, no dirty data lost or
+duplicated (written-back and forwarded data must equal the latest value, and memory
+must hold it whenever no cache owns the line), and a path back to idle from every state.
+
+The model is run in two forms, with the results in the table below (8 threads).
+
+============ ============================================ ======================= =======
+Run          Scope                                        States                  Time
+============ ============================================ ======================= =======
+msg_line     one line, a rule that takes the way for a    23,316, exhaustive,     under
+             miss elsewhere, GO-I and GO-Err injected     with the liveness check 1 s
+msg_set      two lines sharing one way, two trackers,     7,228,218, to depth 21  46 s
+             GO-I and GO-Err injected, no liveness        only
+============ ============================================ ======================= =======
+
+The two-line form cannot be explored completely within five minutes, so it is a
+bounded search. What the models leave out is listed below.
+
+* RdShared is represented by RdAny, whose answers include GO-S, GO-I and GO-Err.
+  ItoMWr and WrCur are represented by WrInv, which has the same pull path with a
+  partial mask. Atomics are represented by partial writes, which take the same path.
+* One engine request per line is in flight. Requests from several ports to one line,
+  the return-slot rules and tracker credits are left to the pipeline model and the
+  simulation tests.
+* CacheFlushed, partition flushes and ECC are not modelled.
+* A stale write that differs from the latest value by an even number of writes to the
+  same byte is not distinguished, because each byte holds one bit.
+
+Decisions taken in the model
+----------------------------
+
+The decisions below were needed to make the model pass, and are part of this
+specification.
+
+1. The fill of a write or atomic primary sets the line's state but keeps its pending
+   bit (``fill_state_t.keep``) until the primary has been performed, so the line cannot
+   be taken as a victim in between.
+2. A tracker of a read request is freed only after both GO and data have arrived, also
+   with GO-I and GO-Err, because the host always sends the data.
+3. A cacheable read is served by re-presenting it after the fill. If a waiting snoop has
+   taken the line first, the read leaves T2 with OutRetry and no side effect, and its
+   port presents it again as a new request (``replay`` = 0, taking a credit).
+4. The fill of an RdOwn upgrade installs the H2D data and never keeps the old S copy,
+   because a snoop may have invalidated the copy while the upgrade waited.
+5. A snoop that hits an eviction entry before its GO sets the entry's state to the
+   snoop's final state, and marks the entry stale when it forwarded data or left state I.
+6. A flush by address evicts the line first and sends CLFlush only after the line's
+   eviction entry has been released, so the host never sees CLFlush while it still
+   records the device as owner.
+7. A GO-Err on a DirtyEvict drops the line, which is the one case in which a Modified
+   line is lost; the model then takes memory as the latest value.
+
+Counterexamples
+---------------
+
+The counterexamples met while building the model are listed below, together with the
+directed test that repeats each one at the top level. To confirm that every property can
+fail, each of the design rules behind them was also removed from the model once, and
+each removal produced a counterexample within 5,000 states.
+
+==== ============================================================== ============================
+No.  Case                                                           Test
+==== ============================================================== ============================
+M1   RdOwnNoData for line A fills as E and clears the pending       ``write_fill_victim``
+     bit. Before the write is re-presented, a miss to line B in
+     the same set takes A's way as victim and sends CleanEvict o    f
+     a line whose data was never written. Fixed by decision 1.
+M2   The check that an eviction entry holds the latest value        none (a fault of the
+     also applied after the host had taken the eviction and a       model's property,
+     host write followed. The property now applies only while       corrected in the model)
+     the host records the device as owner.
+M3   Without the park on a tracker with a cacheable GO, a           ``snoop_after_go_e``
+     SnpInv after GO-E for a write is answered before the write
+     and the write then finds the line invalid.
+M4   Without GO before snoop, a SnpInv overtakes the GO-S of a      ``go_snoop_same_cycle``
+     read; the device answers I, then installs S, and keeps a
+     stale copy after the host writes.
+M5   Without the stale flag, a CleanEvict pulled after a SnpInv     ``snoop_evict_before_pull``
+     that already invalidated it (and a DirtyEvict after a
+     SnpData that forwarded it) overwrite newer memory.
+M6   Without the eviction-entry lookup, a snoop to a victim         ``snoop_evict_before_pull``
+     waiting for its GO is answered I and the dirty line is lost    .
+M7   Freeing a tracker at GO-Err before its data arrives leaves     ``go_err_rdown_write``
+     the H2D Data naming an idle or reused tracker.
+M8   Keeping the S copy at the fill of an upgrade returns data      ``upgrade_snoop_race``
+     that a SnpInv had invalidated while the upgrade waited.
+==== ============================================================== ============================
+
+Pipeline model
+--------------
+
+``dh_pipe.m`` models one bank cycle by cycle: the lookup lane (I, T1, T2 and the data
+stages up to the read-modify-write at D5), the fill lane (F1, F2), two trackers, one
+eviction entry and one set of two ways, with the same-line interlock, the T2 bypasses,
+the way-group reservation and the rule that never evicts a way with a read-modify-write
+in flight. Its results and findings are given in the architecture document (section
+"Pipeline model").

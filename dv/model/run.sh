@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# -----------------------------------------------------------------------------
+# run.sh : generate, build and run the rumur protocol models
+# -----------------------------------------------------------------------------
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${MODEL_BUILD:-$root/build/model}
+limit=${MODEL_TIME_LIMIT:-300}
+mkdir -p "$build"
+
+if ! command -v rumur > /dev/null; then
+  echo "FAIL rumur not found (apt-get install rumur)"
+  exit 1
+fi
+
+failures=0
+
+# Generate, compile and check one model file; extra arguments go to rumur.
+run_model() {
+  local name=$1
+  local source=$2
+  shift 2
+  local log=$build/$name.log
+
+  if ! rumur --quiet --output "$build/$name.c" "$source" "$@"; then
+    echo "FAIL $name: rumur rejected the model"
+    failures=$((failures + 1))
+    return
+  fi
+  if ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
+    echo "FAIL $name: verifier did not compile"
+    failures=$((failures + 1))
+    return
+  fi
+
+  local start=$SECONDS
+  timeout "$limit" "$build/$name" > "$log" 2>&1
+  local status=$?
+  local elapsed=$((SECONDS - start))
+  local states
+  states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$log" | tail -1)
+
+  if [ "$status" -eq 124 ]; then
+    echo "FAIL $name: over the ${limit} s limit (see $log)"
+    failures=$((failures + 1))
+  elif [ "$status" -ne 0 ] || ! grep -q 'No error found' "$log"; then
+    echo "FAIL $name: ${states:-no summary} (see $log)"
+    failures=$((failures + 1))
+  else
+    echo "PASS $name: $states, ${elapsed} s"
+  fi
+}
+
+# Variant of a model with its constants replaced and liveness removed.
+variant() {
+  local source=$1
+  local target=$2
+  shift 2
+  sed -e '/^liveness/,/;$/d' "$@" "$source" > "$target"
+}
+
+# Message model: one line, exhaustive, with liveness
+run_model msg_line "$root/dv/model/dh_msg.m"
+
+# Message model: two lines in one way, bounded depth
+variant "$root/dv/model/dh_msg.m" "$build/dh_msg_set.m" \
+  -e 's/^  NumAddr *: 1;/  NumAddr     : 2;/' \
+  -e 's/^  OutsideMiss *: true;/  OutsideMiss : false;/'
+run_model msg_set "$build/dh_msg_set.m" --bound 21
+
+# Bank pipeline model, exhaustive
+run_model pipe "$root/dv/model/dh_pipe.m" --deadlock-detection off
+
+if [ "$failures" -ne 0 ]; then
+  echo "model: $failures failure(s)"
+  exit 1
+fi
+echo "model: all passed"
