@@ -583,6 +583,11 @@ module dh_port_table
               nxt.resp  = AxiRespSlvErr;
             end
           endcase
+          // A read's tracker is gone once it is woken, so a replay that is not
+          // served goes back as a new request and takes a credit again.
+          if ((cur.kind == OpRead) && !(outcome_kind[e] inside {OutDone, OutOwned})) begin
+            nxt.replay = 1'b0;
+          end
         end
 
         // Parked and owned requests
