@@ -1,0 +1,273 @@
+// -----------------------------------------------------------------------------
+// dh_arb_bank.sv : one bank's lookup-lane pick and fill grant
+// -----------------------------------------------------------------------------
+module dh_arb_bank
+  import dh_pkg::*;
+#(
+    parameter int unsigned NumPorts       = DefaultPorts,
+    parameter int unsigned InterlockDepth = 8
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // port requests, already steered to this bank
+    input  port_req_t                     port_req         [      NumPorts],
+    input  line_data_t                    port_wdata       [      NumPorts],
+    input  line_strb_t                    port_wstrb       [      NumPorts],
+    input  logic       [    NumPorts-1:0] port_present,
+    input  logic       [NumWayGroups-1:0] port_groups      [      NumPorts],
+    input  part_idx_t                     port_part        [      NumPorts],
+    input  logic       [    NumPorts-1:0] port_credit_ok,
+    input  logic       [    NumPorts-1:0] port_needs_credit,
+    input  logic       [    NumPorts-1:0] port_has_deficit,
+    output logic       [    NumPorts-1:0] port_accept,
+    output logic       [    NumPorts-1:0] engine_ready,
+    // snoop, flush and fill lanes
+    input  pipe_op_t                      snp_op,
+    output logic                          snp_ready,
+    input  pipe_op_t                      flush_op,
+    input  logic                          flush_present,
+    output logic                          flush_ready,
+    input  logic                          fill_req,
+    input  logic                          fill_group,
+    output logic                          fill_grant,
+    // same-line interlock window
+    output logic                          hist_valid       [InterlockDepth],
+    output line_addr_t                    hist_addr        [InterlockDepth],
+    // I stage
+    output pipe_op_t                      op_i,
+    output line_data_t                    wdata_i,
+    output line_strb_t                    wstrb_i
+);
+
+  localparam int unsigned ResvDepth = 5;
+  localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+
+  typedef enum logic [2:0] {
+    PickNone   = 3'd0,
+    PickSnoop  = 3'd1,
+    PickReplay = 3'd2,
+    PickFlush  = 3'd3,
+    PickEngine = 3'd4
+  } pick_e;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic logic [NumPorts-1:0] rotate_pick(logic [NumPorts-1:0] request,
+                                                      port_idx_t start);
+    logic        [NumPorts-1:0] grant;
+    int unsigned                index;
+    grant = '0;
+    for (int k = NumPorts - 1; k >= 0; k--) begin
+      index = int'(start) + k;
+      if (index >= NumPorts) begin
+        index = index - NumPorts;
+      end
+      if (request[index]) begin
+        grant        = '0;
+        grant[index] = 1'b1;
+      end
+    end
+    return grant;
+  endfunction
+
+  function automatic logic writes_line(op_kind_e kind);
+    return (kind == OpWrite) || (kind == OpAtomic);
+  endfunction
+
+  function automatic logic line_interlocked(line_addr_t addr, logic valid[InterlockDepth],
+                                            line_addr_t entry[InterlockDepth]);
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < InterlockDepth; k++) begin
+      found = found | (valid[k] && entry[k] == addr);
+    end
+    return found;
+  endfunction
+
+  // ===========================================================================
+  // Data-port reservations
+  // ===========================================================================
+  // Bit 0 is the cycle three ahead, when an op picked now uses the data port;
+  // a partial write or atomic picked now takes bit 4 again at D5.
+  logic [   ResvDepth-1:0] resv_q      [NumWayGroups];
+  logic [NumWayGroups-1:0] rmw_now;
+  logic [NumWayGroups-1:0] groups_free;
+  logic [    NumPorts-1:0] port_fit;
+
+  always_comb begin
+    for (int g = 0; g < NumWayGroups; g++) begin
+      rmw_now[g] = resv_q[g][0];
+    end
+  end
+
+  // ===========================================================================
+  // Fill grant and candidates
+  // ===========================================================================
+  logic                snoop_go;
+  logic                flush_go;
+  logic [NumPorts-1:0] replay_cand;
+  logic [NumPorts-1:0] engine_cand;
+  logic [NumPorts-1:0] engine_high;
+
+  assign snoop_go = snp_op.valid && !line_interlocked(
+      snp_op.addr, hist_valid, hist_addr
+  ) && (rmw_now == '0);
+  assign fill_grant = fill_req && !rmw_now[fill_group] && !snoop_go;
+
+  always_comb begin
+    groups_free = ~rmw_now;
+    if (fill_grant) begin
+      groups_free[fill_group] = 1'b0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_fit[p]    = (port_groups[p] & ~groups_free) == '0;
+      replay_cand[p] = port_present[p] && port_req[p].replay && port_fit[p];
+      engine_cand[p] = port_present[p] && !port_req[p].replay && port_fit[p] && port_credit_ok[p];
+    end
+    engine_high = engine_cand & port_has_deficit;
+  end
+
+  assign flush_go = flush_present && (groups_free == '1) &&
+                    ((flush_op.kind == OpFlushWay) || (flush_op.kind == OpCacheFlush) ||
+                     !line_interlocked(
+      flush_op.addr, hist_valid, hist_addr
+  ));
+  assign engine_ready = engine_cand;
+
+  // ===========================================================================
+  // Pick
+  // ===========================================================================
+  port_idx_t                rr_q;
+  pick_e                    pick;
+  logic      [NumPorts-1:0] port_pick;
+  port_idx_t                pick_index;
+
+  always_comb begin
+    pick      = PickNone;
+    port_pick = '0;
+    if (snoop_go) begin
+      pick = PickSnoop;
+    end else if (|replay_cand) begin
+      pick      = PickReplay;
+      port_pick = rotate_pick(replay_cand, rr_q);
+    end else if (flush_go) begin
+      pick = PickFlush;
+    end else if (|engine_cand) begin
+      pick      = PickEngine;
+      port_pick = rotate_pick((|engine_high) ? engine_high : engine_cand, rr_q);
+    end
+    pick_index = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_pick[p]) begin
+        pick_index = port_idx_t'(p);
+      end
+    end
+  end
+
+  assign port_accept = port_pick;
+  assign snp_ready   = (pick == PickSnoop);
+  assign flush_ready = (pick == PickFlush);
+
+  // ===========================================================================
+  // Op build
+  // ===========================================================================
+  pipe_op_t  op_pick;
+  logic      rmw_pick;
+  // both_groups is already folded into port_groups
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_req_t req_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    req_pick = port_req[PortSelWidth'(pick_index)];
+    op_pick  = '0;
+    unique case (pick)
+      PickSnoop: begin
+        op_pick        = snp_op;
+        op_pick.credit = 1'b0;
+        op_pick.groups = '1;
+      end
+      PickFlush: begin
+        op_pick        = flush_op;
+        op_pick.credit = 1'b0;
+        op_pick.groups = '1;
+      end
+      PickReplay, PickEngine: begin
+        op_pick.valid  = 1'b1;
+        op_pick.src    = SrcPort;
+        op_pick.kind   = req_pick.kind;
+        op_pick.addr   = req_pick.addr;
+        op_pick.port   = pick_index;
+        op_pick.slot   = req_pick.slot;
+        op_pick.part   = port_part[PortSelWidth'(pick_index)];
+        op_pick.alloc  = req_pick.alloc;
+        op_pick.full   = req_pick.full;
+        op_pick.amo    = req_pick.amo;
+        op_pick.replay = req_pick.replay;
+        op_pick.trk    = req_pick.trk;
+        op_pick.credit = (pick == PickEngine) && port_needs_credit[PortSelWidth'(pick_index)];
+        op_pick.groups = port_groups[PortSelWidth'(pick_index)];
+      end
+      default: op_pick = '0;
+    endcase
+    op_pick.valid = (pick != PickNone);
+    rmw_pick      = ((pick == PickReplay) || (pick == PickEngine)) &&
+                    ((req_pick.kind == OpAtomic) || ((req_pick.kind == OpWrite) && !req_pick.full));
+  end
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  logic     op_valid_q;
+  pipe_op_t op_payload_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_q <= '0;
+      for (int g = 0; g < NumWayGroups; g++) begin
+        resv_q[g] <= '0;
+      end
+      for (int k = 0; k < InterlockDepth; k++) begin
+        hist_valid[k] <= 1'b0;
+      end
+      op_valid_q <= 1'b0;
+    end else begin
+      if ((pick == PickReplay) || (pick == PickEngine)) begin
+        rr_q <= (pick_index == port_idx_t'(NumPorts - 1)) ? '0 : pick_index + port_idx_t'(1);
+      end
+      for (int g = 0; g < NumWayGroups; g++) begin
+        resv_q[g] <= {rmw_pick && op_pick.groups[g], resv_q[g][ResvDepth-1:1]};
+      end
+      hist_valid[0] <= ((pick == PickReplay) || (pick == PickEngine)) && writes_line(req_pick.kind);
+      for (int k = 1; k < InterlockDepth; k++) begin
+        hist_valid[k] <= hist_valid[k-1];
+      end
+      op_valid_q <= op_pick.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hist_addr[0] <= req_pick.addr;
+    for (int k = 1; k < InterlockDepth; k++) begin
+      hist_addr[k] <= hist_addr[k-1];
+    end
+  end
+
+  // Payload flops load only with a pick; valid above is reset
+  always_ff @(posedge clk) begin
+    if (op_pick.valid) begin
+      op_payload_q <= op_pick;
+    end
+    if ((pick == PickReplay) || (pick == PickEngine)) begin
+      wdata_i <= port_wdata[PortSelWidth'(pick_index)];
+      wstrb_i <= port_wstrb[PortSelWidth'(pick_index)];
+    end
+  end
+
+  always_comb begin
+    op_i       = op_payload_q;
+    op_i.valid = op_valid_q;
+  end
+
+endmodule

@@ -1,0 +1,127 @@
+// -----------------------------------------------------------------------------
+// dh_arb_chk.sv : arbiter handshake, schedule and credit assertions
+// -----------------------------------------------------------------------------
+module dh_arb_chk
+  import dh_pkg::*;
+#(
+    parameter int unsigned NumPorts = DefaultPorts
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    port_arb_req_valid [NumPorts],
+    input logic                    arb_port_req_ready [NumPorts],
+    input pipe_op_t                snp_arb_op         [NumBanks],
+    input logic                    arb_snp_ready      [NumBanks],
+    // only the valid bit and the bank of the flush op are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pipe_op_t                csr_arb_flush_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    arb_csr_flush_ready,
+    input logic                    mshr_arb_fill_req  [NumBanks],
+    input logic                    mshr_arb_fill_group[NumBanks],
+    input logic                    arb_mshr_fill_grant[NumBanks],
+    input pipe_op_t                arb_tag_op_i       [NumBanks],
+    input logic     [NumPorts-1:0] port_accept_bank   [NumBanks]
+);
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    a_ready_needs_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      arb_port_req_ready[p] |-> port_arb_req_valid[p]);
+  end
+
+  a_flush_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_csr_flush_ready |-> csr_arb_flush_op.valid);
+
+  // ===========================================================================
+  // One pick per bank, fill port kept free
+  // ===========================================================================
+  // Array elements are copied to local nets first, because sampled values of
+  // unpacked array elements are not reliable in the simulator
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic                    snoop_valid;
+    logic                    snoop_ready;
+    logic                    fill_req;
+    logic                    fill_grant;
+    logic                    fill_group;
+    logic                    flush_here;
+    logic [    NumPorts-1:0] accept;
+    logic                    op_valid;
+    logic [NumWayGroups-1:0] op_groups;
+    logic                    picked;
+
+    assign snoop_valid = snp_arb_op[b].valid;
+    assign snoop_ready = arb_snp_ready[b];
+    assign fill_req = mshr_arb_fill_req[b];
+    assign fill_grant = arb_mshr_fill_grant[b];
+    assign fill_group = mshr_arb_fill_group[b];
+    assign flush_here  = arb_csr_flush_ready &&
+                         csr_arb_flush_op.addr[BankWidth-1:0] == BankWidth'(b);
+    assign accept = port_accept_bank[b];
+    assign op_valid = arb_tag_op_i[b].valid;
+    assign op_groups = arb_tag_op_i[b].groups;
+    assign picked = snoop_ready || (|accept) || flush_here;
+
+    a_snoop_ready_needs_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) snoop_ready |-> snoop_valid);
+
+    a_grant_needs_request :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_grant |-> fill_req);
+
+    a_one_port_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept));
+
+    a_one_pick_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {snoop_ready, |accept, flush_here}
+    ));
+
+    // Checks one cycle after the pick use these flops instead of |=>, which
+    // misfired in this simulator on nets derived from unpacked arrays
+    logic                    picked_q;
+    logic                    fill_grant_q;
+    logic [NumWayGroups-1:0] fill_groups_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        picked_q      <= 1'b0;
+        fill_grant_q  <= 1'b0;
+        fill_groups_q <= '0;
+      end else begin
+        picked_q      <= picked;
+        fill_grant_q  <= fill_grant;
+        fill_groups_q <= fill_group ? 2'b10 : 2'b01;
+      end
+    end
+
+    a_pick_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) picked_q |-> op_valid);
+
+    a_fill_group_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fill_grant_q |-> !(op_valid && (|(op_groups & fill_groups_q))));
+  end
+
+endmodule
+
+bind dh_arb dh_arb_chk #(
+    .NumPorts(NumPorts)
+) u_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .port_arb_req_valid (port_arb_req_valid),
+    .arb_port_req_ready (arb_port_req_ready),
+    .snp_arb_op         (snp_arb_op),
+    .arb_snp_ready      (arb_snp_ready),
+    .csr_arb_flush_op   (csr_arb_flush_op),
+    .arb_csr_flush_ready(arb_csr_flush_ready),
+    .mshr_arb_fill_req  (mshr_arb_fill_req),
+    .mshr_arb_fill_group(mshr_arb_fill_group),
+    .arb_mshr_fill_grant(arb_mshr_fill_grant),
+    .arb_tag_op_i       (arb_tag_op_i),
+    .port_accept_bank   (port_accept_bank)
+);

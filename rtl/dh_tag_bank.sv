@@ -1,0 +1,392 @@
+// -----------------------------------------------------------------------------
+// dh_tag_bank.sv : one bank's tag pipeline, I to T2
+// -----------------------------------------------------------------------------
+module dh_tag_bank
+  import dh_pkg::*;
+#(
+    parameter int unsigned NumPartitions = DefaultPartitions,
+    parameter int unsigned CapacityKib   = DefaultCapacityKib,
+    parameter int unsigned BankIndex     = 0
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  pipe_op_t      arb_tag_op_i,
+    input  part_cfg_t     csr_tag_part_cfg    [NumPartitions],
+    input  trk_lookup_t   mshr_tag_lookup_t2,
+    input  trk_offer_t    mshr_tag_offer,
+    input  evict_lookup_t evict_tag_lookup_t2,
+    input  evict_offer_t  evict_tag_offer,
+    input  pull_offer_t   evict_tag_pull_offer,
+    input  fill_state_t   mshr_tag_fill_f2,
+    output data_op_t      tag_data_op_t2,
+    output trk_alloc_t    tag_mshr_alloc_t2,
+    output evict_alloc_t  tag_evict_alloc_t2,
+    output evict_snoop_t  tag_evict_snoop_t2,
+    output outcome_t      tag_outcome_t3,
+    output perf_event_t   tag_csr_perf_t3
+);
+
+  localparam int unsigned SetsPerBank = sets_per_bank(CapacityKib);
+  localparam int unsigned SetWidth = $clog2(SetsPerBank);
+  localparam int unsigned TagWidth = LineAddrWidth - BankWidth - SetWidth;
+  localparam int unsigned EntryWidth = TagWidth + PartIdxWidth;
+  localparam int unsigned RowWidth = NumWays * EntryWidth;
+  localparam int unsigned BusyDepth = 4;
+  localparam int unsigned PartSelWidth = (NumPartitions > 1) ? $clog2(NumPartitions) : 1;
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [SetWidth-1:0] set_t;
+
+  // Row of per-set state kept in flops
+  typedef struct packed {
+    mesi_e [NumWays-1:0] state;
+    way_mask_t           pend;
+    logic [6:0]          plru;
+  } row_t;
+
+  // T2 write of the op ahead, forwarded to the ops behind it
+  typedef struct packed {
+    set_t      set;
+    row_t      row;
+    logic      tag_we;
+    way_idx_t  tag_way;
+    tag_t      tag;
+    part_idx_t part;
+    logic      rmw_busy;
+    way_idx_t  rmw_way;
+  } ahead_t;
+
+  typedef struct packed {
+    set_t     set;
+    way_idx_t way;
+  } busy_t;
+
+  // ===========================================================================
+  // I stage
+  // ===========================================================================
+  logic [RowWidth-1:0] ram_rdata;
+  logic                ram_we;
+  logic [RowWidth-1:0] ram_wdata;
+  logic [RowWidth-1:0] ram_wmask;
+  set_t                t2_set_q;
+  set_t                i_set;
+
+  assign i_set = (arb_tag_op_i.kind == OpFlushWay) ? set_t'(arb_tag_op_i.flush_set) :
+                 arb_tag_op_i.addr[BankWidth+:SetWidth];
+
+  dh_ram_1r1w #(
+      .Depth(SetsPerBank),
+      .Width(RowWidth)
+  ) u_tag_ram (
+      .clk  (clk),
+      .re   (arb_tag_op_i.valid),
+      .raddr(i_set),
+      .rdata(ram_rdata),
+      .we   (ram_we),
+      .waddr(t2_set_q),
+      .wdata(ram_wdata),
+      .wmask(ram_wmask)
+  );
+
+  logic     t1_valid_q;
+  pipe_op_t t1_op_q;
+  set_t     t1_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid_q <= 1'b0;
+    end else begin
+      t1_valid_q <= arb_tag_op_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arb_tag_op_i.valid) begin
+      t1_op_q  <= arb_tag_op_i;
+      t1_set_q <= i_set;
+    end
+  end
+
+  // ===========================================================================
+  // T1 stage
+  // ===========================================================================
+  row_t      row_q              [SetsPerBank];
+  logic      ahead_valid_q;
+  ahead_t    ahead_q;
+  logic      busy_valid_q       [  BusyDepth];
+  busy_t     busy_q             [  BusyDepth];
+  logic      t2_valid_q;
+  pipe_op_t  t2_op_q;
+
+  tag_t      t1_tag             [    NumWays];
+  part_idx_t t1_owner           [    NumWays];
+  way_mask_t t1_match;
+  way_mask_t t1_busy;
+  logic      t1_same_set_ahead;
+  logic      t1_same_line_ahead;
+  logic      t1_fill_match;
+  part_cfg_t t1_cfg;
+
+  // The RAM read at I missed the tag written by the op then at T2; patch it
+  // from the ahead record, which still holds that write during T1.
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      t1_tag[w]   = ram_rdata[w*EntryWidth+:TagWidth];
+      t1_owner[w] = ram_rdata[w*EntryWidth+TagWidth+:PartIdxWidth];
+      if (ahead_valid_q && ahead_q.tag_we && ahead_q.set == t1_set_q &&
+          ahead_q.tag_way == way_idx_t'(w)) begin
+        t1_tag[w]   = ahead_q.tag;
+        t1_owner[w] = ahead_q.part;
+      end
+      t1_match[w] = (t1_tag[w] == t1_op_q.addr[LineAddrWidth-1:BankWidth+SetWidth]);
+      t1_busy[w]  = 1'b0;
+      for (int k = 0; k < BusyDepth; k++) begin
+        t1_busy[w] = t1_busy[w] | (busy_valid_q[k] && busy_q[k].set == t1_set_q &&
+                                   busy_q[k].way == way_idx_t'(w));
+      end
+    end
+    t1_same_set_ahead  = t2_valid_q && (t2_set_q == t1_set_q);
+    t1_same_line_ahead = (t2_op_q.addr == t1_op_q.addr);
+    t1_fill_match      = mshr_tag_fill_f2.valid && (set_t'(mshr_tag_fill_f2.set) == t1_set_q);
+    t1_cfg             = csr_tag_part_cfg[PartSelWidth'(t1_op_q.part)];
+    if (int'(t1_op_q.part) >= NumPartitions) begin
+      t1_cfg = csr_tag_part_cfg[0];
+    end
+  end
+
+  // ===========================================================================
+  // T1 to T2 registers
+  // ===========================================================================
+  row_t      t2_row_q;
+  tag_t      t2_tag_q             [NumWays];
+  part_idx_t t2_owner_q           [NumWays];
+  way_mask_t t2_match_q;
+  way_mask_t t2_busy_q;
+  logic      t2_same_set_ahead_q;
+  logic      t2_same_line_ahead_q;
+  logic      t2_fill_match_q;
+  way_idx_t  t2_fill_way_q;
+  mesi_e     t2_fill_state_q;
+  logic      t2_fill_keep_q;
+  part_cfg_t t2_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t2_valid_q <= 1'b0;
+    end else begin
+      t2_valid_q <= t1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t1_valid_q) begin
+      t2_op_q              <= t1_op_q;
+      t2_set_q             <= t1_set_q;
+      t2_row_q             <= row_q[t1_set_q];
+      t2_tag_q             <= t1_tag;
+      t2_owner_q           <= t1_owner;
+      t2_match_q           <= t1_match;
+      t2_busy_q            <= t1_busy;
+      t2_same_set_ahead_q  <= t1_same_set_ahead;
+      t2_same_line_ahead_q <= t1_same_line_ahead;
+      t2_fill_match_q      <= t1_fill_match;
+      t2_cfg_q             <= t1_cfg;
+    end
+    t2_fill_way_q   <= mshr_tag_fill_f2.way;
+    t2_fill_state_q <= mshr_tag_fill_f2.state;
+    t2_fill_keep_q  <= mshr_tag_fill_f2.keep;
+  end
+
+  // ===========================================================================
+  // T2 forwarding
+  // ===========================================================================
+  // Order: the fill seen during T1, then the whole row written by the op
+  // ahead (which already includes that fill), then this cycle's fill.
+  row_t       row_fwd;
+  tag_t       tag_fwd   [NumWays];
+  part_idx_t  owner_fwd [NumWays];
+  way_mask_t  match_fwd;
+  way_mask_t  busy_fwd;
+  mesi_e      state_fwd [NumWays];
+  line_addr_t addr_fwd  [NumWays];
+
+  always_comb begin
+    row_fwd   = t2_row_q;
+    tag_fwd   = t2_tag_q;
+    owner_fwd = t2_owner_q;
+    match_fwd = t2_match_q;
+    busy_fwd  = t2_busy_q;
+    if (t2_fill_match_q) begin
+      row_fwd.state[t2_fill_way_q] = t2_fill_state_q;
+      row_fwd.pend[t2_fill_way_q]  = t2_fill_keep_q;
+    end
+    if (t2_same_set_ahead_q) begin
+      row_fwd = ahead_q.row;
+      if (ahead_q.tag_we) begin
+        match_fwd[ahead_q.tag_way] = t2_same_line_ahead_q;
+        tag_fwd[ahead_q.tag_way]   = ahead_q.tag;
+        owner_fwd[ahead_q.tag_way] = ahead_q.part;
+      end
+      if (ahead_q.rmw_busy) begin
+        busy_fwd[ahead_q.rmw_way] = 1'b1;
+      end
+    end
+    if (mshr_tag_fill_f2.valid && set_t'(mshr_tag_fill_f2.set) == t2_set_q) begin
+      row_fwd.state[mshr_tag_fill_f2.way] = mshr_tag_fill_f2.state;
+      row_fwd.pend[mshr_tag_fill_f2.way]  = mshr_tag_fill_f2.keep;
+    end
+    for (int w = 0; w < NumWays; w++) begin
+      state_fwd[w] = row_fwd.state[w];
+      addr_fwd[w]  = {tag_fwd[w], t2_set_q, BankWidth'(BankIndex)};
+    end
+  end
+
+  // ===========================================================================
+  // T2 decision
+  // ===========================================================================
+  pipe_op_t           t2_op;
+  outcome_t           outcome;
+  perf_event_t        perf;
+  data_op_t           data_op;
+  trk_alloc_t         trk_alloc;
+  evict_alloc_t       evict_alloc;
+  evict_snoop_t       evict_snoop;
+  mesi_e              state_new   [NumWays];
+  way_mask_t          pend_new;
+  logic               plru_we;
+  logic         [6:0] plru_new;
+  logic               tag_we;
+  way_idx_t           tag_way;
+  logic               rmw_busy;
+  way_idx_t           rmw_way;
+  row_t               row_new;
+
+  always_comb begin
+    t2_op       = t2_op_q;
+    t2_op.valid = t2_valid_q;
+  end
+
+  dh_tag_decide u_decide (
+      .op          (t2_op),
+      .cfg         (t2_cfg_q),
+      .set         (set_idx_t'(t2_set_q)),
+      .way_state   (state_fwd),
+      .way_pend    (row_fwd.pend),
+      .way_match   (match_fwd),
+      .way_busy    (busy_fwd),
+      .way_owner   (owner_fwd),
+      .way_addr    (addr_fwd),
+      .plru        (row_fwd.plru),
+      .trk_lookup  (mshr_tag_lookup_t2),
+      .trk_offer   (mshr_tag_offer),
+      .evict_lookup(evict_tag_lookup_t2),
+      .evict_offer (evict_tag_offer),
+      .pull_offer  (evict_tag_pull_offer),
+      .outcome     (outcome),
+      .perf        (perf),
+      .data_op     (data_op),
+      .trk_alloc   (trk_alloc),
+      .evict_alloc (evict_alloc),
+      .evict_snoop (evict_snoop),
+      .state_new   (state_new),
+      .pend_new    (pend_new),
+      .plru_we     (plru_we),
+      .plru_new    (plru_new),
+      .tag_we      (tag_we),
+      .tag_way     (tag_way),
+      .rmw_busy    (rmw_busy),
+      .rmw_way     (rmw_way)
+  );
+
+  assign tag_data_op_t2     = data_op;
+  assign tag_mshr_alloc_t2  = trk_alloc;
+  assign tag_evict_alloc_t2 = evict_alloc;
+  assign tag_evict_snoop_t2 = evict_snoop;
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      row_new.state[w] = state_new[w];
+    end
+    row_new.pend = pend_new;
+    row_new.plru = plru_we ? plru_new : row_fwd.plru;
+  end
+
+  // ===========================================================================
+  // Tag RAM write
+  // ===========================================================================
+  always_comb begin
+    ram_we = t2_valid_q && tag_we;
+    ram_wdata = {NumWays{t2_op_q.part, t2_op_q.addr[LineAddrWidth-1:BankWidth+SetWidth]}};
+    ram_wmask = '0;
+    ram_wmask[tag_way*EntryWidth+:EntryWidth] = '1;
+  end
+
+  // ===========================================================================
+  // State flops
+  // ===========================================================================
+  // A fill to the set that T2 rewrites this cycle is already folded into the
+  // T2 row, so the T2 write alone is kept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SetsPerBank; s++) begin
+        row_q[s] <= '0;
+      end
+    end else begin
+      if (mshr_tag_fill_f2.valid && !(t2_valid_q && set_t'(mshr_tag_fill_f2.set) == t2_set_q)) begin
+        row_q[set_t'(mshr_tag_fill_f2.set)].state[mshr_tag_fill_f2.way] <= mshr_tag_fill_f2.state;
+        row_q[set_t'(mshr_tag_fill_f2.set)].pend[mshr_tag_fill_f2.way]  <= mshr_tag_fill_f2.keep;
+      end
+      if (t2_valid_q) begin
+        row_q[t2_set_q] <= row_new;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Ahead record and read-modify-write window
+  // ===========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_valid_q <= 1'b0;
+      for (int k = 0; k < BusyDepth; k++) begin
+        busy_valid_q[k] <= 1'b0;
+      end
+    end else begin
+      ahead_valid_q   <= t2_valid_q;
+      busy_valid_q[0] <= t2_valid_q && rmw_busy;
+      for (int k = 1; k < BusyDepth; k++) begin
+        busy_valid_q[k] <= busy_valid_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ahead_q.set      <= t2_set_q;
+    ahead_q.row      <= row_new;
+    ahead_q.tag_we   <= tag_we;
+    ahead_q.tag_way  <= tag_way;
+    ahead_q.tag      <= t2_op_q.addr[LineAddrWidth-1:BankWidth+SetWidth];
+    ahead_q.part     <= t2_op_q.part;
+    ahead_q.rmw_busy <= rmw_busy;
+    ahead_q.rmw_way  <= rmw_way;
+    busy_q[0].set    <= t2_set_q;
+    busy_q[0].way    <= rmw_way;
+    for (int k = 1; k < BusyDepth; k++) begin
+      busy_q[k] <= busy_q[k-1];
+    end
+  end
+
+  // ===========================================================================
+  // T3 outputs
+  // ===========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_outcome_t3  <= '0;
+      tag_csr_perf_t3 <= '0;
+    end else begin
+      tag_outcome_t3  <= outcome;
+      tag_csr_perf_t3 <= t2_valid_q ? perf : '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,104 @@
+// -----------------------------------------------------------------------------
+// dh_tag_chk.sv : tag pipeline assertions, bound into each bank
+// -----------------------------------------------------------------------------
+module dh_tag_chk
+  import dh_pkg::*;
+(
+    // the checks read a few fields of each struct
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic         clk,
+    input logic         rst_n,
+    input logic         t2_valid_q,
+    input pipe_op_t     t2_op_q,
+    input outcome_t     tag_outcome_t3,
+    input data_op_t     tag_data_op_t2,
+    input trk_alloc_t   tag_mshr_alloc_t2,
+    input evict_alloc_t tag_evict_alloc_t2,
+    input evict_snoop_t tag_evict_snoop_t2,
+    input trk_offer_t   mshr_tag_offer,
+    input evict_offer_t evict_tag_offer,
+    input pull_offer_t  evict_tag_pull_offer,
+    input logic         tag_we,
+    input way_idx_t     tag_way,
+    input way_mask_t    pend_fwd,
+    input way_mask_t    busy_fwd,
+    input outcome_t     outcome
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // ===========================================================================
+  // Outcome per op
+  // ===========================================================================
+  a_outcome_follows_op :
+  assert property (@(posedge clk) disable iff (!rst_n) t2_valid_q |=> tag_outcome_t3.valid);
+
+  a_no_outcome_without_op :
+  assert property (@(posedge clk) disable iff (!rst_n) !t2_valid_q |=> !tag_outcome_t3.valid);
+
+  a_owned_allocates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (t2_valid_q && outcome.outcome == OutOwned) |-> tag_mshr_alloc_t2.valid);
+
+  // ===========================================================================
+  // Allocations use offered resources
+  // ===========================================================================
+  a_alloc_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tag_mshr_alloc_t2.valid |-> t2_valid_q && mshr_tag_offer.valid &&
+                                 tag_mshr_alloc_t2.trk == mshr_tag_offer.trk);
+
+  a_evict_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tag_evict_alloc_t2.valid |-> t2_valid_q && evict_tag_offer.valid &&
+                                  tag_evict_alloc_t2.evict == evict_tag_offer.evict);
+
+  a_pull_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tag_mshr_alloc_t2.pull_valid |-> evict_tag_pull_offer.valid &&
+                                      tag_mshr_alloc_t2.pull == evict_tag_pull_offer.pull);
+
+  a_evict_reads_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tag_evict_alloc_t2.valid |-> tag_data_op_t2.valid && tag_data_op_t2.kind == DataVictim);
+
+  a_snoop_entry_only_for_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tag_evict_snoop_t2.valid |-> t2_valid_q && t2_op_q.kind == OpSnoop);
+
+  // ===========================================================================
+  // Victims and data ports
+  // ===========================================================================
+  a_victim_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (t2_valid_q && tag_we) |-> !pend_fwd[tag_way] && !busy_fwd[tag_way]);
+
+  a_data_op_in_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tag_data_op_t2.valid && tag_data_op_t2.kind != DataPull) |->
+      t2_op_q.groups[tag_data_op_t2.way[WayWidth-1]]);
+
+  a_snoop_no_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (t2_valid_q && t2_op_q.kind == OpSnoop) |-> !tag_we && !tag_mshr_alloc_t2.valid);
+
+endmodule
+
+bind dh_tag_bank dh_tag_chk u_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .t2_valid_q          (t2_valid_q),
+    .t2_op_q             (t2_op_q),
+    .tag_outcome_t3      (tag_outcome_t3),
+    .tag_data_op_t2      (tag_data_op_t2),
+    .tag_mshr_alloc_t2   (tag_mshr_alloc_t2),
+    .tag_evict_alloc_t2  (tag_evict_alloc_t2),
+    .tag_evict_snoop_t2  (tag_evict_snoop_t2),
+    .mshr_tag_offer      (mshr_tag_offer),
+    .evict_tag_offer     (evict_tag_offer),
+    .evict_tag_pull_offer(evict_tag_pull_offer),
+    .tag_we              (tag_we),
+    .tag_way             (tag_way),
+    .pend_fwd            (row_fwd.pend),
+    .busy_fwd            (busy_fwd),
+    .outcome             (outcome)
+);
