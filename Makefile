@@ -19,7 +19,7 @@ all: lint test elab
 # =============================================================================
 lint:
 	verilator --lint-only -Wall --top-module dh_top -f $(TOP_F) -f $(CHK_F)
-	slang --top dh_top -f $(TOP_F) -f $(CHK_F) -Weverything --color-diagnostics=false -q
+	slang --top dh_top -f $(TOP_F) -f $(CHK_F) -Werror --color-diagnostics=false -q
 
 # =============================================================================
 # Tests
