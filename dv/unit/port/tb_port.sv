@@ -962,6 +962,11 @@ module tb_port;
       default:  ;
     endcase
 
+    // an unserved read replay comes back as a new request
+    if ((op.req.kind == OpRead) && op.req.replay && !(kind inside {OutDone, OutOwned})) begin
+      replay_due.delete(slot);
+    end
+
     out_next[bank] = '0;
     out_next[bank].valid = 1'b1;
     out_next[bank].src = SrcPort;
