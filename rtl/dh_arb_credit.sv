@@ -62,30 +62,24 @@ module dh_arb_credit
   // ===========================================================================
   // Takes and returns
   // ===========================================================================
-  // Takes are counted from the registered I-stage ops and returns from a
-  // register stage, so every counter update starts from flops.
-  logic            return_valid_q[   NumReturns];
-  part_idx_t       return_part_q [   NumReturns];
+  // Takes are counted from the registered I-stage ops and returns straight
+  // from the registered outputs of dh_tag and dh_mshr, so every counter update
+  // starts from flops and a returned credit is usable in the next cycle.
+  logic            return_valid  [   NumReturns];
+  part_idx_t       return_part   [   NumReturns];
   logic      [2:0] take_count    [NumPartitions];
   logic      [3:0] return_count  [NumPartitions];
   logic      [2:0] take_total;
   logic      [2:0] take_total_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int r = 0; r < NumReturns; r++) begin
-        return_valid_q[r] <= 1'b0;
-        return_part_q[r]  <= '0;
-      end
-    end else begin
-      for (int b = 0; b < NumBanks; b++) begin
-        return_valid_q[b] <= tag_outcome_t3[b].valid && tag_outcome_t3[b].credit_return;
-        return_part_q[b]  <= tag_outcome_t3[b].part;
-      end
-      for (int r = 0; r <= NumBanks; r++) begin
-        return_valid_q[NumBanks+r] <= mshr_arb_credit[r].valid;
-        return_part_q[NumBanks+r]  <= mshr_arb_credit[r].part;
-      end
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      return_valid[b] = tag_outcome_t3[b].valid && tag_outcome_t3[b].credit_return;
+      return_part[b]  = tag_outcome_t3[b].part;
+    end
+    for (int r = 0; r <= NumBanks; r++) begin
+      return_valid[NumBanks+r] = mshr_arb_credit[r].valid;
+      return_part[NumBanks+r]  = mshr_arb_credit[r].part;
     end
   end
 
@@ -101,7 +95,7 @@ module dh_arb_credit
         end
       end
       for (int r = 0; r < NumReturns; r++) begin
-        if (return_valid_q[r] && PartWidth'(return_part_q[r]) == PartWidth'(n)) begin
+        if (return_valid[r] && PartWidth'(return_part[r]) == PartWidth'(n)) begin
           return_count[n] = return_count[n] + 4'd1;
         end
       end

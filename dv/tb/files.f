@@ -1,4 +1,5 @@
 +incdir+dv/tb
+dv/tb/tb_waivers.vlt
 dv/tb/tb_if.sv
 dv/tb/tb_pkg.sv
 dv/tests/tb_tests.sv
