@@ -110,6 +110,13 @@ function automatic logic [63:0] amo_apply(logic [5:0] atop, logic [63:0] old_val
   return result & mask;
 endfunction
 
+// Reverse the low nbytes bytes of a value
+function automatic logic [63:0] byte_swap(logic [63:0] value, int unsigned nbytes);
+  logic [63:0] swapped = '0;
+  for (int unsigned k = 0; k < nbytes; k++) swapped[k*8+:8] = value[(nbytes-1-k)*8+:8];
+  return swapped;
+endfunction
+
 // =============================================================================
 // Engine agent
 // =============================================================================
@@ -243,7 +250,7 @@ class eng_agent;
 
   // atop: 6'b01_0_ooo store, 6'b10_0_ooo load, 6'b110000 swap, 6'b110001 compare
   function eng_op atomic(logic [PaddrWidth-1:0] addr, logic [5:0] atop, int size,
-                         logic [63:0] operand, logic [63:0] swap_value, axi_id_t id);
+                         logic [127:0] operand, logic [127:0] swap_value, axi_id_t id);
     eng_op       op = make(1, addr, 0, size, AxiBurstIncr, 4'b1111, id);
     int unsigned nbytes = 1 << size;
     int unsigned lane = int'(addr[4:0]);
@@ -517,21 +524,23 @@ class eng_agent;
   endfunction
 
   function void finish_atomic(eng_op op);
-    int unsigned nbytes = 1 << op.aw.size;
-    int unsigned vbytes = (op.aw.atop == 6'b110001) ? nbytes / 2 : nbytes;
-    int unsigned off = int'(op.aw.addr[5:0]);
-    int unsigned lane = int'(op.aw.addr[4:0]);
-    line_addr_t  line = line_of(op.aw.addr);
-    logic [63:0] old_value = '0;
-    logic [63:0] operand = '0;
-    logic [63:0] swap_value = '0;
-    logic [63:0] result;
-    line_t       new_line = '0;
-    mask_t       new_mask = '0;
+    int unsigned  nbytes = 1 << op.aw.size;
+    bit           compare = (op.aw.atop == 6'b110001);
+    bit           big = (op.aw.atop[5:4] != 2'b11) && op.aw.atop[3];
+    int unsigned  vbytes = compare ? nbytes / 2 : nbytes;
+    int unsigned  off = int'(op.aw.addr[5:0]);
+    int unsigned  lane = int'(op.aw.addr[4:0]);
+    line_addr_t   line = line_of(op.aw.addr);
+    logic [127:0] old_value = '0;
+    logic [127:0] operand = '0;
+    logic [127:0] swap_value = '0;
+    logic [127:0] result;
+    line_t        new_line = '0;
+    mask_t        new_mask = '0;
     for (int unsigned k = 0; k < vbytes; k++) begin
       old_value[k*8+:8] = op.amo_old[(off+k)*8+:8];
       operand[k*8+:8]   = op.wdata[0][(lane+k)*8+:8];
-      if (op.aw.atop == 6'b110001) swap_value[k*8+:8] = op.wdata[0][(lane+vbytes+k)*8+:8];
+      if (compare) swap_value[k*8+:8] = op.wdata[0][(lane+vbytes+k)*8+:8];
     end
     if (op.bresp != AxiRespOkay) begin
       if (op.bresp != AxiRespSlvErr) model.error($sformatf("%s: B response %s", op.name(), op.bresp.name()));
@@ -539,14 +548,23 @@ class eng_agent;
       return;
     end
     if (op.need_r && !op.check_off) begin
-      logic [63:0] returned = '0;
+      logic [127:0] returned = '0;
       for (int unsigned k = 0; k < vbytes; k++) returned[k*8+:8] = op.rdata[0][(lane+k)*8+:8];
       if (op.rresp[0] != AxiRespOkay)
         model.error($sformatf("%s: R response %s with B OKAY", op.name(), op.rresp[0].name()));
       else if (op.amo_known && returned !== old_value)
         model.error($sformatf("%s: returned 0x%0h, expected original 0x%0h", op.name(), returned, old_value));
     end
-    result = amo_apply(op.aw.atop, old_value, operand, swap_value, vbytes);
+
+    // big-endian operands are byte-reversed around the arithmetic
+    if (compare) begin
+      result = (old_value == operand) ? swap_value : old_value;
+    end else if (big) begin
+      result = 128'(byte_swap(amo_apply(op.aw.atop, byte_swap(old_value[63:0], vbytes),
+                                        byte_swap(operand[63:0], vbytes), '0, vbytes), vbytes));
+    end else begin
+      result = 128'(amo_apply(op.aw.atop, old_value[63:0], operand[63:0], '0, vbytes));
+    end
     for (int unsigned k = 0; k < vbytes; k++) begin
       new_line[(off+k)*8+:8] = result[k*8+:8];
       new_mask[off+k]        = 1'b1;
@@ -680,8 +698,8 @@ class eng_agent;
       endcase
       addr = paddr_of(aline) + PaddrWidth'(tb_rand::below(64 >> asize) << asize);
       begin
-        eng_op op = atomic(addr, atop, asize, tb_rand::chance(50) ? 64'(tb_rand::below(16)) : tb_rand::next(),
-                           tb_rand::next(), aid);
+        eng_op op = atomic(addr, atop, asize, 128'(tb_rand::chance(50) ? 64'(tb_rand::below(16)) : tb_rand::next()),
+                           128'(tb_rand::next()), aid);
         // the line counts as busy from now, so no other atomic joins it
         void'(model.eng_open(aline, port, 0, 1, 1, 0));
         model.inflight[aline][model.inflight[aline].size() - 1].t_begin = -1;

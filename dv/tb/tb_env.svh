@@ -170,14 +170,21 @@ class tb_env;
     end
   endtask
 
+  // Port by number, folded onto the ports of a smaller build
+  function eng_agent port_agent(int port);
+    return ports[port % ports.size()];
+  endfunction
+
   // Read one line on a port and wait for it
   task read_line(int port, line_addr_t line, bit alloc = 1, output eng_op op);
+    port = port % ports.size();
     op = ports[port].read_line(line, alloc, axi_id_t'(port * 16));
     ports[port].push(op);
     wait_op(op);
   endtask
 
   task write_bytes(int port, line_addr_t line, line_t data, mask_t mask, bit alloc, output eng_op op);
+    port = port % ports.size();
     op = ports[port].write_bytes(line, data, mask, alloc, axi_id_t'(port * 16 + 1));
     ports[port].push(op);
     wait_op(op);
@@ -216,6 +223,46 @@ class tb_env;
   task set_weights(logic [7:0] weights[8]);
     csr_write(12'h014, {weights[3], weights[2], weights[1], weights[0]});
     csr_write(12'h018, {weights[7], weights[6], weights[5], weights[4]});
+  endtask
+
+  task set_evict(int part, int entries, int pulls);
+    csr_write(12'(12'h108 + 16 * part), {18'd0, 6'(pulls), 3'd0, 5'(entries)});
+  endtask
+
+  // 48-bit counter: the low word latches the high word
+  task read_counter(int part, int kind, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    csr_read(12'('h400 + 64 * part + 8 * kind), low);
+    csr_read(12'('h404 + 64 * part + 8 * kind), high);
+    value = longint'({high[15:0], low});
+  endtask
+
+  task start_flush(flush_cmd_e cmd, int part, line_addr_t line);
+    logic [PaddrWidth-1:0] paddr = paddr_of(line);
+    csr_write(12'h034, {paddr[31:6], 6'd0});
+    csr_write(12'h038, {12'd0, paddr[51:32]});
+    csr_write(12'h030, {25'd0, 3'(part), 2'd0, 2'(cmd)});
+    $display("[%0d] %s: %s partition %0d line 0x%0h written", cycle, test_name, cmd.name(), part, line);
+  endtask
+
+  // Poll FLUSH_STATUS until done; last_busy is the last cycle busy was read
+  task wait_flush(output longint last_busy, output longint done_at, input int limit = 100000);
+    logic [31:0] status;
+    longint      start = cycle;
+    last_busy = -1;
+    forever begin
+      csr_read(12'h03c, status);
+      // the status was sampled two cycles before the read returns
+      if (status[0]) last_busy = cycle - 2;
+      else break;
+      if (cycle - start > longint'(limit)) begin
+        report_outstanding();
+        $fatal(1, "[%0d] %s: flush still busy after %0d cycles", cycle, test_name, limit);
+      end
+    end
+    done_at = cycle;
+    if (!status[1]) model.error($sformatf("FLUSH_STATUS 0x%0h: busy cleared without last flush done", status));
   endtask
 
   // ===========================================================================

@@ -26,6 +26,7 @@ class host_txn;
   d2h_data_t       data;
   bit              wait_rsp;
   host_id_t        snp_uqid;
+  longint          t_snoop;
   bit              got_rsp;
   d2h_rsp_t        rsp;
   int              stage;
@@ -89,7 +90,9 @@ class host_agent;
   bit                snoop_after_go;
   h2d_snp_opcode_e   snoop_after_go_op;
   host_txn           snoop_after_go_txn;
+  logic [4:0]        snoop_after_go_states;
   int unsigned       hold_evict_cycles;
+  int unsigned       hold_own_cycles;
   bit                forced_go_valid;
   go_state_e         forced_go;
 
@@ -108,6 +111,7 @@ class host_agent;
     cpu_mask_limit = '1;
     cpu_stride     = 1;
     cpu_write_pct  = 45;
+    snoop_after_go_states = 5'b01100;
   endfunction
 
   function void trace_pins();
@@ -216,6 +220,7 @@ class host_agent;
       t.t_req = model.now;
       arrive  = cfg.fixed_latency ? model.now : model.now + longint'(tb_rand::below(cfg.arrive_max + 1));
       if (t.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) arrive += longint'(hold_evict_cycles);
+      if (t.req.opcode inside {D2hRdOwn, D2hRdOwnNoData}) arrive += longint'(hold_own_cycles);
       if (last_arrive.exists(t.addr) && last_arrive[t.addr] > arrive) arrive = last_arrive[t.addr];
       last_arrive[t.addr] = arrive;
       t.t_arrive = arrive;
@@ -293,7 +298,7 @@ class host_agent;
       model.on_h2d_rsp(m.rsp);
       m.txn.msgs_left--;
       if (m.rsp.opcode != H2dWritePull) go_sent++;
-      if (snoop_after_go && m.rsp.opcode == H2dGo && m.rsp.state inside {GoE, GoM}) begin
+      if (snoop_after_go && m.rsp.opcode == H2dGo && snoop_after_go_states[m.rsp.state]) begin
         host_line l = get_line(m.txn.addr);
         host_txn  s = new();
         s.kind   = TxnSnoop;
@@ -325,6 +330,7 @@ class host_agent;
       vif.h2d_req       = m.req;
       cred_req--;
       snoops_sent++;
+      m.txn.t_snoop = model.now;
       model.on_h2d_req(m.req);
       // a GO decided for this line and not yet sent would be overtaken
       foreach (rsp_q[i])

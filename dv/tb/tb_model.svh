@@ -74,6 +74,10 @@ class pin_req;
   bit       pull_data_seen;
   bit       was_upgrade;
   bit       atomic_primary;
+  longint   time_go;
+  longint   time_done;
+  mask_t    pull_byte_en;
+  bit       pull_stale;
 endclass
 
 // Snoop at the pins
@@ -119,6 +123,10 @@ class dh_ref_model;
   longint    req_times[$];
   longint    last_write_done[line_addr_t];
   int        rsp_count[string];
+  pin_req    req_history[$];
+
+  // set by a test while a flush holds partitions in no-allocate mode
+  bit        noalloc_window;
 
   function new(tb_cfg cfg);
     this.cfg  = cfg;
@@ -402,7 +410,10 @@ class dh_ref_model;
     if (reqs.exists(req.cqid)) error({what, ": cqid still in use by an earlier request"});
     r.req       = req;
     r.time_sent = now;
+    r.time_go   = -1;
+    r.time_done = -1;
     req_times.push_back(now);
+    req_history.push_back(r);
 
     // eviction entries
     if (req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) begin
@@ -464,7 +475,8 @@ class dh_ref_model;
       D2hRdCurr: begin
         if (!(d.state inside {MesiI, MesiS}) && !racing)
           error($sformatf("%s: RdCurr on a line held %s", what, mesi_name(d.state)));
-        if (!has_access(req.addr, 0, 0, -1)) error({what, ": no non-allocating engine read in flight"});
+        if (!has_access(req.addr, 0, 0, -1) && !(noalloc_window && has_access(req.addr, 0, 1, -1)))
+          error({what, ": no non-allocating engine read in flight"});
         d.state = MesiI;
       end
       D2hRdOwn: begin
@@ -497,11 +509,15 @@ class dh_ref_model;
         d.state = MesiI;
       end
       D2hClFlush: begin
+        if (d.ev_live) error({what, ": CLFlush before the line's eviction entry was released"});
         if ((d.state inside {MesiE, MesiM}) && !racing)
           error($sformatf("%s: CLFlush of a line still held %s", what, mesi_name(d.state)));
         d.state = MesiI;
       end
       D2hCacheFlushed: begin
+        foreach (dev[line])
+          if (dev[line].ev_live)
+            error($sformatf("%s: CacheFlushed while line 0x%0h is in the eviction buffer", what, line));
         foreach (dev[line])
           if (dev[line].state inside {MesiE, MesiM})
             error($sformatf("%s: CacheFlushed while line 0x%0h is held %s", what, line,
@@ -541,6 +557,7 @@ class dh_ref_model;
       done = (!needs_go(r) || r.go_seen) && (!needs_data(r) || r.data_seen);
     end
     if (!done) return;
+    r.time_done = now;
     if (r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) d.ev_live = 0;
     else if (r.req.opcode != D2hCacheFlushed && d.req_live > 0) d.req_live--;
     if (r.pull_seen && pulls.exists(r.pull_uqid)) pulls.delete(r.pull_uqid);
@@ -563,8 +580,10 @@ class dh_ref_model;
       pulls[rsp.uqid] = r;
     end
     if (rsp.opcode inside {H2dGo, H2dGoWritePull}) begin
+      if (r.go_seen) tb_error($sformatf("second GO sent for cqid 0x%0h", rsp.cqid));
       r.go_seen  = 1;
       r.go_state = rsp.state;
+      r.time_go  = now;
       if (r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) d.ev_go = 1;
       else d.snooped = 0;
       case (r.req.opcode)
@@ -741,6 +760,8 @@ class dh_ref_model;
       string   what = $sformatf("pull data for %s line 0x%0h", r.req.opcode.name(), r.req.addr);
       if (r.pull_data_seen) error({what, ": sent twice"});
       r.pull_data_seen = 1;
+      r.pull_byte_en   = data.byte_en;
+      r.pull_stale     = data.stale;
       if (r.req.opcode != D2hWrInv && data.byte_en != '1) begin
         error({what, ": byte enables not all set"});
       end

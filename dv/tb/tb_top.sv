@@ -160,6 +160,8 @@ module tb_top
     cfg.capacity_kib   = CapacityKib;
     cfg.num_partitions = NumPartitions;
     cfg.derive();
+    // more errors before the stop, for triage; the test still fails at its end
+    void'($value$plusargs("MAX_ERRORS=%d", cfg.max_errors));
     #1;
     host_if.rst_n = 1'b0;
     env           = new(cfg, host_if, apb_if, HalfPeriod);
