@@ -560,8 +560,8 @@ served in any way. A partition may hold its reserved trackers plus trackers from
 shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. Eviction
 entries and write-pull slots are handed out the same way from their reserves and the
 unreserved rest. A request with no tracker credit waits in the arbiter and counts one
-tracker-full cycle per cycle. Weights take effect for the next arbitration round. Ports
-with weight 0 are served only when no other port of the bank is waiting. Settings must
+tracker-full cycle per cycle. Weights take effect for the next arbitration round, and a
+weight of 0 is treated as 1. Settings must
 be changed only while the affected ports are idle, and the result of changing them under
 traffic is not specified.
 

@@ -575,7 +575,7 @@ module dh_csr
         OffIrqEnable:   read_data = 32'(irq_enable_q);
         OffFlushAddrLo: read_data = flush_addr_lo_word;
         OffFlushAddrHi: read_data = flush_addr_hi_word;
-        OffFlushStatus: read_data = {30'h0, flush_last_done_q, flush_regs_busy};
+        OffFlushStatus: read_data = {30'h0, flush_last_done_q | flush_regs_done, flush_regs_busy};
         OffEccCeCount:  read_data = ecc_ce_count_q;
         OffEccUeCount:  read_data = ecc_ue_count_q;
         OffEccUeAddrLo: read_data = {ecc_ue_log_addr_q[AddrLoWidth-1:0], 6'h00};

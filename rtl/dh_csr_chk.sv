@@ -129,7 +129,8 @@ module dh_csr_chk
   assert property (regs_flush_start |-> !flush_regs_busy);
 
   a_flush_start_busy :
-  assert property (regs_flush_start |=> flush_regs_busy && flush_regs_no_alloc != '0);
+  assert property (regs_flush_start |=> flush_regs_busy &&
+                   ((flush_regs_no_alloc != '0) || ($past(apb_pwdata[1:0]) == 2'(FlushAddr))));
 
   a_flush_no_alloc_busy :
   assert property (flush_regs_no_alloc != '0 |-> flush_regs_busy);

@@ -430,8 +430,10 @@ module dh_csr_flush
             addr_q     <= regs_flush_addr;
             busy_q     <= 1'b1;
             timer_q    <= TimerWidth'(SettleCycles - 1);
+            // a flush by address leaves every partition allocating
             no_alloc_q <= (regs_flush_cmd == FlushAll) ? '1 :
-                          NumPartitions'(1) << regs_flush_part;
+                          (regs_flush_cmd == FlushPartition) ? NumPartitions'(1) << regs_flush_part :
+                          '0;
           end
         end
 
@@ -474,11 +476,13 @@ module dh_csr_flush
           end
         end
 
-        // evictions allocated by the last ops reach evict_csr_empty late
+        // evictions allocated by the last ops reach evict_csr_empty late. A
+        // CLFlush does not wait for the whole buffer, because traffic beside it
+        // keeps evicting, and dh_tag parks it while its own line is still there.
         StQuiesce: begin
           if (timer_q != '0) begin
             timer_q <= timer_q - 1'b1;
-          end else if (evict_csr_empty) begin
+          end else if (evict_csr_empty || cmd_q == FlushAddr) begin
             state_q          <= StFinal;
             single_pending_q <= 1'b1;
             single_kind_q    <= (cmd_q == FlushAll) ? OpCacheFlush : OpClFlush;

@@ -614,7 +614,9 @@ module tb_csr;
       OpClFlush, OpCacheFlush: begin
         check(op.kind == (exp_cmd == FlushAll ? OpCacheFlush : OpClFlush), "final op kind");
         check(exp_cmd != FlushPartition, "final op in a partition flush");
-        check(evict_busy_count() == 0, "final op before evictions finished");
+        // a CLFlush is parked by the pipeline while its own line is in the buffer
+        check(op.kind == OpClFlush || evict_busy_count() == 0,
+              "final op before evictions finished");
         if (op.kind == OpClFlush) begin
           check(op.addr == addr_line, "CLFlush line");
           check(!addr_present, "CLFlush before the line was evicted");
@@ -1061,7 +1063,7 @@ module tb_csr;
     end
     exp_cmd       = cmd;
     exp_part      = part;
-    exp_no_alloc  = (cmd == FlushAll) ? '1 : NumPartitions'(1) << part;
+    exp_no_alloc  = (cmd == FlushAll) ? '1 : (cmd == FlushPartition) ? NumPartitions'(1) << part : '0;
     drain_checked = 1'b0;
     walk_accepts  = 0;
     addr_accepts  = 0;
