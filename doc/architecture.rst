@@ -105,9 +105,11 @@ Hazards
 
 Three mechanisms keep the lanes consistent, and the pipeline model checks all three.
 
-* Same-line interlock. ``dh_arb`` does not pick an op, snoops included, while an older op
-  of the bank will still write that line: a fill between grant and F2, or a write or
-  atomic between pick and D5. It keeps the addresses of its picks for 8 cycles.
+* Same-line interlock. ``dh_arb`` does not pick an op, snoops included, while an older
+  write or atomic of the bank will still write that line (from its pick to its D5). It
+  keeps the addresses of its picks for 8 cycles. A fill needs no entry there, because
+  its tracker holds the address until F2, so an op on that line parks on the tracker,
+  and the F2 state update is forwarded to the T2 decisions behind it.
 * RMW-busy ways. ``dh_tag`` marks a way from the T2 of a partial write or atomic until
   its D5. Such a way is never chosen as a victim and never flushed. The op that wanted
   it parks on the set (OutParkSet) and wakes on a tracker release in the bank or after
