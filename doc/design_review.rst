@@ -10,9 +10,8 @@ Findings
 The architecture was reviewed against the requirements before design work started, by
 reviewers who worked concrete cases through it. A second review of the plan added the
 cases RC-1 to RC-4. Each row below gives the failing case, its severity, the fix or the
-reason for none, and the test or model run that covers it. Tests marked "planned" do not
-exist yet. Pipe, port and mshr tests are unit tests of those testbenches, and the rest
-are top-level tests.
+reason for none, and the test or model run that covers it. A test that fails is listed
+with its figure in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -29,21 +28,21 @@ are top-level tests.
        write hit forwards old data, and the write then lands in an invalid way.
      - high
      - Same-line interlock in ``dh_arb`` for every op, snoops included.
-     - pipe ``dr01_interlock`` (planned); pipe model P2
+     - unit test ``pipe`` (DR-01 case), top-level ``dr01_interlock``; pipe model P2
    * - DR-02
      - A partial write merged into an RdShared tracker needs an upgrade after GO-S and
        parks on the tracker that waits for it, so the line and its snoops hang.
      - high
      - No secondary merge in this build: a second request to a live tracker's line
        waits for its release.
-     - ``false_sharing`` (planned); message model
+     - top-level ``false_sharing``, ``rdown_write``; message model
    * - DR-03
      - A miss moves dirty victim Y to an eviction entry while a SnpInv to Y is at T1;
        the snoop misses both the entry and the tag and answers I, losing the data. Two
        reads of one line a cycle apart allocate two trackers.
      - high
      - T2 decisions bypass the allocations, eviction moves and releases ahead of them.
-     - pipe ``dr03_victim_bypass`` (planned); pipe model
+     - unit test ``pipe`` (DR-03 case); pipe model
    * - DR-04
      - An 8-line burst whose first line misses fills all return slots with later hits;
        the fill finds no slot and the port deadlocks, and with RREADY low a snoop waits
@@ -51,108 +50,107 @@ are top-level tests.
      - high
      - Read primaries do not hold the tracker: the line is installed and the read
        replays as a hit. One return slot per port is kept for the next line in R order.
-     - port ``dr04_burst_first_miss`` (planned)
+     - unit test ``port`` (DR-04 burst, woken by replay and by completion)
    * - DR-05
      - With the tag array in single-port RAM, a T2 tag write and an I lookup meet and one
        is lost.
      - high
      - Tags in 1R1W register files with a write mask.
-     - pipe ``dr05_tag_write`` (planned)
+     - unit test ``pipe`` (DR-05 case)
    * - DR-06
      - An AtomicLoad's fill cannot return the old value while RREADY is low, and a
        SnpInv parks on the tracker for as long.
      - high
      - Atomics keep their return slot from issue; the address is released once the line
        is installed and the atomic done.
-     - ``a2_snoop_latency`` (planned)
+     - top-level ``a2_snoop_latency``, ``atomics_each``
    * - DR-07
      - Merged replays need a partition credit that only their own trackers hold.
      - high
      - Replays take no credit; a request sent back to its port is new.
-     - ``quota_snoops`` (planned)
+     - top-level ``quota_snoops``
    * - DR-08
      - A partition flush that holds its ports blocks the replays its trackers wait for;
        releasing only new requests lets a parked read install a line before
        CacheFlushed.
      - high
      - Ports are never held; the flushed partition is in no-allocate mode until the end.
-     - ``reset_mid_traffic`` (planned), flush cases in the top-level random test
-       (planned)
+     - top-level ``flush_partition``, ``flush_all``
    * - DR-09
      - A partial write into a word with a two-bit error re-encodes the corrupted word,
        so later reads return bad data with OKAY.
      - high
      - An uncorrectable error aborts a read-modify-write or atomic with SLVERR and keeps
        the stored code word.
-     - ECC injection in the top-level random test (planned)
+     - unit test ``data`` (uncorrectable errors in partial writes and atomics); an error cannot be injected at the top-level pins
    * - DR-10
      - The tracker loop with 128-wide picks and a D4 fill is 163 cycles, so streaming
        reads reach only 0.785 lines per cycle.
      - high
      - Per-bank request and fill queues, fill written and released at F2, 154-cycle
        budget.
-     - mshr ``tracker_loop`` (planned), ``a1_stream`` (planned)
+     - mshr ``tracker_loop``, ``a1_stream``
    * - DR-11
      - Seven merged partial writes spaced by the interlock finish 44 cycles after the
        primary, past the 40-cycle snoop bound.
      - high
      - No merge in this build; with merging, only the primary is performed while a snoop
        waits.
-     - ``a2_snoop_latency`` (planned)
+     - top-level ``a2_snoop_latency``
    * - DR-12
      - Partition A's fills, victim reads, RMW writes and tag writes take B's bank slots
        and RAM cycles, raising B's p99 hit latency past 10%.
      - high
      - Fill lane beside the lookup lane, two way groups with separate RAM ports, 1R1W
        tags; A3 runs A and B in different way groups.
-     - ``a3_isolation`` (planned)
+     - top-level ``a3_isolation`` (fails; README known issues)
    * - DR-13
      - Four ports with 32 outstanding each use exactly 128 trackers, so weights decide
        nothing in A4's miss run.
      - high
      - The miss run caps the partition at 48 trackers; the hit run contends one bank's
        RAM port with partial-write hits.
-     - ``a4_fairness`` (planned)
+     - top-level ``a4_fairness`` (fails; README known issues)
    * - DR-14
      - D3 holds alignment, the 64-bit ALU and the SECDED encoder in series, about 2.6 ns
        against 1.739 ns.
      - high
      - Alignment in D2, ALU in D3, merge and encode in D4, RAM write in D5.
-     - synthesis timing (planned)
+     - synthesis timing
    * - DR-15
      - A host that grants E to reads makes every victim a CleanEvict, and streaming reads
        fall to 0.11 lines per cycle.
      - medium
      - RdShared accepts only GO-S (other states are protocol errors completed as GO-I);
        A1 uses RdShared; the write-back limit is stated.
-     - ``a1_stream`` (planned); message model
+     - top-level ``a1_stream``; message model
    * - DR-16
      - 16 eviction entries and 32 pull slots held for a host round trip cap write-backs at
        0.11 and non-allocating writes at 0.22 lines per cycle.
      - medium
      - None: 16 entries is the required figure. The limits are stated in the
        specification.
-     - stated limit; measured in ``a1_stream`` (planned)
+     - limit stated in the specification; not measured
    * - DR-17
      - Scheduling tag writes on a single-port tag RAM costs about 0.2 bubbles per bank
        per cycle.
      - medium
      - Covered by DR-05.
-     - pipe ``dr05_tag_write`` (planned)
+     - unit test ``pipe`` (DR-05 case)
    * - RC-1
      - With a one-way partition mask, a miss in a set picks as victim the M line that has
        an older partial write in flight, and the victim is read before the write lands.
      - high
      - At T2 a way with a read-modify-write or atomic not yet written is never chosen as
        victim or flushed; the op parks on the set.
-     - pipe ``victim_rmw_busy`` (planned); pipe model P1
+     - unit test ``pipe`` (RMW victim case), top-level ``victim_rmw_busy``; pipe model P1
    * - RC-2
      - Undelivered non-cacheable reads can hold every tracker and block the read that
        would free a return slot.
      - high
      - Non-cacheable data that finds no return slot is discarded, its tracker freed, and
        the request goes back to its port as new.
-     - mshr ``noncacheable_no_slot`` (planned); message model
+     - unit test ``mshr`` (discard and retry of undelivered non-cacheable data); message model
    * - RC-3
      - A tracker could release its address before its merged reads are served.
      - medium
@@ -167,7 +165,7 @@ are top-level tests.
      - Engine ops reserve their partition mask's groups; a hit or victim in an
        unreserved group leaves T2 without side effects and is retried with both groups;
        snoops and flushes reserve both.
-     - pipe ``way_group_retry`` (planned); pipe model P3, P4
+     - unit test ``pipe`` (way-group case), top-level ``way_group_retry``; pipe model P3, P4
 
 Model counterexamples
 =====================
@@ -188,35 +186,35 @@ model"), and each has a directed test.
      - The fill of a write primary clears the pending bit, and a miss in the same set
        takes the line as victim before the write is re-presented.
      - pending bit kept until the replay
-     - ``write_fill_victim`` (planned)
+     - ``write_fill_victim``
    * - M3, P5
      - A snoop after GO-E for a write is answered before the write.
      - snoop parks on a tracker with a cacheable GO
-     - ``snoop_after_go_e`` (planned)
+     - ``snoop_after_go_e``
    * - M4
      - A snoop overtakes the GO-S of a read and a stale copy stays after the host
        writes.
      - GO before snoop, same-cycle GO first
-     - ``go_snoop_same_cycle`` (planned)
+     - ``go_snoop_same_cycle``
    * - M5, M6
      - A snoop to a victim waiting for its GO is answered I, or its stale pull data
        overwrites newer memory.
      - eviction-entry lookup and stale flag
-     - ``snoop_evict_before_pull`` (planned)
+     - ``snoop_evict_before_pull``
    * - M7
      - A tracker freed at GO-Err before its data leaves the data naming an idle or reused
        tracker.
      - read trackers freed after GO and data
-     - ``go_err_rdown_write`` (planned)
+     - ``go_err_rdown_write``
    * - M8
      - The fill of an upgrade keeps the S copy that a SnpInv invalidated meanwhile.
      - upgrade fills install H2D data
-     - ``upgrade_snoop_race`` (planned)
+     - ``upgrade_snoop_race``
    * - P2
      - Two partial writes to one line a cycle apart lose a byte.
      - same-line interlock
-     - pipe ``dr01_interlock`` (planned)
+     - top-level ``dr01_interlock``
    * - P1, P3, P4
      - Victim with a write in flight, and two accesses on one way group's RAM port.
      - RMW-busy ways, group reservation and retry
-     - pipe ``victim_rmw_busy``, ``way_group_retry`` (planned)
+     - top-level ``victim_rmw_busy``, ``way_group_retry``

@@ -2,21 +2,37 @@
 # -----------------------------------------------------------------------------
 # mutants.sh : draw and run one-line RTL faults
 # -----------------------------------------------------------------------------
-# draw [n]  add n rows (default 30) to dv/mutants/table.tsv from lines drawn with shuf
-# run       apply each row whose unit has joined to a copy and run its test
+# draw [n]  add n rows (default 30) to dv/mutants/table.tsv, half on control lines
+# run       apply each joined row to a copy of the tree and run its test there
 set -u
 cd "$(dirname "$0")/.."
 table=dv/mutants/table.tsv
 joined=dv/mutants/joined.txt
+waived=dv/mutants/waived.txt
 build=${BUILD:-build}/mutants
+parallel=${MUTANT_JOBS:-4}
 
-# Fault operators, tried in this order on a drawn line; control first
+# Fault operators, tried in this order on a drawn line
 control_ops=('==/!=' '!=/==' '&&/||' '||/&&' "1'b1/1'b0" "1'b0/1'b1" ' < / <= ' ' > / >= ' '(!/(')
 data_ops=(' + / - ' ' - / + ' ' ^ / | ' ' & / | ' ' | / & ' '<</>>' '~/')
 
-units() { ls rtl/dh_*.sv | grep -v -e dh_pkg -e _chk -e dh_top -e dh_ram_ -e dh_rst_sync; }
+units() { ls rtl/dh_*.sv | grep -v -e _pkg -e _chk -e dh_top -e dh_ram_ -e dh_rst_sync; }
 
-first_op() {  # line, ops... -> "old/new" of the first operator present
+test_of() {
+  case $(basename "$1" .sv) in
+    dh_port*) echo unit:port ;;
+    dh_arb* | dh_tag*) echo unit:pipe ;;
+    dh_amo) echo unit:amo ;;
+    dh_data* | dh_ecc*) echo unit:data ;;
+    dh_mshr* | dh_h2drx | dh_d2hreq | dh_fifo) echo unit:mshr ;;
+    dh_snp*) echo unit:snp ;;
+    dh_evict*) echo unit:evict ;;
+    dh_csr*) echo unit:csr ;;
+    *) echo top:random_mixed ;;
+  esac
+}
+
+first_op() {
   local line=$1; shift
   local op
   for op in "$@"; do
@@ -25,71 +41,90 @@ first_op() {  # line, ops... -> "old/new" of the first operator present
   return 1
 }
 
+# =============================================================================
+# Draw
+# =============================================================================
 draw() {
-  local want=${1:-30} seed=${SEED:-20261220} half
-  half=$((want / 2))
+  local want=${1:-30} seed=${SEED:-20261220}
   mkdir -p "$(dirname "$table")"
   [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
-  local next
+  local next cand
   next=$(($(tail -n +2 "$table" | wc -l) + 1))
-  local cand
   cand=$(mktemp)
   for f in $(units); do
     awk -v f="$f" '{ t=$0; sub(/\/\/.*/, "", t);
-      if (t ~ /^[[:space:]]*$/ || t ~ /^[[:space:]]*(module|import|parameter|localparam|input|output|typedef|logic|endmodule)/) next;
-      cls = (t ~ /(if \(|case|valid|ready|state|full|empty|_q <= |count|ptr|credit)/) ? "control" : "data";
+      if (t ~ /^[[:space:]]*$/ || t ~ /^[[:space:]]*(module|import|parameter|localparam|input|output|typedef|logic|endmodule|assert|a_)/) next;
+      cls = (t ~ /(if \(|case|valid|ready|state|full|empty|count|ptr|credit|grant|pick|park)/) ? "control" : "data";
       printf "%s\t%d\t%s\n", f, NR, cls }' "$f"
   done >"$cand"
   for cls in control data; do
-    grep -P "\t$cls\$" "$cand" | shuf --random-source=<(yes "$seed$cls") | while IFS=$'\t' read -r f n c; do
-      [ "$half" -le 0 ] && break
-      local text op
+    local left=$((want / 2)) f n c text op new
+    while IFS=$'\t' read -r f n c; do
+      [ "$left" -le 0 ] && break
       text=$(sed -n "${n}p" "$f")
       if [ "$c" = control ]; then op=$(first_op "$text" "${control_ops[@]}") || continue
       else op=$(first_op "$text" "${data_ops[@]}") || continue; fi
       grep -qP "^[0-9]+\t$f\t$n\t" "$table" && continue
-      local new=${text/"${op%%/*}"/"${op#*/}"}
-      printf '%d\t%s\t%d\t%s\t%s\t%s\t%s\n' "$next" "$f" "$n" "$c" "$text" "$new" "TBD" >>"$table"
+      new=${text/"${op%%/*}"/"${op#*/}"}
+      printf '%d\t%s\t%d\t%s\t%s\t%s\t%s\n' "$next" "$f" "$n" "$c" "$text" "$new" "$(test_of "$f")" >>"$table"
       next=$((next + 1))
-      half=$((half - 1))
-    done
+      left=$((left - 1))
+    done < <(grep -P "\t$cls\$" "$cand" | shuf --random-source=<(yes "$seed$cls"))
   done
   rm -f "$cand"
 }
 
-run() {
-  [ -f "$table" ] || { echo "no mutant table"; return 1; }
-  local killed=0 survived=0 skipped=0 total=0
-  while IFS=$'\t' read -r id f n cls old new test; do
-    [ "$id" = id ] && continue
-    local unit
-    unit=$(basename "$f" .sv)
-    grep -qx "$unit" "$joined" 2>/dev/null || { skipped=$((skipped + 1)); continue; }
-    total=$((total + 1))
-    local dir=$build/m$id
-    rm -rf "$dir"; mkdir -p "$dir"
-    cp -r rtl dv scripts Makefile "$dir"/
-    if [ "$(sed -n "${n}p" "$f")" != "$old" ]; then
-      echo "mutant $id: line gone ($f:$n)"; survived=$((survived + 1)); continue
-    fi
-    python3 - "$dir/$f" "$n" "$new" <<'PY'
+# =============================================================================
+# Run
+# =============================================================================
+run_one() {  # id file line class old new test
+  local id=$1 f=$2 n=$3 old=$5 new=$6 test=$7
+  local dir=$build/m$id at
+  rm -rf "$dir"; mkdir -p "$dir"
+  cp -r rtl dv scripts Makefile "$dir"/
+  # the drawn line may have moved; find its text again
+  at=$(grep -nxF -- "$old" "$f" | cut -d: -f1)
+  if [ "$(echo "$at" | grep -c .)" -ne 1 ]; then
+    [ "$(sed -n "${n}p" "$f")" = "$old" ] && at=$n || { echo "mutant $id: gone ($f:$n)"; return; }
+  fi
+  python3 - "$dir/$f" "$at" "$new" <<'PY'
 import sys
 path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 text = open(path).read().split('\n')
 text[line - 1] = new
 open(path, 'w').write('\n'.join(text))
 PY
-    local kind=${test%%:*} name=${test#*:}
-    if (cd "$dir" && BUILD=build scripts/run_tests.sh "$kind" "$name" >run.log 2>&1); then
-      echo "mutant $id ($f:$n): SURVIVED $test"; survived=$((survived + 1))
-    elif grep -q "build.log" "$dir/run.log" && ! grep -q "run.log\|\.log)" <(grep -v build.log "$dir/run.log"); then
-      echo "mutant $id ($f:$n): does not build"; survived=$((survived + 1))
-    else
-      echo "mutant $id ($f:$n): killed by $test"; killed=$((killed + 1))
-    fi
+  (cd "$dir" && BUILD=build JOBS=2 timeout 1800 scripts/run_tests.sh "${test%%:*}" "${test#*:}" >run.log 2>&1)
+  if grep -q "^PASS " "$dir/run.log" && grep -q "^$id[[:space:]]" "$waived" 2>/dev/null; then
+    echo "mutant $id ($f:$at): survived $test, waived"
+  elif grep -q "^PASS " "$dir/run.log"; then
+    echo "mutant $id ($f:$at): SURVIVED $test"
+  elif grep -q "build.log)" "$dir/run.log"; then
+    echo "mutant $id ($f:$at): does not build"
+  else
+    echo "mutant $id ($f:$at): killed by $test"
+  fi
+}
+
+run() {
+  [ -f "$table" ] || { echo "no mutant table"; return 1; }
+  mkdir -p "$build"
+  local out=$build/results.txt
+  : >"$out"
+  while IFS=$'\t' read -r id f n cls old new test; do
+    [ "$id" = id ] && continue
+    grep -qx "${test#*:}" "$joined" 2>/dev/null || { echo "mutant $id: not joined ($test)" >>"$out"; continue; }
+    run_one "$id" "$f" "$n" "$cls" "$old" "$new" "$test" >>"$out" &
+    while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
   done <"$table"
-  echo "mutants: $killed killed, $survived not killed, $skipped not yet joined, of $total run"
-  [ "$survived" -eq 0 ]
+  wait
+  sort -t' ' -k2n "$out"
+  local killed survived other
+  killed=$(grep -c "killed by" "$out")
+  survived=$(grep -c "SURVIVED" "$out")
+  other=$(grep -c -e "does not build" -e ": gone" "$out")
+  echo "mutants: $killed killed, $survived survived, $(grep -c waived "$out") waived, $other not built or gone"
+  [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
 }
 
 case ${1:-} in
