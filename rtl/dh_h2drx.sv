@@ -31,37 +31,10 @@ module dh_h2drx
   localparam int unsigned CreditWidth = 3;
 
   // ===========================================================================
-  // Input registers
-  // ===========================================================================
-  // Every message is decoded in the cycle after it arrives, so one register
-  // per channel is the whole input buffer and its credit returns at once.
-  logic      rsp_valid_q;
-  h2d_rsp_t  rsp_q;
-  logic      data_valid_q;
-  h2d_data_t data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_q  <= 1'b0;
-      data_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q  <= h2d_rsp_valid;
-      data_valid_q <= h2d_data_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (h2d_rsp_valid) begin
-      rsp_q <= h2d_rsp;
-    end
-    if (h2d_data_valid) begin
-      data_q <= h2d_data;
-    end
-  end
-
-  // ===========================================================================
   // Credit return
   // ===========================================================================
+  // Every message is decoded in its arrival cycle into the output registers,
+  // which are the whole input buffer, so each credit returns at once.
   logic [CreditWidth-1:0] rsp_owed_q;
   logic [CreditWidth-1:0] data_owed_q;
 
@@ -74,8 +47,8 @@ module dh_h2drx
     end else begin
       h2d_rsp_credit_return <= rsp_owed_q != '0;
       h2d_data_credit_return <= data_owed_q != '0;
-      rsp_owed_q <= rsp_owed_q - CreditWidth'(rsp_owed_q != '0) + CreditWidth'(rsp_valid_q);
-      data_owed_q <= data_owed_q - CreditWidth'(data_owed_q != '0) + CreditWidth'(data_valid_q);
+      rsp_owed_q <= rsp_owed_q - CreditWidth'(rsp_owed_q != '0) + CreditWidth'(h2d_rsp_valid);
+      data_owed_q <= data_owed_q - CreditWidth'(data_owed_q != '0) + CreditWidth'(h2d_data_valid);
     end
   end
 
@@ -101,8 +74,8 @@ module dh_h2drx
   logic         evict_live;
   logic         evict_go_seen;
 
-  assign rsp_cqid = cqid_fields_t'(rsp_q.cqid);
-  assign data_cqid = cqid_fields_t'(data_q.cqid);
+  assign rsp_cqid = cqid_fields_t'(h2d_rsp.cqid);
+  assign data_cqid = cqid_fields_t'(h2d_data.cqid);
   assign rsp_trk = rsp_cqid.index[TrkIdxWidth-1:0];
   assign data_trk = data_cqid.index[TrkIdxWidth-1:0];
   assign rsp_evict = rsp_cqid.index[EvictIdxWidth-1:0];
@@ -135,26 +108,26 @@ module dh_h2drx
     logic has_go;
     logic has_pull;
 
-    has_go             = rsp_q.opcode != H2dWritePull;
-    has_pull           = rsp_q.opcode != H2dGo;
+    has_go             = h2d_rsp.opcode != H2dWritePull;
+    has_pull           = h2d_rsp.opcode != H2dGo;
 
     go_d.valid         = 1'b0;
     go_d.trk           = rsp_trk;
-    go_d.state         = rsp_q.state;
+    go_d.state         = h2d_rsp.state;
 
     evict_d.valid      = 1'b0;
-    evict_d.opcode     = rsp_q.opcode;
-    evict_d.state      = rsp_q.state;
+    evict_d.opcode     = h2d_rsp.opcode;
+    evict_d.state      = h2d_rsp.state;
     evict_d.to_tracker = rsp_cqid.kind == CqidTracker;
     evict_d.trk        = rsp_trk;
     evict_d.evict      = rsp_evict;
-    evict_d.uqid       = rsp_q.uqid;
+    evict_d.uqid       = h2d_rsp.uqid;
 
     rsp_err.valid      = 1'b0;
     rsp_err.kind       = ProtoGoIdle;
-    rsp_err.cqid       = rsp_q.cqid;
+    rsp_err.cqid       = h2d_rsp.cqid;
 
-    if (rsp_valid_q) begin
+    if (h2d_rsp_valid) begin
       if (rsp_cqid.kind == CqidEvict) begin
         // Eviction entry
         if (!evict_live) begin
@@ -174,7 +147,7 @@ module dh_h2drx
         end else if (rsp_go_seen) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoGoTwice;
-        end else if (!go_allowed(rsp_kind, rsp_q.state)) begin
+        end else if (!go_allowed(rsp_kind, h2d_rsp.state)) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoGoState;
           if (go_demotes(rsp_kind)) begin
@@ -195,7 +168,7 @@ module dh_h2drx
         end else if (has_go && rsp_go_seen) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoGoTwice;
-        end else if (has_go && !go_allowed(rsp_kind, rsp_q.state)) begin
+        end else if (has_go && !go_allowed(rsp_kind, h2d_rsp.state)) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoGoState;
         end else begin
@@ -215,9 +188,9 @@ module dh_h2drx
 
     data_err.valid = 1'b0;
     data_err.kind = ProtoDataIdle;
-    data_err.cqid = data_q.cqid;
+    data_err.cqid = h2d_data.cqid;
 
-    if (data_valid_q) begin
+    if (h2d_data_valid) begin
       if (data_cqid.kind == CqidEvict || !data_live) begin
         data_err.valid = 1'b1;
       end else if (!trk_expects_data(data_kind)) begin
@@ -264,7 +237,7 @@ module dh_h2drx
 
   always_ff @(posedge clk) begin
     if (data_d.valid) begin
-      h2drx_mshr_data_line <= data_q.data;
+      h2drx_mshr_data_line <= h2d_data.data;
     end
   end
 

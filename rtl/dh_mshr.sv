@@ -79,6 +79,7 @@ module dh_mshr
   logic           [NumTrackers-1:0] trk_live;
   trk_f2_result_t                   fill_table_f2;
   trk_free_t                        fill_free_f2;
+  credit_return_t                   fill_credit_s0;
 
   dh_mshr_table #(
       .NumTrackers(NumTrackers)
@@ -141,12 +142,14 @@ module dh_mshr
   // Free list
   // ===========================================================================
   logic     [NumBanks-1:0] offer_taken;
+  logic     [NumBanks-1:0] op_credit_i;
   logic     [ NumFree-1:0] free_valid;
   trk_idx_t                free_trk    [NumFree];
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       offer_taken[b] = tag_mshr_alloc_t2[b].valid;
+      op_credit_i[b] = arb_tag_op_i[b].valid && arb_tag_op_i[b].credit;
       free_valid[b]  = table_replay_free[b].valid;
       free_trk[b]    = table_replay_free[b].trk;
     end
@@ -161,6 +164,7 @@ module dh_mshr
       .clk           (clk),
       .rst_n         (rst_n),
       .offer_taken   (offer_taken),
+      .op_credit_i   (op_credit_i),
       .free_valid    (free_valid),
       .free_trk      (free_trk),
       .mshr_tag_offer(mshr_tag_offer)
@@ -239,6 +243,7 @@ module dh_mshr
       .mshr_port_wake        (mshr_port_wake),
       .fill_table_f2         (fill_table_f2),
       .fill_free_f2          (fill_free_f2),
+      .fill_credit_s0        (fill_credit_s0),
       .mshr_csr_flush_done   (mshr_csr_flush_done)
   );
 
@@ -253,6 +258,7 @@ module dh_mshr
       .rst_n            (rst_n),
       .table_replay_free(table_replay_free),
       .fill_free_f2     (fill_free_f2),
+      .fill_credit_s0   (fill_credit_s0),
       .mshr_rel_trk     (mshr_rel_trk),
       .mshr_arb_credit  (mshr_arb_credit),
       .release_count    (release_count)

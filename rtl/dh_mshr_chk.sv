@@ -36,7 +36,12 @@ module dh_mshr_chk
     input trk_data_t                          h2drx_mshr_data,
     input logic           [RelCountWidth-1:0] release_count      [   NumBanks],
     input logic           [     NumBanks-1:0] request_full,
-    input logic           [    RingWidth-1:0] misc_count
+    input logic           [    RingWidth-1:0] misc_count,
+    input logic                               early_credit,
+    input trk_idx_t                           early_trk,
+    input logic                               free_f2_valid,
+    input trk_idx_t                           free_f2_trk,
+    input logic                               free_f2_credit
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -203,6 +208,37 @@ module dh_mshr_chk
                    mshr_port_wake.valid |-> int'(mshr_port_wake.port) < int'(NumPorts))
   else $error("dh_mshr: wake to a missing port");
 
+  // ===========================================================================
+  // Early credits
+  // ===========================================================================
+  logic     [2:0] early_pipe_q;
+  trk_idx_t       early_trk_q  [3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_pipe_q <= '0;
+    end else begin
+      early_pipe_q <= {early_pipe_q[1:0], early_credit};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    early_trk_q[0] <= early_trk;
+    early_trk_q[1] <= early_trk_q[0];
+    early_trk_q[2] <= early_trk_q[1];
+  end
+
+  a_early_freed :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   early_pipe_q[2] |-> free_f2_valid && free_f2_trk == early_trk_q[2] &&
+                   !free_f2_credit)
+  else $error("dh_mshr: early credit for a tracker not freed at F2");
+
+  a_early_lane :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   !(early_credit && free_f2_valid && free_f2_credit))
+  else $error("dh_mshr: early and F2 credits on one lane");
+
   for (genvar k = 0; k <= NumBanks; k++) begin : g_credit
     a_credit_part :
     assert property (@(posedge clk) disable iff (!check_q)
@@ -242,5 +278,10 @@ bind dh_mshr dh_mshr_chk #(
     .h2drx_mshr_data    (h2drx_mshr_data),
     .release_count      (release_count),
     .request_full       (request_full),
-    .misc_count         (u_fill.misc_count)
+    .misc_count         (u_fill.misc_count),
+    .early_credit       (fill_credit_s0.valid),
+    .early_trk          (u_fill.s0.trk),
+    .free_f2_valid      (fill_free_f2.valid),
+    .free_f2_trk        (fill_free_f2.trk),
+    .free_f2_credit     (fill_free_f2.credit)
 );

@@ -35,12 +35,13 @@ module dh_mshr_fill
     output trk_wake_t                          mshr_port_wake,
     output trk_f2_result_t                     fill_table_f2,
     output trk_free_t                          fill_free_f2,
+    output credit_return_t                     fill_credit_s0,
     output logic                               mshr_csr_flush_done
 );
 
   localparam int unsigned SetWidth = unsigned'($clog2(sets_per_bank(CapacityKib)));
   localparam int unsigned QueueCount = unsigned'($clog2(NumTrackers + 1));
-  localparam int unsigned FillEntryWidth = TrkIdxWidth + 1;
+  localparam int unsigned FillEntryWidth = TrkIdxWidth + 2 + PartIdxWidth;
   localparam int unsigned MiscEntryWidth = TrkIdxWidth + BankWidth;
   localparam int unsigned MiscPush = 4;
 
@@ -49,8 +50,10 @@ module dh_mshr_fill
   localparam logic [RelCountWidth-1:0] ReleaseLimit = RelCountWidth'(2'd3);
 
   typedef struct packed {
-    trk_idx_t trk;
-    logic     group;
+    trk_idx_t  trk;
+    logic      group;
+    logic      early_credit;
+    part_idx_t part;
   } fill_entry_t;
 
   typedef struct packed {
@@ -62,6 +65,8 @@ module dh_mshr_fill
     logic                 valid;
     trk_idx_t             trk;
     logic [BankWidth-1:0] bank;
+    logic                 early_credit;
+    logic                 late_credit;
   } stage_t;
 
   typedef struct packed {
@@ -107,6 +112,8 @@ module dh_mshr_fill
         fill_entry_t entry;
         entry.trk = table_done[k].trk;
         entry.group = table_done[k].group;
+        entry.early_credit = table_done[k].early_credit;
+        entry.part = table_done[k].part;
         fill_push[y][k]      = table_done[k].valid && table_done[k].fill &&
                                table_done[k].bank == ThisBank;
         fill_push_data[y][k] = entry;
@@ -195,6 +202,8 @@ module dh_mshr_fill
   fill_entry_t                 fill_next_head   [NumBanks];
   logic                        fill_req_valid_d;
   logic        [BankWidth-1:0] fill_bank_d;
+  stage_t                      s1_q;
+  stage_t                      f1_q;
 
   assign fill_take    = fill_req_valid_q && arb_mshr_fill_grant[fill_bank_q];
   assign misc_starved = misc_wait_q == 2'd3;
@@ -215,8 +224,10 @@ module dh_mshr_fill
       end else begin
         fill_next_head[y] = !fill_empty[y] ? fill_entry_t'(fill_head_raw[y]) : first_push;
       end
+      // An early credit may not meet the F2 credit of a completion on the one lane
       fill_eligible[y] = (QueueCount'(pushes) + fill_count[y] > QueueCount'(popped)) &&
-                         release_count[y] <= ReleaseLimit && !misc_starved;
+                         release_count[y] <= ReleaseLimit && !misc_starved &&
+                         !(f1_q.valid && f1_q.late_credit && fill_next_head[y].early_credit);
     end
   end
 
@@ -265,22 +276,28 @@ module dh_mshr_fill
   // ===========================================================================
   // S0 pick, S1 fill buffer read, F1 decode
   // ===========================================================================
-  stage_t s1_q;
-  stage_t f1_q;
   stage_t s0;
   line_data_t f1_line;
 
   assign misc_take = !fill_take && !misc_empty && release_count[misc_head.bank] <= ReleaseLimit;
   assign misc_pop  = misc_take;
 
-  trk_idx_t fill_head_trk;
+  // The head's way group went out with the request
+  /* verilator lint_off UNUSEDSIGNAL */
+  fill_entry_t fill_head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fill_head_trk = fill_head_raw[fill_bank_q][FillEntryWidth-1-:TrkIdxWidth];
+  assign fill_head = fill_entry_t'(fill_head_raw[fill_bank_q]);
 
   always_comb begin
-    s0.valid = fill_take || misc_take;
-    s0.trk   = fill_take ? fill_head_trk : misc_head.trk;
-    s0.bank  = fill_take ? fill_bank_q : misc_head.bank;
+    s0.valid             = fill_take || misc_take;
+    s0.trk               = fill_take ? fill_head.trk : misc_head.trk;
+    s0.bank              = fill_take ? fill_bank_q : misc_head.bank;
+    s0.early_credit      = fill_take && fill_head.early_credit;
+    s0.late_credit       = !fill_take;
+
+    fill_credit_s0.valid = s0.early_credit;
+    fill_credit_s0.part  = fill_head.part;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,7 +366,7 @@ module dh_mshr_fill
     f2_d.slot = fill_f1_entry.slot;
     f2_d.flush = trk_is_flush(fill_f1_entry.kind);
     f2_d.broadcast = fill_f1_entry.kind != TrkCacheFlush;
-    f2_d.credit = op_takes_credit(fill_f1_entry.primary_kind);
+    f2_d.credit = op_takes_credit(fill_f1_entry.primary_kind) && !f1_q.early_credit;
     f2_d.part = fill_f1_entry.part;
     f2_d.addr = fill_f1_entry.addr;
 

@@ -11,6 +11,7 @@ module dh_mshr_freelist
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic       [NumBanks-1:0] offer_taken,
+    input  logic       [NumBanks-1:0] op_credit_i,
     input  logic       [ NumFree-1:0] free_valid,
     input  trk_idx_t                  free_trk      [ NumFree],
     output trk_offer_t                mshr_tag_offer[NumBanks]
@@ -49,14 +50,36 @@ module dh_mshr_freelist
     return sum[PtrWidth-1:0];
   endfunction
 
+  // Banks with a credited operation at T1 refill first. A fill returns its
+  // credit two cycles before F2, so the tracker reaches the ring while the
+  // operation holding that credit is at T1, and this order offers it to that
+  // operation's bank at T2 rather than to the lowest bank with room.
+  logic [NumBanks-1:0] demand_t1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demand_t1_q <= '0;
+    end else begin
+      demand_t1_q <= op_credit_i;
+    end
+  end
+
   // Refill picks use registered slot counts only
   always_comb begin
     pop_total = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       refill_want[b]  = slot_count_q[b] < 2'(SlotDepth);
-      refill_grant[b] = refill_want[b] && (pop_total < SumWidth'(ring_count_q));
-      refill_trk[b]   = ring_q[ptr_add(ring_head_q, pop_total)];
-      pop_total       = pop_total + SumWidth'(refill_grant[b]);
+      refill_grant[b] = 1'b0;
+      refill_trk[b]   = ring_q[ring_head_q];
+    end
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (refill_want[b] && (demand_t1_q[b] == (pass == 0))) begin
+          refill_grant[b] = pop_total < SumWidth'(ring_count_q);
+          refill_trk[b]   = ring_q[ptr_add(ring_head_q, pop_total)];
+          pop_total       = pop_total + SumWidth'(refill_grant[b]);
+        end
+      end
     end
   end
 

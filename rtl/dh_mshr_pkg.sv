@@ -37,6 +37,8 @@ package dh_mshr_pkg;
     logic                 fill;
     logic                 group;
     logic [BankWidth-1:0] bank;
+    logic                 early_credit;
+    part_idx_t            part;
   } trk_done_t;
 
   // Address release and credit of one tracker
@@ -142,6 +144,12 @@ package dh_mshr_pkg;
   // Engine operations that took a partition credit at I
   function automatic logic op_takes_credit(op_kind_e kind);
     return kind inside {OpRead, OpWrite, OpAtomic};
+  endfunction
+
+  // A fill for a read primary always frees its tracker at F2, three cycles
+  // after the grant, so its credit goes back at the grant.
+  function automatic logic fill_credit_early(op_kind_e primary_kind);
+    return primary_kind == OpRead;
   endfunction
 
 endpackage

@@ -12,6 +12,7 @@ module dh_mshr_release
     input  logic                               rst_n,
     input  trk_free_t                          table_replay_free[  NumBanks],
     input  trk_free_t                          fill_free_f2,
+    input  credit_return_t                     fill_credit_s0,
     output trk_release_t                       mshr_rel_trk     [  NumBanks],
     output credit_return_t                     mshr_arb_credit  [NumBanks+1],
     output logic           [RelCountWidth-1:0] release_count    [  NumBanks]
@@ -107,8 +108,11 @@ module dh_mshr_release
         mshr_arb_credit[b].valid <= table_replay_free[b].valid && table_replay_free[b].credit;
         mshr_arb_credit[b].part  <= table_replay_free[b].part;
       end
-      mshr_arb_credit[NumBanks].valid <= fill_free_f2.valid && fill_free_f2.credit;
-      mshr_arb_credit[NumBanks].part  <= fill_free_f2.part;
+      // The fill lane never grants an early credit against an F2 credit
+      mshr_arb_credit[NumBanks].valid <= (fill_free_f2.valid && fill_free_f2.credit) ||
+                                         fill_credit_s0.valid;
+      mshr_arb_credit[NumBanks].part  <= fill_credit_s0.valid ? fill_credit_s0.part :
+                                         fill_free_f2.part;
     end
   end
 

@@ -107,6 +107,9 @@ module dh_mshr_table
       table_done[k].fill = trk_fills_ram(kind) && go_is_cacheable(go_state);
       table_done[k].group = entry_q[row(trk)].way[WayWidth-1];
       table_done[k].bank = entry_q[row(trk)].addr[BankWidth-1:0];
+      table_done[k].early_credit = trk_fills_ram(kind) && go_is_cacheable(go_state) &&
+          fill_credit_early(entry_q[row(trk)].primary_kind);
+      table_done[k].part = entry_q[row(trk)].part;
     end
   end
 

@@ -20,7 +20,10 @@ module tb_mshr;
 
   localparam int unsigned SetWidth = $clog2(sets_per_bank(CapacityKib));
   localparam int unsigned HostLoop = 144;
-  localparam int unsigned LoopBudget = HostLoop + 10;
+  // The loop of 154 cycles runs from a credit take at I to the next take at I.
+  // Allocation is two cycles after I and a credit returned in cycle c is taken
+  // at I in c+2, so allocation to credit return has 150 cycles.
+  localparam int unsigned LoopBudget = HostLoop + 6;
   localparam int unsigned SlotsPerPort = 32;
   localparam int unsigned LinesPerBank = 12;
   localparam longint WatchdogLimit = 400000;
@@ -283,6 +286,7 @@ module tb_mshr;
     bit         fill_route;
     bit         f2_done;
     bit         replay_wait;
+    bit         credit_early;
   } trk_model_t;
 
   trk_model_t tm[NumTrackers];
@@ -315,6 +319,7 @@ module tb_mshr;
     m.fill_route   = 1'b0;
     m.f2_done      = 1'b0;
     m.replay_wait  = 1'b0;
+    m.credit_early = 1'b0;
     return m;
   endfunction
   int     order_queue [     NumBanks] [$];
@@ -860,7 +865,7 @@ module tb_mshr;
       release_exp.push_back('{cyc: decided + 1, bank: tm[t].bank, trk: trk_idx_t'(t),
                             addr: tm[t].addr});
     end
-    if (tm[t].pkind inside {OpRead, OpWrite, OpAtomic}) begin
+    if (tm[t].pkind inside {OpRead, OpWrite, OpAtomic} && !tm[t].credit_early) begin
       credit_list.push_back('{cyc: decided + 1, lane: lane, part: int'(tm[t].part),
                             trk: trk_idx_t'(t), alloc_cyc: tm[t].alloc_cyc});
     end
@@ -913,6 +918,16 @@ module tb_mshr;
         end
         if (pick < 0) fail("fill request names the wrong way group");
         grant_exp.push_back('{cyc: cyc + 3, bank: b, trk: fill_queue[b][pick]});
+        // A read primary is sure to free at F2, so its credit comes back a cycle after the grant
+        begin
+          int t;
+          t = fill_queue[b][pick];
+          if (tm[t].pkind == OpRead) begin
+            tm[t].credit_early = 1'b1;
+            credit_list.push_back('{cyc: cyc + 1, lane: NumBanks, part: int'(tm[t].part),
+                                  trk: trk_idx_t'(t), alloc_cyc: tm[t].alloc_cyc});
+          end
+        end
         fill_queue[b].delete(pick);
       end
     end
@@ -952,9 +967,13 @@ module tb_mshr;
           if (pick < 0) fail("data fill out of completion order");
           begin
             int other;
-            other               = fill_queue[b][pick];
-            fill_queue[b][pick] = t;
-            t                   = other;
+            bit early;
+            other                  = fill_queue[b][pick];
+            early                  = tm[t].credit_early;
+            tm[t].credit_early     = tm[other].credit_early;
+            tm[other].credit_early = early;
+            fill_queue[b][pick]    = t;
+            t                      = other;
           end
         end
         writer = tm[t].pkind == OpWrite || tm[t].pkind == OpAtomic;
