@@ -81,7 +81,7 @@ run_one() {  # id file line class old new test
   local id=$1 f=$2 n=$3 old=$5 new=$6 test=$7
   local dir=$build/m$id at
   rm -rf "$dir"; mkdir -p "$dir"
-  cp -r rtl dv scripts Makefile "$dir"/
+  cp -r rtl dv sw scripts Makefile "$dir"/
   # the drawn line may have moved; find its text again
   at=$(grep -nxF -- "$old" "$f" | cut -d: -f1)
   if [ "$(echo "$at" | grep -c .)" -ne 1 ]; then

@@ -80,16 +80,53 @@ run_top() {
   wait
 }
 
+# =============================================================================
+# Reduced configurations
+# =============================================================================
+run_params() {
+  local params=dv/tests/params.txt
+  [ -f "$params" ] || return 0
+  while IFS='|' read -r head tests; do
+    local cfg gargs out
+    cfg=$(echo "$head" | awk '{print $1}')
+    gargs=$(echo "$head" | cut -d' ' -f2-)
+    [ -z "$cfg" ] || [ "$cfg" = default ] && continue
+    out=$build/$cfg
+    mkdir -p "$out"
+    # shellcheck disable=SC2086
+    if ! verilator "${vflags[@]}" --top-module tb_top $gargs -f rtl/dh_top.f -f rtl/dh_chk.f \
+         -f dv/tb/files.f -Mdir "$out" -o sim >"$out/build.log" 2>&1; then
+      record "$cfg" fail "$out/build.log"
+      continue
+    fi
+    for t in ${tests//,/ }; do
+      (
+        name=${t%%:*} seed=${t#*:} log=$out/${t%%:*}.${t#*:}.log
+        if timeout 900 "$out/sim" "+TEST=$name" "+SEED=$seed" +verilator+rand+reset+2 \
+             >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
+          record "$cfg:$name/$seed" pass "$log"
+        else
+          record "$cfg:$name/$seed" fail "$log"
+        fi
+      ) &
+      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    done
+    wait
+  done < <(sed 's/[[:space:]]*#.*//;/^$/d' "$params")
+}
+
 case $mode in
   unit)
     if [ -n "$only" ]; then run_unit "$only"; else
       for f in dv/unit/*/files.f; do run_unit "$(basename "$(dirname "$f")")"; done
     fi ;;
   top) run_top ;;
+  params) run_params ;;
   all)
     for f in dv/unit/*/files.f; do run_unit "$(basename "$(dirname "$f")")"; done
-    run_top ;;
-  *) echo "usage: $0 unit|top|all [name]"; exit 2 ;;
+    run_top
+    run_params ;;
+  *) echo "usage: $0 unit|top|params|all [name]"; exit 2 ;;
 esac
 
 passed=$(grep -lx pass "$results"/* 2>/dev/null | wc -l)
