@@ -6,8 +6,8 @@
 # run       apply each joined row to a copy of the tree and run its test there
 set -u
 cd "$(dirname "$0")/.."
-table=dv/mutants/table.tsv
-joined=dv/mutants/joined.txt
+table=${MUTANT_TABLE:-dv/mutants/table.tsv}
+joined=${MUTANT_JOINED:-dv/mutants/joined.txt}
 waived=dv/mutants/waived.txt
 build=${BUILD:-build}/mutants
 parallel=${MUTANT_JOBS:-4}
