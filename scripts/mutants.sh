@@ -49,7 +49,7 @@ draw() {
   mkdir -p "$(dirname "$table")"
   [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
   local next cand
-  next=$(($(tail -n +2 "$table" | wc -l) + 1))
+  next=$(($(tail -n +2 "$table" | cut -f1 | sort -n | tail -n 1) + 1))
   cand=$(mktemp)
   for f in $(units); do
     awk -v f="$f" '{ t=$0; sub(/\/\/.*/, "", t);
