@@ -23,6 +23,14 @@ module tb_csr;
   localparam int unsigned ParkTrkBase    = 96;
   localparam int unsigned ParkTrkCount   = 16;
   localparam int unsigned LongTrk        = 120;
+  localparam int unsigned OldModeTrk     = 121;
+  localparam int unsigned OldModeHold    = 400;
+
+  // Sized from the sequencer's settle wait so the stand-in's late eviction
+  // lands inside it
+  localparam int unsigned FlushSettleCycles = 8;
+  localparam int unsigned LateEvictDelay    = 5;
+  localparam int unsigned LateEvictLength   = 40;
   localparam longint unsigned WatchdogCycles = 400000;
   localparam longint unsigned WalkCycles     = 64'(WalkOps);
 
@@ -382,6 +390,8 @@ module tb_csr;
   int unsigned evict_timer [NumEvictSlots];
   int unsigned noise_timer;
   bit          evict_noise_on;
+  int unsigned evict_late_delay;
+  int unsigned evict_late_wait;
 
   function automatic int evict_free_slot();
     for (int e = 0; e < NumEvictSlots; e++) begin
@@ -403,12 +413,22 @@ module tb_csr;
       for (int e = 0; e < NumEvictSlots; e++) begin
         evict_timer[e] = 0;
       end
-      noise_timer = 0;
+      noise_timer     = 0;
+      evict_late_wait = 0;
       evict_csr_empty <= 1'b1;
     end else begin
       for (int e = 0; e < NumEvictSlots; e++) begin
         if (evict_timer[e] != 0) evict_timer[e]--;
       end
+
+      // an entry allocated late by a walk op
+      if (evict_late_wait != 0) begin
+        evict_late_wait--;
+        if (evict_late_wait == 0) begin
+          evict_timer[evict_free_slot()] = LateEvictLength;
+        end
+      end
+
       if (noise_timer != 0) begin
         noise_timer--;
       end else if (evict_noise_on && $urandom_range(199) == 0) begin
@@ -458,6 +478,20 @@ module tb_csr;
   int unsigned done_timer;
   bit          go_sent;
   int unsigned port_done_count;
+
+  bit          old_mode_armed;
+  int unsigned old_mode_release;
+
+  typedef enum int {
+    LateNone,
+    LateArmed,
+    LateLow,
+    LateHighAgain
+  } late_evict_e;
+
+  late_evict_e     late_evict_phase;
+  longint unsigned late_evict_outcome_cycle;
+  longint unsigned late_evict_low_cycle;
 
   pipe_op_t    pipe_q [3];
 
@@ -511,8 +545,14 @@ module tb_csr;
             line_park_release[b][s][w] = trk_releases[result.trk];
           end
           if (result.outcome == OutDone) begin
-            line_valid[b][s][w]           = 1'b0;
-            evict_timer[evict_free_slot()] = $urandom_range(120, 8);
+            line_valid[b][s][w] = 1'b0;
+            if (evict_late_delay != 0) begin
+              evict_late_wait          = evict_late_delay;
+              late_evict_phase         = LateArmed;
+              late_evict_outcome_cycle = cycle;
+            end else begin
+              evict_timer[evict_free_slot()] = $urandom_range(120, 8);
+            end
           end
         end
       end
@@ -582,6 +622,10 @@ module tb_csr;
         end
       end
       drain_checked = 1'b1;
+    end
+    if (old_mode_armed) begin
+      check(trk_releases[OldModeTrk] != old_mode_release,
+            "flush op before a tracker allocated under the old mode released");
     end
     unique case (op.kind)
       OpFlushWay: begin
@@ -671,6 +715,19 @@ module tb_csr;
         tag_outcome_t3[b] <= result[b];
       end
 
+      // late eviction seen as the sequencer sees it
+      if (late_evict_phase == LateArmed && !evict_csr_empty) begin
+        late_evict_phase     = LateLow;
+        late_evict_low_cycle = cycle;
+      end else if (late_evict_phase == LateLow && evict_csr_empty) begin
+        late_evict_phase = LateHighAgain;
+      end
+
+      if (csr_arb_flush_op.valid && csr_arb_flush_op.kind == OpCacheFlush &&
+          late_evict_phase != LateNone) begin
+        check(late_evict_phase == LateHighAgain,
+              "CacheFlushed before the last walk eviction reached evict_csr_empty");
+      end
       if (csr_arb_flush_op.valid && arb_csr_flush_ready) begin
         on_accept(csr_arb_flush_op);
       end
@@ -1046,8 +1103,22 @@ module tb_csr;
     end
   endtask
 
+  // Raise a tracker whose allocation saw the old mode, then hold it well past
+  // the settle wait.
+  task automatic hold_old_mode_tracker(input int unsigned delay);
+    repeat (delay) @(negedge clk);
+    check(!trk_live_now[OldModeTrk], "old-mode tracker idle before the flush");
+    old_mode_release     = trk_releases[OldModeTrk];
+    old_mode_armed       = 1'b1;
+    trk_hold[OldModeTrk] = 1'b1;
+    repeat (OldModeHold) @(negedge clk);
+    check(walk_accepts == 0 && addr_accepts == 0,
+          "flush ops while a tracker allocated under the old mode is live");
+    trk_hold[OldModeTrk] = 1'b0;
+  endtask
+
   task automatic run_flush(input flush_cmd_e cmd, input int unsigned part, input bit late_tracker,
-                           input bit second_cmd);
+                           input bit second_cmd, input int old_mode_delay = -1);
     bit          valid_before [NumBanks][SetsPerBank][NumWays];
     int unsigned done_before;
     logic [31:0] status;
@@ -1079,6 +1150,11 @@ module tb_csr;
     flush_active = 1'b1;
 
     apb_write(hdr_addr("DH_FLUSH_CMD"), hdr_flush_cmd(int'(cmd), int'(part)));
+    if (old_mode_delay >= 0) begin
+      fork
+        hold_old_mode_tracker(old_mode_delay);
+      join_none
+    end
     for (int n = 0; n < NumPartitions; n++) begin
       check(csr_part_cfg[n].no_alloc == exp_no_alloc[n], $sformatf(
             "no_alloc of partition %0d at start", n));
@@ -1198,6 +1274,60 @@ module tb_csr;
   endtask
 
   // ===========================================================================
+  // Flush timing windows
+  // ===========================================================================
+  task automatic wait_trackers_idle();
+    bit any_live;
+    do begin
+      @(negedge clk);
+      any_live = 1'b0;
+      for (int t = 0; t < NumTrackers; t++) begin
+        any_live |= trk_live_now[t];
+      end
+    end while (any_live);
+  endtask
+
+  task automatic test_flush_settle();
+    // a tracker allocated under the old mode goes live 2 to 4 cycles after the write
+    ready_pct        = 100;
+    park_pct         = 0;
+    outcome_noise_on = 1'b0;
+    evict_noise_on   = 1'b0;
+    final_retries    = 0;
+    for (int delay = 0; delay < 3; delay++) begin
+      fill_lines(20);
+      wait_trackers_idle();
+      start_trackers(4);
+      run_flush(delay == 1 ? FlushAll : FlushPartition, 2 + delay, 1'b0, 1'b0, delay);
+      check(trk_releases[OldModeTrk] == old_mode_release + 1, "old-mode tracker released once");
+      old_mode_armed = 1'b0;
+    end
+  endtask
+
+  task automatic test_flush_late_evict();
+    // the last walk op evicts, and its entry shows up a few cycles after its outcome
+    ready_pct        = 100;
+    park_pct         = 0;
+    outcome_noise_on = 1'b0;
+    evict_noise_on   = 1'b0;
+    final_retries    = 0;
+    fill_lines(0);
+    wait_trackers_idle();
+    line_valid[NumBanks-1][SetsPerBank-1][NumWays-1] = 1'b1;
+    late_evict_phase = LateNone;
+    evict_late_delay = LateEvictDelay;
+    run_flush(FlushAll, 0, 1'b0, 1'b0);
+    evict_late_delay = 0;
+
+    check(late_evict_phase == LateHighAgain, "late eviction seen low, then high");
+    check(late_evict_low_cycle >= late_evict_outcome_cycle + 3 &&
+          late_evict_low_cycle <= late_evict_outcome_cycle + 64'(FlushSettleCycles), $sformatf(
+          "late eviction low %0d cycles after the last walk outcome",
+          late_evict_low_cycle - late_evict_outcome_cycle));
+    late_evict_phase = LateNone;
+  endtask
+
+  // ===========================================================================
   // Reset in mid-flush
   // ===========================================================================
   task automatic test_reset();
@@ -1291,6 +1421,10 @@ module tb_csr;
     final_retries      = 0;
     addr_retries       = 0;
     final_park_trk     = 1'b0;
+    old_mode_armed     = 1'b0;
+    old_mode_release   = 0;
+    late_evict_phase   = LateNone;
+    evict_late_delay   = 0;
     for (int n = 0; n < NumPartitions; n++) begin
       for (int k = 0; k < NumKinds; k++) begin
         model_count[n][k] = 0;
@@ -1315,6 +1449,10 @@ module tb_csr;
     $display("%s passed at cycle %0d", "test_errors", cycle);
     test_flush();
     $display("%s passed at cycle %0d", "test_flush", cycle);
+    test_flush_settle();
+    $display("%s passed at cycle %0d", "test_flush_settle", cycle);
+    test_flush_late_evict();
+    $display("%s passed at cycle %0d", "test_flush_late_evict", cycle);
     test_reset();
     $display("%s passed at cycle %0d", "test_reset", cycle);
 
