@@ -122,9 +122,12 @@ module tb_evict;
   typedef struct {
     bit         busy;
     trk_idx_t   trk;
+    part_idx_t  part;
     line_data_t line;
     line_strb_t strb;
     bit         cancelled;
+    int         line_cycle;
+    int         cancel_cycle;
   } slot_t;
 
   typedef struct {
@@ -182,6 +185,8 @@ module tb_evict;
   bit          model_reset;
   bit          traffic_on;
   bit          starve;
+  bit          host_hold;
+  part_cfg_t   cfg_seen          [       NumParts];
   host_id_t    next_uqid;
   int          credits_returned;
   int          credit_pipe;
@@ -206,6 +211,8 @@ module tb_evict;
   int          count_drop;
   int          count_refused;
   int          count_case        [              6];
+  int          count_multi_over  [              2];
+  int          count_quota_full  [              2];
 
   // ===========================================================================
   // Helpers
@@ -286,6 +293,128 @@ module tb_evict;
     msg.rsp.uqid       = uqid;
     rsp_queue.push_back(msg);
   endfunction
+
+  // ===========================================================================
+  // Quota model
+  // ===========================================================================
+  // A partition may use its reserved entries, then entries of the unreserved
+  // remainder while any remain. Offers registered at a rising edge use the
+  // configuration seen at that edge.
+  always @(posedge clk) cfg_seen <= csr_evict_part_cfg;
+
+  // A cancelled slot stays taken until both the cancel and its line have
+  // registered, and is counted free by the offers one cycle after that.
+  function automatic bit slot_held(int s);
+    int free_cycle;
+    if (slots[s].busy) return 1'b1;
+    if (!slots[s].cancelled) return 1'b0;
+    if (slots[s].line_cycle < 0) return 1'b1;
+    free_cycle = slots[s].cancel_cycle > slots[s].line_cycle ? slots[s].cancel_cycle :
+                                                                 slots[s].line_cycle;
+    return cycle < free_cycle + 2;
+  endfunction
+
+  function automatic int quota_reserve(bit pull, int p);
+    return pull ? int'(cfg_seen[p].pull_reserve) : int'(cfg_seen[p].evict_reserve);
+  endfunction
+
+  function automatic int quota_used(bit pull, int p);
+    int used;
+    used = 0;
+    if (pull) begin
+      for (int s = 0; s < NumPullSlots; s++) begin
+        used += int'(slot_held(s) && slots[s].part == part_idx_t'(p));
+      end
+    end else begin
+      for (int e = 0; e < NumEvictEntries; e++) begin
+        used += int'(entries[e].live && entries[e].part == part_idx_t'(p));
+      end
+    end
+    return used;
+  endfunction
+
+  function automatic int quota_shared_total(bit pull);
+    int total;
+    total = pull ? int'(NumPullSlots) : int'(NumEvictEntries);
+    for (int p = 0; p < NumParts; p++) total -= quota_reserve(pull, p);
+    return total > 0 ? total : 0;
+  endfunction
+
+  // shared entries still free, summed over every partition past its reserve
+  function automatic int quota_shared_free(bit pull);
+    int over;
+    int total;
+    over  = 0;
+    total = quota_shared_total(pull);
+    for (int p = 0; p < NumParts; p++) begin
+      int used;
+      int reserve;
+      used    = quota_used(pull, p);
+      reserve = quota_reserve(pull, p);
+      if (used > reserve) over += used - reserve;
+    end
+    return total > over ? total - over : 0;
+  endfunction
+
+  function automatic int quota_headroom(bit pull, int p);
+    int own;
+    own = quota_reserve(pull, p) - quota_used(pull, p);
+    if (own < 0) own = 0;
+    return own + quota_shared_free(pull);
+  endfunction
+
+  function automatic bit quota_allows(bit pull, int p);
+    return quota_used(pull, p) < quota_reserve(pull, p) || quota_shared_free(pull) > 0;
+  endfunction
+
+  // Banks with an op at T2 take ranks 0 to ops-1, and a bank may be offered a
+  // partition only while its rank is below the headroom. So exactly
+  // min(headroom, ops) of them are offered it, less those with no free entry.
+  task automatic check_offers();
+    int ops;
+    ops = 0;
+    for (int b = 0; b < NumBanks; b++) ops += int'(stage_t2[b].kind != OpNone);
+    for (int k = 0; k < 2; k++) begin
+      bit    pull;
+      string name;
+      int    over_parts;
+      pull       = k == 1;
+      name       = pull ? "write-pull" : "eviction";
+      over_parts = 0;
+      for (int p = 0; p < NumParts; p++) begin
+        int headroom;
+        int limit;
+        int granted;
+        int invalid;
+        headroom = quota_headroom(pull, p);
+        limit    = headroom < ops ? headroom : ops;
+        granted  = 0;
+        invalid  = 0;
+        for (int b = 0; b < NumBanks; b++) begin
+          bit     valid;
+          bit     ok;
+          tb_op_e wanted;
+          if (stage_t2[b].kind == OpNone) continue;
+          valid  = pull ? evict_tag_pull_offer[b].valid : evict_tag_offer[b].valid;
+          ok     = pull ? evict_tag_pull_offer[b].part_ok[p] : evict_tag_offer[b].part_ok[p];
+          wanted = pull ? OpWriteNa : OpMiss;
+          if (!valid) invalid++;
+          else if (ok) granted++;
+          if (valid && headroom == 0 && stage_t2[b].kind == wanted &&
+              stage_t2[b].part == part_idx_t'(p))
+            count_quota_full[k]++;
+        end
+        if (granted > limit)
+          $fatal(1, "%s partition %0d granted to %0d banks at %0d beyond quota room %0d, %0d ops",
+                 name, p, granted, cycle, headroom, ops);
+        if (granted < limit - invalid)
+          $fatal(1, "%s partition %0d refused at %0d: %0d banks offered, quota room %0d, %0d ops",
+                 name, p, cycle, granted, headroom, ops);
+        over_parts += int'(quota_used(pull, p) > quota_reserve(pull, p));
+      end
+      if (over_parts >= 3) count_multi_over[k]++;
+    end
+  endtask
 
   // ===========================================================================
   // Cycle model
@@ -435,7 +564,7 @@ module tb_evict;
   // D2H Req and host responses
   // ---------------------------------------------------------------------------
   task automatic drive_request_ready();
-    d2h_evict_req_ready = $urandom_range(99) < ready_percent;
+    d2h_evict_req_ready = !host_hold && $urandom_range(99) < ready_percent;
     if (evict_d2h_req_valid && d2h_evict_req_ready) begin
       int           e;
       int           delay;
@@ -499,8 +628,10 @@ module tb_evict;
 
   task automatic drive_host();
     int pick;
-    h2drx_evict_rsp = '0;
-    pick            = -1;
+    h2drx_evict_rsp        = '0;
+    mshr_evict_pull_cancel = '0;
+    pick                   = -1;
+    if (host_hold) return;
     foreach (rsp_queue[k]) begin
       if (pick < 0 && rsp_queue[k].due <= cycle) pick = k;
     end
@@ -546,7 +677,6 @@ module tb_evict;
     end
 
     // tracker cancels
-    mshr_evict_pull_cancel = '0;
     foreach (cancel_queue[k]) begin
       if (cancel_queue[k].due <= cycle) begin
         int s;
@@ -554,6 +684,7 @@ module tb_evict;
         mshr_evict_pull_cancel.valid = 1'b1;
         mshr_evict_pull_cancel.trk   = cancel_queue[k].trk;
         slots[s].cancelled           = 1'b1;
+        slots[s].cancel_cycle        = cycle;
         slots[s].busy                = 1'b0;
         trk_used.delete(int'(cancel_queue[k].trk));
         cancel_queue.delete(k);
@@ -576,6 +707,7 @@ module tb_evict;
     op_t next_op[NumBanks];
 
     // T2 decisions
+    check_offers();
     for (int b = 0; b < NumBanks; b++) begin
       tag_evict_alloc_t2[b] = '0;
       tag_evict_snoop_t2[b] = '0;
@@ -598,6 +730,7 @@ module tb_evict;
         data_evict_strb_d4[b] = msg.strb;
         if (msg.line.kind == EvictLineVictim) entries[int'(msg.line.evict)].line_cycle = cycle;
         if (msg.line.kind == EvictLineSnoop) expected[msg.line.uqid].eligible = cycle + 1;
+        if (msg.line.kind == EvictLinePull) slots[int'(msg.line.pull)].line_cycle = cycle;
       end
     end
 
@@ -730,6 +863,8 @@ module tb_evict;
     end
     e = int'(offer.evict);
     if (entries[e].live) $fatal(1, "offered entry %0d is live in the model", e);
+    if (!quota_allows(1'b0, int'(op.part)))
+      $fatal(1, "eviction entry granted to partition %0d beyond its quota", op.part);
 
     // a victim line of this bank not already in the buffer
     tries = 0;
@@ -790,7 +925,9 @@ module tb_evict;
       return;
     end
     s = int'(offer.pull);
-    if (slots[s].busy) $fatal(1, "offered slot %0d is busy in the model", s);
+    if (slot_held(s)) $fatal(1, "offered slot %0d is busy in the model", s);
+    if (!quota_allows(1'b1, int'(op.part)))
+      $fatal(1, "write-pull slot granted to partition %0d beyond its quota", op.part);
     do begin
       trk = $urandom_range(MaxTrackers - 1);
     end while (trk_used.exists(
@@ -809,6 +946,8 @@ module tb_evict;
     slots[s].busy = 1'b1;
     slots[s].cancelled = 1'b0;
     slots[s].trk = trk_idx_t'(trk);
+    slots[s].part = op.part;
+    slots[s].line_cycle = -1;
     slots[s].line = random_line();
     slots[s].strb = $urandom_range(1) == 0 ? '1 : line_strb_t'({$urandom(), $urandom()});
     count_pull++;
@@ -976,6 +1115,7 @@ module tb_evict;
     directed_now  = 1'b0;
     traffic_on    = 1'b0;
     starve        = 1'b0;
+    host_hold     = 1'b0;
     cycle         = 0;
     next_uqid     = '0;
     op_percent    = 60;
@@ -1049,6 +1189,78 @@ module tb_evict;
     repeat (3000) @(negedge clk);
     drain();
 
+    // three partitions past small reserves at once with the host held back,
+    // so nothing frees, then the fourth partition takes its reserve one op a
+    // cycle, since a bank ranked behind others may be refused the last entry
+    evict_res = '{1, 1, 1, 5};
+    pull_res  = '{2, 2, 2, 10};
+    set_reserves(evict_res, pull_res);
+    host_hold = 1'b1;
+    repeat (2) @(negedge clk);
+    for (int round = 0; round < 400; round++) begin
+      int order[NumBanks];
+      bit tail;
+      tail = round >= 40;
+      if (tail && quota_used(1'b0, 3) >= quota_reserve(1'b0, 3) &&
+          quota_used(1'b1, 3) >= quota_reserve(1'b1, 3))
+        break;
+      order = '{0, 1, 2, 3};
+      order.shuffle();
+      @(posedge clk);
+      for (int k = 0; k < NumBanks; k++) begin
+        int         b;
+        line_addr_t addr;
+        b                          = order[k];
+        addr                       = line_addr_t'({$urandom(), $urandom()});
+        addr[BankWidth-1:0]        = BankWidth'(b);
+        directed_ops[b].addr       = addr;
+        directed_ops[b].snp_opcode = SnpData;
+        directed_ops[b].kind       = $urandom_range(1) == 0 ? OpMiss : OpWriteNa;
+        directed_ops[b].part       = part_idx_t'(k < 3 ? k : $urandom_range(2));
+        if (tail) begin
+          directed_ops[b].part = part_idx_t'(3);
+          if (k != 0) directed_ops[b].kind = OpNone;
+        end
+      end
+      directed_now = 1'b1;
+
+      // a gap now and then moves the rank rotation against the ops
+      if ($urandom_range(3) == 0) @(posedge clk);
+    end
+    repeat (4) @(negedge clk);
+    for (int k = 0; k < 2; k++) begin
+      bit pull;
+      int shared_used;
+      int total;
+      pull        = k == 1;
+      shared_used = 0;
+      for (int p = 0; p < NumParts; p++) begin
+        int used;
+        used = quota_used(pull, p);
+        if (used > quota_reserve(pull, p)) shared_used += used - quota_reserve(pull, p);
+        if (used < quota_reserve(pull, p))
+          $fatal(1, "partition %0d holds %0d of its %0d reserved %s", p, used,
+                 quota_reserve(pull, p), pull ? "slots" : "entries");
+      end
+      total = quota_shared_total(pull);
+      if (shared_used != total)
+        $fatal(1, "%0d of %0d shared %s in use after the fill", shared_used, total,
+               pull ? "slots" : "entries");
+    end
+    host_hold = 1'b0;
+    drain();
+
+    // small reserves on every partition and a slow host: random traffic keeps
+    // several partitions past their reserves at once
+    evict_res = '{1, 1, 1, 1};
+    pull_res  = '{2, 2, 2, 2};
+    set_reserves(evict_res, pull_res);
+    ready_percent = 30;
+    traffic_on    = 1'b1;
+    repeat (3000) @(negedge clk);
+    ready_percent = 70;
+    drain();
+
     $display(
         "evictions %0d pulls %0d cancels %0d forwards %0d stale %0d snoop lines %0d drops %0d refused %0d",
         count_evict, count_pull, count_cancel, count_fwd, count_stale, count_snoop_line,
@@ -1058,6 +1270,12 @@ module tb_evict;
     end
     if (count_stale == 0 || count_fwd == 0 || count_drop == 0 || count_cancel == 0)
       $fatal(1, "a corner case was never exercised");
+    $display("cycles with three partitions past reserve %0d %0d, quota refusals %0d %0d",
+             count_multi_over[0], count_multi_over[1], count_quota_full[0], count_quota_full[1]);
+    for (int k = 0; k < 2; k++) begin
+      if (count_multi_over[k] == 0 || count_quota_full[k] == 0)
+        $fatal(1, "shared remainder never contended by three partitions");
+    end
     $display("TEST PASSED evict");
     $finish;
   end
