@@ -29,7 +29,7 @@ module dh_evict_chk
   // ===========================================================================
   // Enable and shadow credits
   // ===========================================================================
-  // Assertions start one cycle after reset, so rst_n stays an asynchronous reset only.
+  // Assertions start one cycle after reset and never run while it is asserted
   logic check_on_q;
   int   data_credits;
 
@@ -44,15 +44,15 @@ module dh_evict_chk
   end
 
   a_data_credit :
-  assert property (@(posedge clk) disable iff (!check_on_q) d2h_data_valid |-> data_credits > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_on_q) d2h_data_valid |-> data_credits > 0)
   else $error("D2H Data sent without a credit");
 
   a_data_credit_max :
-  assert property (@(posedge clk) disable iff (!check_on_q) data_credits <= 64)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_on_q) data_credits <= 64)
   else $error("D2H Data credits above 64");
 
   a_snoop_queue :
-  assert property (@(posedge clk) disable iff (!check_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
     int'(snoop_queue_count) <= int'(SnoopQueueDepth))
   else $error("snoop data queue overflow");
 
@@ -60,7 +60,7 @@ module dh_evict_chk
   // D2H Req handshake
   // ===========================================================================
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!check_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
     evict_d2h_req_valid && !d2h_evict_req_ready |=>
       evict_d2h_req_valid && $stable(
       evict_d2h_req
@@ -72,24 +72,24 @@ module dh_evict_chk
   // ===========================================================================
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     a_offer_free :
-    assert property (@(posedge clk) disable iff (!check_on_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
       evict_tag_offer[b].valid |-> !entry_live[evict_tag_offer[b].evict])
     else $error("offered eviction entry is live");
 
     a_pull_offer_free :
-    assert property (@(posedge clk) disable iff (!check_on_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
       evict_tag_pull_offer[b].valid |-> !slot_busy[evict_tag_pull_offer[b].pull])
     else $error("offered pull slot is busy");
 
     a_alloc_offered :
-    assert property (@(posedge clk) disable iff (!check_on_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
       tag_evict_alloc_t2[b].valid |->
         evict_tag_offer[b].valid && evict_tag_offer[b].evict == tag_evict_alloc_t2[b].evict &&
         evict_tag_offer[b].part_ok[tag_evict_alloc_t2[b].part])
     else $error("eviction allocated without an offer");
 
     a_pull_alloc_offered :
-    assert property (@(posedge clk) disable iff (!check_on_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
       tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].pull_valid |->
         evict_tag_pull_offer[b].valid &&
         evict_tag_pull_offer[b].pull == tag_mshr_alloc_t2[b].pull &&
@@ -98,13 +98,13 @@ module dh_evict_chk
 
     for (genvar k = b + 1; k < NumBanks; k++) begin : g_pair
       a_offer_distinct :
-      assert property (@(posedge clk) disable iff (!check_on_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
         evict_tag_offer[b].valid && evict_tag_offer[k].valid |->
           evict_tag_offer[b].evict != evict_tag_offer[k].evict)
       else $error("one eviction entry offered to two banks");
 
       a_pull_offer_distinct :
-      assert property (@(posedge clk) disable iff (!check_on_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
         evict_tag_pull_offer[b].valid && evict_tag_pull_offer[k].valid |->
           evict_tag_pull_offer[b].pull != evict_tag_pull_offer[k].pull)
       else $error("one pull slot offered to two banks");
@@ -117,7 +117,7 @@ module dh_evict_chk
   for (genvar i = 0; i < NumEvictEntries; i++) begin : g_entry
     for (genvar j = i + 1; j < NumEvictEntries; j++) begin : g_other
       a_unique_addr :
-      assert property (@(posedge clk) disable iff (!check_on_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
         entry_live[i] && entry_live[j] |-> entry_addr[i] != entry_addr[j])
       else $error("two eviction entries hold one line");
     end
@@ -189,13 +189,13 @@ module dh_evict_chk
   assign cfg_steady = cfg_now == cfg_prev_q && cfg_prev_q == cfg_prev2_q;
 
   a_evict_quota :
-  assert property (@(posedge clk) disable iff (!check_on_q) cfg_steady && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !check_on_q) cfg_steady && $past(
       evict_shared_used <= evict_shared_size
   ) |-> evict_shared_used <= evict_shared_size)
   else $error("eviction entries above the partition quotas");
 
   a_pull_quota :
-  assert property (@(posedge clk) disable iff (!check_on_q) cfg_steady && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !check_on_q) cfg_steady && $past(
       pull_shared_used <= pull_shared_size
   ) |-> pull_shared_used <= pull_shared_size)
   else $error("pull slots above the partition quotas");
