@@ -36,7 +36,7 @@ run_unit() {
   mkdir -p "$out"
   [ -f "$dir/top" ] && top=$(cat "$dir/top")
   [ -f "$dir/extra_args.txt" ] && mapfile -t extra < <(sed 's/[[:space:]]*#.*//;/^$/d' "$dir/extra_args.txt")
-  if ! verilator "${vflags[@]}" --top-module "$top" -f "$dir/files.f" "${extra[@]}" \
+  if ! verilator "${vflags[@]}" -j 2 --top-module "$top" -f "$dir/files.f" "${extra[@]}" \
        -Mdir "$out" -o sim >"$out/build.log" 2>&1; then
     record "unit:$unit" fail "$out/build.log"
     return
@@ -118,12 +118,20 @@ run_params() {
 case $mode in
   unit)
     if [ -n "$only" ]; then run_unit "$only"; else
-      for f in dv/unit/*/files.f; do run_unit "$(basename "$(dirname "$f")")"; done
+      for f in dv/unit/*/files.f; do
+        run_unit "$(basename "$(dirname "$f")")" &
+        while [ "$(jobs -rp | wc -l)" -ge $(((jobs + 1) / 2)) ]; do wait -n; done
+      done
+      wait
     fi ;;
   top) run_top ;;
   params) run_params ;;
   all)
-    for f in dv/unit/*/files.f; do run_unit "$(basename "$(dirname "$f")")"; done
+    for f in dv/unit/*/files.f; do
+      run_unit "$(basename "$(dirname "$f")")" &
+      while [ "$(jobs -rp | wc -l)" -ge $(((jobs + 1) / 2)) ]; do wait -n; done
+    done
+    wait
     run_top
     run_params ;;
   *) echo "usage: $0 unit|top|params|all [name]"; exit 2 ;;
