@@ -58,7 +58,6 @@ module dh_evict
   mesi_e          entry_state       [NumEvictEntries];
   logic           entry_fwd_done    [NumEvictEntries];
   part_idx_t      entry_part        [NumEvictEntries];
-  logic           entry_release_now [NumEvictEntries];
   logic           entry_fwd_req     [NumEvictEntries];
   host_id_t       entry_fwd_uqid    [NumEvictEntries];
   logic           entry_wb_req      [NumEvictEntries];
@@ -90,7 +89,6 @@ module dh_evict
     .entry_state        (entry_state),
     .entry_fwd_done     (entry_fwd_done),
     .entry_part         (entry_part),
-    .entry_release_now  (entry_release_now),
     .entry_fwd_req      (entry_fwd_req),
     .entry_fwd_uqid     (entry_fwd_uqid),
     .entry_wb_req       (entry_wb_req),
@@ -131,7 +129,7 @@ module dh_evict
   // ===========================================================================
   logic       slot_busy       [NumPullSlots];
   part_idx_t  slot_part       [NumPullSlots];
-  logic       slot_free_now   [NumPullSlots];
+  logic       slot_free_early [NumPullSlots];
   logic       slot_send_req   [NumPullSlots];
   host_id_t   slot_uqid       [NumPullSlots];
   line_data_t slot_line       [NumPullSlots];
@@ -151,7 +149,7 @@ module dh_evict
     .evict_mshr_pull_done  (evict_mshr_pull_done),
     .slot_busy             (slot_busy),
     .slot_part             (slot_part),
-    .slot_free_now         (slot_free_now),
+    .slot_free_early       (slot_free_early),
     .slot_send_req         (slot_send_req),
     .slot_uqid             (slot_uqid),
     .slot_line             (slot_line),
@@ -177,11 +175,11 @@ module dh_evict
   always_comb begin
     for (int unsigned e = 0; e < NumEvictEntries; e++) begin
       entry_busy_vec[e] = entry_live[e];
-      entry_free_vec[e] = entry_release_now[e];
+      entry_free_vec[e] = 1'b0;
     end
     for (int unsigned s = 0; s < NumPullSlots; s++) begin
       slot_busy_vec[s] = slot_busy[s];
-      slot_free_vec[s] = slot_free_now[s];
+      slot_free_vec[s] = slot_free_early[s];
     end
     for (int unsigned p = 0; p < NumPartitions; p++) begin
       evict_reserve[p] = csr_evict_part_cfg[p].evict_reserve;
@@ -212,7 +210,9 @@ module dh_evict
     .clk              (clk),
     .rst_n            (rst_n),
     .slot_busy        (entry_busy_vec),
-    .slot_free_now    (entry_free_vec),
+    .slot_free_early  (entry_free_vec),
+    .slot_free_valid  (table_release_now.valid),
+    .slot_free_idx    (table_release_now.evict),
     .slot_part        (entry_part),
     .part_reserve     (evict_reserve),
     .alloc_valid      (evict_alloc_valid),
@@ -233,7 +233,9 @@ module dh_evict
     .clk              (clk),
     .rst_n            (rst_n),
     .slot_busy        (slot_busy_vec),
-    .slot_free_now    (slot_free_vec),
+    .slot_free_early  (slot_free_vec),
+    .slot_free_valid  (dout_slot_grant),
+    .slot_free_idx    (dout_slot_idx),
     .slot_part        (slot_part),
     .part_reserve     (pull_reserve),
     .alloc_valid      (pull_alloc_valid),

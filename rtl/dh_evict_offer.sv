@@ -14,9 +14,11 @@ module dh_evict_offer
 
   // occupancy
   input logic      [    NumSlots-1:0] slot_busy,
-  input logic      [    NumSlots-1:0] slot_free_now,
-  input part_idx_t                    slot_part    [     NumSlots],
-  input logic      [ReserveWidth-1:0] part_reserve [NumPartitions],
+  input logic      [    NumSlots-1:0] slot_free_early,
+  input logic                         slot_free_valid,
+  input logic      [    IdxWidth-1:0] slot_free_idx,
+  input part_idx_t                    slot_part      [     NumSlots],
+  input logic      [ReserveWidth-1:0] part_reserve   [NumPartitions],
 
   // allocations decided at T2 this cycle
   input logic      alloc_valid[NumBanks],
@@ -38,67 +40,139 @@ module dh_evict_offer
   // ===========================================================================
   localparam int unsigned CountWidth = IdxWidth + 2;
   localparam int unsigned RankWidth = BankWidth + 1;
+  localparam int unsigned TreeSize = 1 << $clog2(NumSlots);
+  localparam int unsigned SatWidth = BankWidth + 2;
+  localparam int unsigned SatLimit = 2 * NumBanks;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [NumSlots-1:0] slot_vec_t;
   typedef logic [IdxWidth-1:0] slot_idx_t;
+  typedef logic [SatWidth-1:0] sat_t;
+
+  function automatic sat_t saturate(logic [CountWidth:0] value);
+    return value > (CountWidth + 1)'(SatLimit) ? sat_t'(SatLimit) : sat_t'(value);
+  endfunction
 
   // ===========================================================================
-  // Headroom before this cycle's allocations
+  // Headroom before this cycle's late free and allocations
   // ===========================================================================
-  slot_vec_t busy_after_free;
-  count_t    used            [NumPartitions];
-  count_t    reserved        [NumPartitions];
-  count_t    over            [NumPartitions];
-  count_t    reserve_sum;
-  count_t    over_sum;
-  count_t    shared_total;
-  count_t    shared_free;
+  // Frees come in two kinds: slots whose release is known from registered
+  // state, and at most one slot released late in the cycle (a data grant or
+  // a table release). All wide counting uses the early kind only; the late
+  // free then picks between two precomputed values of its partition.
+  slot_vec_t                busy_base;
+  count_t                   used            [NumPartitions];
+  count_t                   reserved        [NumPartitions];
+  logic      [CountWidth:0] reserved_dec    [NumPartitions];
+  logic                     over_pos        [NumPartitions];
+  count_t                   reserve_sum;
+  count_t                   over_sum;
+  count_t                   shared_total;
+  count_t                   shared_free;
+  logic      [CountWidth:0] shared_free_dec;
 
-  assign busy_after_free = slot_busy & ~slot_free_now;
+  assign busy_base = slot_busy & ~slot_free_early;
 
+  // Balanced count per partition
   always_comb begin
-    reserve_sum = '0;
-    over_sum    = '0;
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      count_t tree[2*TreeSize];
+      for (int unsigned i = 0; i < 2 * TreeSize; i++) begin
+        tree[i] = '0;
+      end
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        tree[TreeSize+s] = count_t'(busy_base[s] && slot_part[s] == part_idx_t'(p));
+      end
+      for (int unsigned i = TreeSize - 1; i >= 1; i--) begin
+        tree[i] = tree[2*i] + tree[2*i+1];
+      end
+      used[p] = tree[1];
+    end
+  end
+
+  // Sums over partitions as balanced trees
+  always_comb begin
+    count_t reserve_tree[2*MaxPartitions];
+    count_t over_tree   [2*MaxPartitions];
+    for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
+      reserve_tree[i] = '0;
+      over_tree[i]    = '0;
+    end
     for (int unsigned p = 0; p < NumPartitions; p++) begin
       count_t reserve;
       reserve = count_t'(part_reserve[p]);
-      used[p] = '0;
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        used[p] += count_t'(busy_after_free[s] && slot_part[s] == part_idx_t'(p));
-      end
+      over_pos[p] = used[p] > reserve;
       reserved[p] = reserve > used[p] ? reserve - used[p] : '0;
-      over[p]     = used[p] > reserve ? used[p] - reserve : '0;
-      reserve_sum += reserve;
-      over_sum += over[p];
+      reserved_dec[p] = reserve >= used[p] ? (CountWidth + 1)'(reserve - used[p]) + 1'b1 : '0;
+      reserve_tree[MaxPartitions+p] = reserve;
+      over_tree[MaxPartitions+p] = over_pos[p] ? used[p] - reserve : '0;
     end
+    for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
+      reserve_tree[i] = reserve_tree[2*i] + reserve_tree[2*i+1];
+      over_tree[i]    = over_tree[2*i] + over_tree[2*i+1];
+    end
+    reserve_sum = reserve_tree[1];
+    over_sum = over_tree[1];
     shared_total = count_t'(NumSlots) > reserve_sum ? count_t'(NumSlots) - reserve_sum : '0;
-    shared_free  = shared_total > over_sum ? shared_total - over_sum : '0;
+    shared_free = shared_total > over_sum ? shared_total - over_sum : '0;
+    shared_free_dec = shared_total >= over_sum ? (CountWidth + 1)'(shared_total - over_sum) + 1'b1 : '0;
+  end
+
+  // Late free
+  logic [NumPartitions-1:0] free_part;
+  logic                     free_over;
+  sat_t                     reserved_sat    [NumPartitions];
+  sat_t                     shared_free_sat;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      free_part[p] = slot_free_valid && busy_base[slot_free_idx] &&
+                     slot_part[slot_free_idx] == part_idx_t'(p);
+    end
+    free_over = 1'b0;
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      free_over |= free_part[p] && over_pos[p];
+      reserved_sat[p] = free_part[p] ? saturate(reserved_dec[p]) :
+          saturate((CountWidth + 1)'(reserved[p]));
+    end
+    shared_free_sat = free_over ? saturate(shared_free_dec) :
+        saturate((CountWidth + 1)'(shared_free));
   end
 
   // ===========================================================================
   // Headroom after this cycle's allocations
   // ===========================================================================
   // Allocations arrive late in the cycle, so only small counts follow them.
-  count_t alloc_count[NumPartitions];
-  count_t spill_sum;
-  count_t headroom   [NumPartitions];
+  // At most NumBanks slots are taken per cycle and ranks stay below
+  // NumBanks, so reserves and the shared pool are clipped to 2 * NumBanks
+  // without changing any comparison below.
+  sat_t              alloc_count[NumPartitions];
+  sat_t              spill_sum;
+  logic [SatWidth:0] headroom   [NumPartitions];
 
   always_comb begin
-    spill_sum = '0;
+    sat_t spill_tree[2*MaxPartitions];
+    for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
+      spill_tree[i] = '0;
+    end
     for (int unsigned p = 0; p < NumPartitions; p++) begin
       alloc_count[p] = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        alloc_count[p] += count_t'(alloc_valid[b] && alloc_part[b] == part_idx_t'(p));
+        alloc_count[p] += sat_t'(alloc_valid[b] && alloc_part[b] == part_idx_t'(p));
       end
-      spill_sum += alloc_count[p] > reserved[p] ? alloc_count[p] - reserved[p] : '0;
+      spill_tree[MaxPartitions+p] = alloc_count[p] > reserved_sat[p] ?
+                                    alloc_count[p] - reserved_sat[p] : '0;
     end
+    for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
+      spill_tree[i] = spill_tree[2*i] + spill_tree[2*i+1];
+    end
+    spill_sum = spill_tree[1];
     for (int unsigned p = 0; p < NumPartitions; p++) begin
-      count_t own;
-      count_t shared_left;
-      own         = reserved[p] > alloc_count[p] ? reserved[p] - alloc_count[p] : '0;
-      shared_left = shared_free > spill_sum ? shared_free - spill_sum : '0;
-      headroom[p] = own + shared_left;
+      sat_t own;
+      sat_t shared_left;
+      own         = reserved_sat[p] > alloc_count[p] ? reserved_sat[p] - alloc_count[p] : '0;
+      shared_left = shared_free_sat > spill_sum ? shared_free_sat - spill_sum : '0;
+      headroom[p] = (SatWidth + 1)'(own) + (SatWidth + 1)'(shared_left);
     end
   end
 
@@ -140,15 +214,21 @@ module dh_evict_offer
   logic      [MaxPartitions-1:0] offer_ok_q     [NumBanks];
   logic                          limited_q      [NumBanks];
 
+  slot_vec_t                     late_free;
+
   always_comb begin
     slot_vec_t remaining;
+    late_free = '0;
+    if (slot_free_valid) begin
+      late_free[slot_free_idx] = 1'b1;
+    end
     offered_vec = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (offer_valid_q[b]) begin
         offered_vec[offer_idx_q[b]] = 1'b1;
       end
     end
-    pool      = (~slot_busy | slot_free_now) & ~offered_vec;
+    pool      = (~slot_busy | slot_free_early | late_free) & ~offered_vec;
     remaining = pool;
     for (int unsigned c = 0; c < NumBanks; c++) begin
       candidate_valid[c] = remaining != '0;
@@ -195,8 +275,8 @@ module dh_evict_offer
       next_ok[b]      = '0;
       next_limited[b] = 1'b0;
       for (int unsigned p = 0; p < NumPartitions; p++) begin
-        next_ok[b][p] = next_valid[b] && headroom[p] > count_t'(rank[b]);
-        next_limited[b] |= next_valid[b] && headroom[p] != '0 && headroom[p] <= count_t'(rank[b]);
+        next_ok[b][p] = next_valid[b] && headroom[p] > (SatWidth + 1)'(rank[b]);
+        next_limited[b] |= next_valid[b] && headroom[p] != '0 && headroom[p] <= (SatWidth + 1)'(rank[b]);
       end
     end
   end

@@ -22,9 +22,9 @@ module dh_evict_pull
   output pull_done_t evict_mshr_pull_done,
 
   // slot view for the offers
-  output logic      slot_busy    [NumPullSlots],
-  output part_idx_t slot_part    [NumPullSlots],
-  output logic      slot_free_now[NumPullSlots],
+  output logic      slot_busy      [NumPullSlots],
+  output part_idx_t slot_part      [NumPullSlots],
+  output logic      slot_free_early[NumPullSlots],
 
   // D2H Data requests and grant
   output logic       slot_send_req  [NumPullSlots],
@@ -99,9 +99,12 @@ module dh_evict_pull
 
   // A cancelled slot stays busy until its line has arrived, so the late write
   // cannot land in a reused slot.
+  logic slot_free_now[NumPullSlots];
+
   always_comb begin
     for (int unsigned s = 0; s < NumPullSlots; s++) begin
-      slot_free_now[s] = grant_now[s] || (busy_q[s] && cancel_q[s] && filled_q[s]);
+      slot_free_early[s] = busy_q[s] && cancel_q[s] && filled_q[s];
+      slot_free_now[s]   = grant_now[s] || slot_free_early[s];
     end
   end
 

@@ -26,13 +26,12 @@ module dh_evict_table
   output evict_status_t evict_h2drx_status[NumEvictEntries],
 
   // entry view for the search and the offers
-  output logic       entry_live       [NumEvictEntries],
-  output line_addr_t entry_addr       [NumEvictEntries],
-  output logic       entry_go_seen    [NumEvictEntries],
-  output mesi_e      entry_state      [NumEvictEntries],
-  output logic       entry_fwd_done   [NumEvictEntries],
-  output part_idx_t  entry_part       [NumEvictEntries],
-  output logic       entry_release_now[NumEvictEntries],
+  output logic       entry_live    [NumEvictEntries],
+  output line_addr_t entry_addr    [NumEvictEntries],
+  output logic       entry_go_seen [NumEvictEntries],
+  output mesi_e      entry_state   [NumEvictEntries],
+  output logic       entry_fwd_done[NumEvictEntries],
+  output part_idx_t  entry_part    [NumEvictEntries],
 
   // D2H Data requests and grants
   output logic       entry_fwd_req [NumEvictEntries],
@@ -193,6 +192,7 @@ module dh_evict_table
   entry_vec_t done_vec;
   logic       release_valid;
   evict_idx_t release_idx;
+  logic       entry_release_now[NumEvictEntries];
 
   always_comb begin
     for (int unsigned e = 0; e < NumEvictEntries; e++) begin
