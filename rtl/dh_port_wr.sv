@@ -224,7 +224,7 @@ module dh_port_wr
     wr_alloc.resp          = cur_q.resp;
     wr_alloc.seg.id        = cur_q.id;
     wr_alloc.seg.offset    = cur_q.offset;
-    wr_alloc.seg.size      = (cur_q.amo.kind == AmoCompare) ? cur_q.size - 3'd1 : cur_q.size;
+    wr_alloc.seg.size      = cur_q.size;
     wr_alloc.seg.wrap_mask = '1;
     wr_alloc.seg.beats     = beat_count_t'(1);
     wr_alloc.seg.last      = 1'b1;
