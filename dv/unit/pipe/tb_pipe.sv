@@ -1556,6 +1556,124 @@ module tb_pipe;
   endfunction
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+  int reset_end;
+
+  // Return every model and every bench-driven input to its reset value
+  task automatic reset_bench();
+    for (int p = 0; p < NumPorts; p++) begin
+      port_arb_req_valid[p] = 0;
+      port_arb_req[p] = '0;
+      port_arb_req_wdata[p] = '0;
+      port_arb_req_wstrb[p] = '0;
+      port_phase[p] = PortIdle;
+      port_cur[p] = '0;
+      port_queue[p].delete();
+      port_last_done[p] = cycle;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      snp_arb_op[b] = '0;
+      snoop_busy[b] = 0;
+      snoop_queue[b].delete();
+      mshr_arb_fill_req[b] = 0;
+      mshr_arb_fill_group[b] = 0;
+      mshr_tag_lookup_t2[b] = '0;
+      mshr_tag_offer[b] = '0;
+      evict_tag_lookup_t2[b] = '0;
+      evict_tag_offer[b] = '0;
+      evict_tag_pull_offer[b] = '0;
+      mshr_tag_fill_f2[b] = '0;
+      fill_queue[b].delete();
+      fill_f2_trk[b].delete();
+      fill_f2_time[b].delete();
+      pipe_i[b]  = '0;
+      pipe_t1[b] = '0;
+      pipe_t2[b] = '0;
+      op_t3[b]   = '0;
+      for (int g = 0; g < NumWayGroups; g++) begin
+        for (int slot = 0; slot < 64; slot++) port_use_cyc[b][g][slot] = -1;
+      end
+      for (int s = 0; s < SetsPerBank; s++) begin
+        ref_plru[b][s] = '0;
+        for (int w = 0; w < NumWays; w++) begin
+          ref_state[b][s][w] = MesiI;
+          ref_pend[b][s][w]  = 0;
+          ref_owner[b][s][w] = 0;
+          ref_line[b][s][w]  = '0;
+        end
+      end
+    end
+    for (int r = 0; r <= NumBanks; r++) mshr_arb_credit[r] = '0;
+    for (int t = 0; t < NumTrackers; t++) trk_m[t] = '0;
+    for (int e = 0; e < NumEvictEntries; e++) evict_m[e] = '0;
+    for (int s = 0; s < NumPullSlots; s++) pull_busy[s] = 0;
+    for (int n = 0; n < NumPartitions; n++) held[n] = 0;
+    credit_queue.delete();
+    busy_list.delete();
+    write_picks.delete();
+    flush_busy = 0;
+    flush_queue.delete();
+    csr_arb_flush_op = '0;
+  endtask
+
+  // Called at a rising edge; the cycle loop stands still while rst_n is low
+  task automatic begin_reset();
+    #1 rst_n = 1'b0;
+    reset_bench();
+  endtask
+
+  task automatic end_reset();
+    repeat (6) @(posedge clk);
+    #2 rst_n = 1'b1;
+    reset_end = cycle;
+  endtask
+
+  // Port p alone in partition p, which holds the single way ways[p]
+  task automatic single_way_parts(int ways[NumPorts]);
+    for (int p = 0; p < NumPorts; p++) begin
+      csr_arb_port_part[p] = part_idx_t'(p);
+      part_cfg[p].way_mask = 8'(1 << ways[p]);
+    end
+  endtask
+
+  // Misses that must allocate at once, queued for the first cycle after reset
+  task automatic push_first_misses(int tag, int sets[NumPorts], int banks[NumPorts],
+                                   output int ids[NumPorts]);
+    for (int p = 0; p < NumPorts; p++) begin
+      push_req(p, (p % 2 != 0) ? OpWrite : OpRead, make_line(tag, sets[p], banks[p]), 0, 0, ids[p]);
+    end
+  endtask
+
+  task automatic check_first_misses(int ids[NumPorts], int ways[NumPorts], int sets[NumPorts],
+                                    string what);
+    port_log_t r;
+    for (int p = 0; p < NumPorts; p++) begin
+      r = find_log(ids[p], 0);
+      if (r.tagid != ids[p]) fail($sformatf("%s: port %0d first access has no outcome", what, p));
+      // The credit limits are registered from the partition registers, so the
+      // arbiter holds a request presented in the first cycle for one cycle.
+      if (r.pick_cyc > reset_end + 2)
+        fail($sformatf(
+             "%s: port %0d first access picked at %0d, reset ended after %0d",
+             what,
+             p,
+             r.pick_cyc,
+             reset_end
+             ));
+      if (r.outcome != OutOwned)
+        fail($sformatf(
+             "%s: port %0d miss to set %0d way %0d got %s, exp OutOwned",
+             what,
+             p,
+             sets[p],
+             ways[p],
+             r.outcome.name()
+             ));
+    end
+  endtask
+
+  // ===========================================================================
   // Main loop
   // ===========================================================================
   initial begin : cycle_loop
@@ -1829,47 +1947,87 @@ module tb_pipe;
       $display("  port %0d completions %0d", p, port_done_count[p]);
   endtask
 
+  task automatic test_reset_first_access();
+    int         ways      [NumPorts];
+    int         sets      [NumPorts];
+    int         banks     [NumPorts];
+    int         ids       [NumPorts];
+    line_addr_t resident  [NumPorts];
+    int         id;
+    int         start;
+    bit         in_flight;
+    pipe_op_t   flush;
+    inject_errors = 0;
+    offer_withhold_pct = 0;
+    for (int r = 0; r < NumWays; r++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        ways[p]  = (r + 2 * p) % NumWays;
+        sets[p]  = (5 * r + 3 * p) % SetsPerBank;
+        banks[p] = (p + r) % NumBanks;
+      end
+      single_way_parts(ways);
+
+      // dirty line in each port's single way
+      for (int p = 0; p < NumPorts; p++) begin
+        resident[p] = make_line(60 + r, sets[p], banks[p]);
+        push_req(p, OpWrite, resident[p], 1, 0, id);
+      end
+      wait_quiet("reset case setup");
+      for (int p = 0; p < NumPorts; p++) begin
+        if (find_way(resident[p]) != ways[p] || ref_state[banks[p]][sets[p]][ways[p]] != MesiM)
+          fail($sformatf("reset case round %0d setup port %0d", r, p));
+      end
+
+      // a flush tracker and snoops, then partial write hits, all in flight at reset
+      go_latency_min = 40;
+      go_latency_max = 60;
+      flush = '0;
+      flush.valid = 1;
+      flush.src = SrcFlush;
+      flush.kind = OpClFlush;
+      flush.addr = make_line(90 + r, (sets[0] + 2) % SetsPerBank, banks[0]);
+      flush_queue.push_back(flush);
+      start = cycle;
+      for (int p = 0; p < NumPorts; p++) begin
+        push_snoop(banks[p], SnpData, make_line(70 + r, (sets[p] + 1) % SetsPerBank, banks[p]),
+                   start + 1);
+        push_req(p, OpWrite, resident[p], 0, start + 4, id);
+      end
+      in_flight = 0;
+      while (!in_flight) begin
+        @(posedge clk);
+        in_flight = 1;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (!(pipe_t2[banks[p]].valid && pipe_t2[banks[p]].src == SrcPort &&
+                pipe_t2[banks[p]].addr == resident[p] && !pipe_t1[banks[p]].valid &&
+                !pipe_i[banks[p]].valid))
+            in_flight = 0;
+        end
+        if (cycle - start > 100) fail($sformatf("reset case round %0d writes not at T2", r));
+      end
+
+      in_flight = 0;
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (trk_m[t].live && trk_m[t].kind == TrkClFlush) in_flight = 1;
+      end
+      if (!in_flight) fail($sformatf("reset case round %0d flush tracker not live", r));
+      begin_reset();
+      go_latency_min = 4;
+      go_latency_max = 30;
+      push_first_misses(80 + r, sets, banks, ids);
+      end_reset();
+      wait_quiet("reset case misses");
+      check_first_misses(ids, ways, sets, $sformatf("mid-traffic reset round %0d", r));
+    end
+    set_defaults();
+    $display("[%0d] first access after mid-traffic reset passed: %0d rounds", cycle, NumWays);
+  endtask
+
   initial begin : main
     cycle = 0;
     debug = $test$plusargs("debug");
     set_defaults();
-    for (int p = 0; p < NumPorts; p++) begin
-      port_arb_req_valid[p] = 0;
-      port_arb_req[p] = '0;
-      port_arb_req_wdata[p] = '0;
-      port_arb_req_wstrb[p] = '0;
-      port_phase[p] = PortIdle;
-      port_cur[p] = '0;
-    end
-    for (int b = 0; b < NumBanks; b++) begin
-      snp_arb_op[b] = '0;
-      mshr_arb_fill_req[b] = 0;
-      mshr_arb_fill_group[b] = 0;
-      mshr_tag_lookup_t2[b] = '0;
-      mshr_tag_offer[b] = '0;
-      evict_tag_lookup_t2[b] = '0;
-      evict_tag_offer[b] = '0;
-      evict_tag_pull_offer[b] = '0;
-      mshr_tag_fill_f2[b] = '0;
-      pipe_i[b] = '0;
-      pipe_t1[b] = '0;
-      pipe_t2[b] = '0;
-      op_t3[b] = '0;
-      for (int s = 0; s < SetsPerBank; s++) begin
-        ref_plru[b][s] = '0;
-        for (int w = 0; w < NumWays; w++) begin
-          ref_state[b][s][w] = MesiI;
-          ref_pend[b][s][w]  = 0;
-          ref_owner[b][s][w] = 0;
-          ref_line[b][s][w]  = '0;
-        end
-      end
-    end
-    for (int r = 0; r <= NumBanks; r++) mshr_arb_credit[r] = '0;
-    for (int t = 0; t < NumTrackers; t++) trk_m[t] = '0;
-    for (int e = 0; e < NumEvictEntries; e++) evict_m[e] = '0;
-    for (int s = 0; s < NumPullSlots; s++) pull_busy[s] = 0;
-    for (int n = 0; n < NumPartitions; n++) held[n] = 0;
+    reset_bench();
     flush_busy = 0;
     evict_blocked = 0;
     inject_errors = 0;
@@ -1878,7 +2036,25 @@ module tb_pipe;
     go_latency_max = 30;
     offer_withhold_pct = 0;
     repeat (5) @(posedge clk);
-    #2 rst_n = 1;
+
+    // first access after power-on reset
+    begin
+      int ways [NumPorts];
+      int sets [NumPorts];
+      int banks[NumPorts];
+      int ids  [NumPorts];
+      ways  = '{0, 3, 5, 7};
+      sets  = '{0, 5, 10, 15};
+      banks = '{0, 1, 2, 3};
+      single_way_parts(ways);
+      push_first_misses(100, sets, banks, ids);
+      #2 rst_n = 1;
+      reset_end = cycle;
+      wait_quiet("power-on misses");
+      check_first_misses(ids, ways, sets, "power-on reset");
+      set_defaults();
+      $display("[%0d] first access after power-on reset passed", cycle);
+    end
 
     test_dr01();
     test_dr03();
@@ -1887,6 +2063,7 @@ module tb_pipe;
     test_way_group();
     test_credits();
     test_random();
+    test_reset_first_access();
     $display("TEST PASSED pipe");
     $finish;
   end
