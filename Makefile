@@ -10,7 +10,7 @@ VFLAGS     := --timing --assert -Wall --x-initial unique --x-assign unique \
               -O2 --output-split 20000 -j $(JOBS)
 UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 
-.PHONY: all lint test elab model unit top synth pnr mutants clean
+.PHONY: all lint test elab model unit top synth pnr unit-timing mutants clean
 
 all: lint test elab
 
@@ -57,6 +57,16 @@ pnr:
 	mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS)
+
+# one unit to floorplan with timing repair, e.g. UNIT=dh_mshr PARAMS="NumTrackers 32"
+unit-timing:
+	mkdir -p $(BUILD)/timing/$(UNIT)
+	TMPDIR=/tmp $(MAKE) -C $(BUILD)/timing/$(UNIT) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/unit.mk DH_UNIT=$(UNIT) DH_PARAMS="$(PARAMS)" \
+	  NUM_CORES=$(JOBS) floorplan
+	TMPDIR=/tmp $(MAKE) -C $(BUILD)/timing/$(UNIT) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/unit.mk DH_UNIT=$(UNIT) DH_PARAMS="$(PARAMS)" \
+	  run RUN_SCRIPT=$(CURDIR)/syn/report.tcl | tee $(BUILD)/timing/$(UNIT)/report.txt
 
 mutants:
 	scripts/mutants.sh run

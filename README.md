@@ -88,8 +88,83 @@ but does not fail the run. Every such test is in the known-issues list below.
 
 ## Measured results
 
-RESULTS
+The figures below were measured by `make test` (the top-level test named in each row,
+seed 1, default build) unless another target is named. Each target is the requirements'
+figure.
+
+| Figure | Target | Measured | Test or target |
+| --- | --- | --- | --- |
+| Idle read hit, AR handshake to first R beat | at most 10 cycles | 9 cycles | `hit_latency` |
+| Tracker loop with a 144-cycle host | at most 154 cycles | 153 cycles | `tracker_loop` |
+| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.81 | `a1_stream` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | 27 cycles | `a2_snoop_latency` |
+| Snoop answer while a partition's quota is exhausted | at most 40 cycles | 25 cycles | `quota_snoops` |
+| A3: partition B slowdown beside partition A | at most 10% | 19.2% (fails) | `a3_isolation` |
+| A4: worst port deviation from its weighted share | at most 5% | 90% at 4:2:1:1 with trackers contended; equal weights within 0.4% (fails) | `a4_fairness` |
+| Message model, one line, exhaustive with liveness | no error | 23,316 states, under 1 s | `make model` |
+| Message model, two lines in one way, depth 21 | no error | 7,228,218 states, 46 s | `make model` |
+| Bank pipeline model, one bank, exhaustive | no error | 3,058,401 states, 94 s | `make model` |
+
+Per-unit timing at the slow corner against the 1739 ps period was measured with
+`make unit-timing UNIT=<unit>` (the OpenROAD flow to floorplan with timing repair, 30% of
+the period as input and output delay). The units too large for that flow were timed at
+reduced size, as noted.
+
+| Unit | Cells | Worst setup slack |
+| --- | --- | --- |
+| `dh_data` (24 macros) | 171,460 | +742 ps |
+| `dh_csr` | 21,850 | +435 ps |
+| `dh_snp` | 20,313 | +368 ps |
+| `dh_h2drx` | 6,248 | +577 ps |
+| `dh_d2hreq` | 790 | +237 ps |
+| `dh_mshr` at 32 trackers | 102,031 | +2 ps |
+| `dh_mshr_cam` and `dh_mshr_freelist` alone at 128 trackers | 43,007 and 17,261 | +185 ps and +619 ps |
+| `dh_evict` (with `SYNTH_MEMORY_MAX_BITS=16384`, after synthesis) | 331,940 | -716 ps (fails) |
+
+`dh_port`, `dh_arb` and `dh_tag` have not been timed, and `dh_h2drx` and `dh_mshr` were
+timed before their last change.
+
+Besides the acceptance tests, `make test` runs twelve unit tests and about forty directed
+and random top-level tests in the default build, 27 of them again in a reduced build (2
+ports, 32 trackers, 32 KiB, 1 partition) and nine in a wide build (5 ports, 96 trackers,
+256 KiB, 3 partitions). The reference model checks every read value, every D2H message
+and every snoop answer, and the bound checkers hold the AXI, APB and host-channel
+handshakes and credits. `make lint` and `make elab` are clean.
 
 ## Known issues
 
-KNOWN
+The items below are open. Failing tests among them are listed in
+`dv/tests/known_fail.txt`.
+
+- `a3_isolation` fails. Partition B's hit rate drops by 19.2% while partition A streams
+  misses and runs the false-sharing ping-pong (target 10%). Most of B's lost lookup
+  slots go to A's replays, which rank ahead of engine requests, and to A's engine
+  requests that win the per-port round-robin. The figure was 11.5% before the tracker
+  loop was shortened, which made A's misses faster. Two attempts in the arbiter did not
+  reach the target.
+- `a4_fairness` fails. Equal weights hold within 0.4% for misses and hits, but 4:2:1:1
+  weights do not when tracker credits are the contended resource (worst port 90% off its
+  share), because a partition with four or more free credits lets every waiting port
+  take one. With one bank's data port contended, 4:2:1:1 is about 9% off.
+- Secondary misses are not merged. A second request to a line with a live tracker waits
+  for the tracker's release, and the trackers carry no merge list.
+- A RdOwn carrying a write that is answered with GO-I completes the write with SLVERR
+  instead of re-issuing it as WrInv or ItoMWr.
+- The snoop data queue in `dh_evict` holds 16 lines and nothing limits snoop issue by
+  its space. A host that withholds D2H Data credits while sending more than 16 snoops
+  to Modified lines would overflow it (the bound checker flags it in simulation). The
+  testbench's credit starvation has not reached it.
+- Timing at 575 MHz is not shown for the whole design. `make synth` of the full default
+  build did not finish in the time tried, `make pnr` has not been run, and `dh_port`,
+  `dh_arb` and `dh_tag` have not been timed. `dh_evict` misses by 716 ps after two
+  attempts: its quota count for the eviction and pull offers is one cycle of population
+  count, sums and compares, and the next step is to keep per-partition occupancy
+  counters in registers. Its 48 lines of storage are flops, so the flow needs
+  `SYNTH_MEMORY_MAX_BITS` raised for it until they move behind the RAM wrapper. H2D
+  messages are decoded straight from the pins through a tracker-status multiplexer,
+  which is a path to check at the top level.
+- Uncorrectable and correctable data errors cannot be injected at the top-level pins,
+  so they are tested only in the `data` unit test.
+- The coverage and formal targets are not built yet.
+- The specification states two throughput limits: write-backs at 0.11 and write pulls
+  at 0.22 lines per cycle with a 144-cycle host. They are not measured.
