@@ -89,7 +89,7 @@ with its figure in the known issues of the README.
      - high
      - Per-bank request and fill queues, fill written and released at F2, 154-cycle
        budget.
-     - mshr ``tracker_loop``, ``a1_stream``
+     - unit test ``mshr`` (tracker loop), top-level ``tracker_loop``, ``a1_stream``
    * - DR-11
      - Seven merged partial writes spaced by the interlock finish 44 cycles after the
        primary, past the 40-cycle snoop bound.
@@ -116,7 +116,7 @@ with its figure in the known issues of the README.
        against 1.739 ns.
      - high
      - Alignment in D2, ALU in D3, merge and encode in D4, RAM write in D5.
-     - synthesis timing
+     - ``make unit-timing UNIT=dh_data`` meets the period; the whole design is not timed
    * - DR-15
      - A host that grants E to reads makes every victim a CleanEvict, and streaming reads
        fall to 0.11 lines per cycle.

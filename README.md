@@ -124,8 +124,8 @@ reduced size, as noted.
 `dh_port`, `dh_arb` and `dh_tag` have not been timed, and `dh_h2drx` and `dh_mshr` were
 timed before their last change.
 
-Besides the acceptance tests, `make test` runs twelve unit tests and about forty directed
-and random top-level tests in the default build, 27 of them again in a reduced build (2
+Besides the acceptance tests, `make test` runs eleven unit tests and 35 directed and
+random top-level tests (42 runs with their seeds) in the default build, 27 of them again in a reduced build (2
 ports, 32 trackers, 32 KiB, 1 partition) and nine in a wide build (5 ports, 96 trackers,
 256 KiB, 3 partitions). The reference model checks every read value, every D2H message
 and every snoop answer, and the bound checkers hold the AXI, APB and host-channel
