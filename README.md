@@ -69,8 +69,8 @@ package (`apt-get install rumur`). The test command is
 .ci/run
 ```
 
-which runs `make lint`, `make elab` and `make test` and closes with a line
-`N passed, N failed`. The targets are listed in the table below.
+which runs `make lint`, `make elab`, `make test` and `make mutants` and closes with a
+line `N passed, N failed`. The targets are listed in the table below.
 
 | Target | What it runs |
 | --- | --- |
@@ -104,6 +104,7 @@ figure.
 | Message model, one line, exhaustive with liveness | no error | 23,316 states, under 1 s | `make model` |
 | Message model, two lines in one way, depth 21 | no error | 7,228,218 states, 46 s | `make model` |
 | Bank pipeline model, one bank, exhaustive | no error | 3,058,401 states, 94 s | `make model` |
+| One-line RTL faults in `dv/mutants/table.tsv` (deliberate test bugs, run on copies) | every row killed, at most two waived | 30 killed, 2 waived as equivalent, of 32 | `make mutants` |
 
 Per-unit timing at the slow corner against the 1739 ps period was measured with
 `make unit-timing UNIT=<unit>` (the OpenROAD flow to floorplan with timing repair, 30% of
@@ -125,9 +126,9 @@ reduced size, as noted.
 timed before their last change.
 
 Besides the acceptance tests, `make test` runs eleven unit tests and 35 directed and
-random top-level tests (42 runs with their seeds) in the default build, 27 of them again in a reduced build (2
-ports, 32 trackers, 32 KiB, 1 partition) and nine in a wide build (5 ports, 96 trackers,
-256 KiB, 3 partitions). The reference model checks every read value, every D2H message
+random top-level tests (42 runs with their seeds) in the default build, 27 of them again
+in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and nine in a wide build
+(5 ports, 96 trackers, 256 KiB, 3 partitions). The reference model checks every read value, every D2H message
 and every snoop answer, and the bound checkers hold the AXI, APB and host-channel
 handshakes and credits. `make lint` and `make elab` are clean.
 
