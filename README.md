@@ -82,6 +82,8 @@ line `N passed, N failed`. The targets are listed in the table below.
 | `make model` | the rumur message and bank pipeline models in `dv/model/` (outside CI) |
 | `make synth` | Yosys synthesis of the default build (outside CI) |
 | `make pnr` | the OpenROAD flow with `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
+| `make unit-timing UNIT=name` | one unit through the OpenROAD flow to floorplan, with its worst paths (outside CI) |
+| `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree |
 
 A test listed in `dv/tests/known_fail.txt` runs as usual, and its failure is reported
 but does not fail the run. Every such test is in the known-issues list below.
