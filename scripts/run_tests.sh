@@ -15,18 +15,41 @@ results=$(mktemp -d)
 is_known() { [ -f "$known" ] && grep -qx "$1" <(sed 's/[[:space:]]*#.*//' "$known"); }
 
 record() {  # name status log
-  local name=$1 status=$2 log=$3
-  if [ "$status" = pass ]; then
-    echo "PASS  $name"
-    echo pass >"$results/$(echo "$name" | tr '/:' '__')"
-  elif is_known "$name"; then
-    echo "KNOWN $name (listed known failure; log $log)"
-    echo known >"$results/$(echo "$name" | tr '/:' '__')"
+  local name=$1 status=$2 log=$3 word=$2
+  [ "$status" = fail ] && is_known "$name" && word=known
+  case $word in
+    pass) echo "PASS  $name" ;;
+    known) echo "KNOWN $name (listed known failure; log $log)" ;;
+    *) echo "FAIL  $name (log $log)" ;;
+  esac
+  echo "$word" >"$results/$(echo "$name" | tr '/:' '__')"
+}
+
+# One simulation of a built testbench; a run past the wall-clock limit says so
+run_sim() {  # label sim log plusargs...
+  local label=$1 sim=$2 log=$3 status
+  shift 3
+  timeout 900 "$sim" "$@" +verilator+rand+reset+2 >"$log" 2>&1
+  status=$?
+  if [ $status -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+    record "$label" pass "$log"
+  elif [ $status -eq 124 ]; then
+    record "$label" fail "$log, wall-clock time-out"
   else
-    echo "FAIL  $name (log $log)"
-    echo fail >"$results/$(echo "$name" | tr '/:' '__')"
+    record "$label" fail "$log"
   fi
 }
+
+# Top-level testbench build, with -G overrides for other configurations
+build_tb() {  # out gargs...
+  local out=$1
+  shift
+  mkdir -p "$out"
+  verilator "${vflags[@]}" --top-module tb_top "$@" -f rtl/dh_top.f -f rtl/dh_chk.f \
+    -f dv/tb/files.f -Mdir "$out" -o sim >"$out/build.log" 2>&1
+}
+
+throttle() { while [ "$(jobs -rp | wc -l)" -ge "$1" ]; do wait -n; done; }
 
 # =============================================================================
 # Unit tests
@@ -41,12 +64,15 @@ run_unit() {
     record "unit:$unit" fail "$out/build.log"
     return
   fi
-  if "$out/sim" +verilator+rand+reset+2 >"$out/run.log" 2>&1 &&
-     grep -q "TEST PASSED" "$out/run.log"; then
-    record "unit:$unit" pass "$out/run.log"
-  else
-    record "unit:$unit" fail "$out/run.log"
-  fi
+  run_sim "unit:$unit" "$out/sim" "$out/run.log"
+}
+
+run_units() {
+  for f in dv/unit/*/files.f; do
+    run_unit "$(basename "$(dirname "$f")")" &
+    throttle $(((jobs + 1) / 2))
+  done
+  wait
 }
 
 # =============================================================================
@@ -54,9 +80,7 @@ run_unit() {
 # =============================================================================
 run_top() {
   local out=$build/top list=dv/tests/list.txt
-  mkdir -p "$out"
-  if ! verilator "${vflags[@]}" --top-module tb_top -f rtl/dh_top.f -f rtl/dh_chk.f -f dv/tb/files.f \
-       -Mdir "$out" -o sim >"$out/build.log" 2>&1; then
+  if ! build_tb "$out"; then
     while read -r name seed _; do
       [ -n "$name" ] && record "$name/$seed" fail "$out/build.log"
     done < <(sed 's/[[:space:]]*#.*//;/^$/d' "$list")
@@ -65,17 +89,9 @@ run_top() {
   while read -r name seed args; do
     [ -z "$name" ] && continue
     [ -n "$only" ] && [ "$name" != "$only" ] && continue
-    (
-      log=$out/$name.$seed.log
-      # shellcheck disable=SC2086
-      if timeout 900 "$out/sim" "+TEST=$name" "+SEED=$seed" +verilator+rand+reset+2 $args \
-           >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
-        record "$name/$seed" pass "$log"
-      else
-        record "$name/$seed" fail "$log"
-      fi
-    ) &
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    # shellcheck disable=SC2086
+    run_sim "$name/$seed" "$out/sim" "$out/$name.$seed.log" "+TEST=$name" "+SEED=$seed" $args &
+    throttle "$jobs"
   done < <(sed 's/[[:space:]]*#.*//;/^$/d' "$list")
   wait
 }
@@ -87,51 +103,29 @@ run_params() {
   local params=dv/tests/params.txt
   [ -f "$params" ] || return 0
   while IFS='|' read -r head tests; do
-    local cfg gargs out
+    local cfg out
     cfg=$(echo "$head" | awk '{print $1}')
-    gargs=$(echo "$head" | cut -d' ' -f2-)
     [ -z "$cfg" ] || [ "$cfg" = default ] && continue
     out=$build/$cfg
-    mkdir -p "$out"
-    # shellcheck disable=SC2086
-    if ! verilator "${vflags[@]}" --top-module tb_top $gargs -f rtl/dh_top.f -f rtl/dh_chk.f \
-         -f dv/tb/files.f -Mdir "$out" -o sim >"$out/build.log" 2>&1; then
+    # shellcheck disable=SC2046
+    if ! build_tb "$out" $(echo "$head" | cut -d' ' -f2-); then
       record "$cfg" fail "$out/build.log"
       continue
     fi
     for t in ${tests//,/ }; do
-      (
-        name=${t%%:*} seed=${t#*:} log=$out/${t%%:*}.${t#*:}.log
-        if timeout 900 "$out/sim" "+TEST=$name" "+SEED=$seed" +verilator+rand+reset+2 \
-             >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
-          record "$cfg:$name/$seed" pass "$log"
-        else
-          record "$cfg:$name/$seed" fail "$log"
-        fi
-      ) &
-      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+      run_sim "$cfg:${t%%:*}/${t#*:}" "$out/sim" "$out/${t%%:*}.${t#*:}.log" "+TEST=${t%%:*}" "+SEED=${t#*:}" &
+      throttle "$jobs"
     done
     wait
   done < <(sed 's/[[:space:]]*#.*//;/^$/d' "$params")
 }
 
 case $mode in
-  unit)
-    if [ -n "$only" ]; then run_unit "$only"; else
-      for f in dv/unit/*/files.f; do
-        run_unit "$(basename "$(dirname "$f")")" &
-        while [ "$(jobs -rp | wc -l)" -ge $(((jobs + 1) / 2)) ]; do wait -n; done
-      done
-      wait
-    fi ;;
+  unit) if [ -n "$only" ]; then run_unit "$only"; else run_units; fi ;;
   top) run_top ;;
   params) run_params ;;
   all)
-    for f in dv/unit/*/files.f; do
-      run_unit "$(basename "$(dirname "$f")")" &
-      while [ "$(jobs -rp | wc -l)" -ge $(((jobs + 1) / 2)) ]; do wait -n; done
-    done
-    wait
+    run_units
     run_top
     run_params ;;
   *) echo "usage: $0 unit|top|params|all [name]"; exit 2 ;;
