@@ -95,14 +95,17 @@ text[line - 1] = new
 open(path, 'w').write('\n'.join(text))
 PY
   (cd "$dir" && BUILD=build JOBS=2 timeout 1800 scripts/run_tests.sh "${test%%:*}" "${test#*:}" >run.log 2>&1)
-  if grep -q "^PASS " "$dir/run.log" && grep -q "^$id[[:space:]]" "$waived" 2>/dev/null; then
-    echo "mutant $id ($f:$at): survived $test, waived"
-  elif grep -q "^PASS " "$dir/run.log"; then
-    echo "mutant $id ($f:$at): SURVIVED $test"
-  elif grep -q "build.log)" "$dir/run.log"; then
+  # any failing seed kills; a build error or a wall-clock time-out decides nothing
+  if grep -q "build.log)" "$dir/run.log"; then
     echo "mutant $id ($f:$at): does not build"
-  else
+  elif grep -q "^FAIL .*wall-clock time-out" "$dir/run.log" || ! grep -q "^\(PASS\|FAIL\) " "$dir/run.log"; then
+    echo "mutant $id ($f:$at): undecided, time-out"
+  elif grep -q "^FAIL " "$dir/run.log"; then
     echo "mutant $id ($f:$at): killed by $test"
+  elif grep -q "^$id[[:space:]]" "$waived" 2>/dev/null; then
+    echo "mutant $id ($f:$at): survived $test, waived"
+  else
+    echo "mutant $id ($f:$at): SURVIVED $test"
   fi
 }
 
@@ -122,8 +125,8 @@ run() {
   local killed survived other
   killed=$(grep -c "killed by" "$out")
   survived=$(grep -c "SURVIVED" "$out")
-  other=$(grep -c -e "does not build" -e ": gone" "$out")
-  echo "mutants: $killed killed, $survived survived, $(grep -c waived "$out") waived, $other not built or gone"
+  other=$(grep -c -e "does not build" -e ": gone" -e "undecided" "$out")
+  echo "mutants: $killed killed, $survived survived, $(grep -c waived "$out") waived, $other not built, gone or undecided"
   [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
 }
 
