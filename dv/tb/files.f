@@ -1,4 +1,5 @@
 +incdir+dv/tb
++incdir+dv/tests
 dv/tb/tb_waivers.vlt
 dv/tb/tb_if.sv
 dv/tb/tb_pkg.sv

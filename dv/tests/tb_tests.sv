@@ -1569,8 +1569,25 @@ package dh_tb_tests_pkg;
   endtask
 
   // ===========================================================================
+  // Test groups
+  // ===========================================================================
+  `include "tests_merge.svh"
+  `include "tests_evict.svh"
+  `include "tests_arb.svh"
+  `include "tests_ecc.svh"
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
+  task automatic run_group_test(string name, tb_env env);
+    bit found = 0;
+    if (!found) run_merge_test(name, env, found);
+    if (!found) run_evict_test(name, env, found);
+    if (!found) run_arb_test(name, env, found);
+    if (!found) run_ecc_test(name, env, found);
+    if (!found) $fatal(1, "unknown test %s", name);
+  endtask
+
   task automatic run_test(string name, tb_env env);
     case (name)
       "smoke_rdshared":          t_smoke_rdshared(env);
@@ -1608,7 +1625,7 @@ package dh_tb_tests_pkg;
       "noalloc_read":            t_noalloc_read(env);
       "noalloc_write":           t_noalloc_write(env);
       "atomics_each":            t_atomics_each(env);
-      default:                   $fatal(1, "unknown test %s", name);
+      default:                   run_group_test(name, env);
     endcase
   endtask
 
