@@ -45,7 +45,7 @@ build_tb() {  # out gargs...
   local out=$1
   shift
   mkdir -p "$out"
-  verilator "${vflags[@]}" --top-module tb_top "$@" -f rtl/dh_top.f -f rtl/dh_chk.f \
+  verilator "${vflags[@]}" --top-module tb_top +define+DH_RAM_BACKDOOR "$@" -f rtl/dh_top.f -f rtl/dh_chk.f \
     -f dv/tb/files.f -Mdir "$out" -o sim >"$out/build.log" 2>&1
 }
 

@@ -1,6 +1,14 @@
 // -----------------------------------------------------------------------------
 // tb_env.svh : environment, cycle loop, reset, watchdog and reports
 // -----------------------------------------------------------------------------
+// One bit of a stored code word, by RAM bank, way group and row
+typedef struct {
+  int bank;
+  int group;
+  int row;
+  int position;
+} ram_flip_t;
+
 class tb_env;
   tb_cfg             cfg;
   dh_ref_model       model;
@@ -17,6 +25,10 @@ class tb_env;
   longint            watchdog_limit;
   longint            hang_limit;
   int                half_period;
+
+  // data RAM flips, applied by the testbench top through the RAM model
+  ram_flip_t         ram_flips[$];
+  bit                backdoor_built;
 
   function new(tb_cfg cfg, virtual tb_host_if hvif, virtual tb_apb_if avif, int half_period);
     this.cfg         = cfg;
@@ -188,6 +200,26 @@ class tb_env;
     op = ports[port].write_bytes(line, data, mask, alloc, axi_id_t'(port * 16 + 1));
     ports[port].push(op);
     wait_op(op);
+  endtask
+
+  // ===========================================================================
+  // Data RAM error injection
+  // ===========================================================================
+  // A line sits in its bank's RAM of the way's group, at row set * 4 + way % 4.
+  // Code word bits 0 to 511 are the data (byte 0 lowest) and bit 512 + 8w + c
+  // is check bit c of word w.
+  task flip_code_bit(line_addr_t line, int way, int position);
+    ram_flip_t flip;
+    int        set = int'((line / line_addr_t'(NumBanks)) % line_addr_t'(cfg.bank_sets));
+    if (!backdoor_built)
+      $fatal(1, "[%0d] %s: testbench built without the data RAM backdoor", cycle, test_name);
+    flip.bank     = int'(line % line_addr_t'(NumBanks));
+    flip.group    = way / int'(WaysPerGroup);
+    flip.row      = set * int'(WaysPerGroup) + way % int'(WaysPerGroup);
+    flip.position = position;
+    ram_flips.push_back(flip);
+    while (ram_flips.size() > 0) @(posedge hvif.clk);
+    @(posedge hvif.clk);
   endtask
 
   // ===========================================================================

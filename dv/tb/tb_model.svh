@@ -128,6 +128,9 @@ class dh_ref_model;
   // set by a test while a flush holds partitions in no-allocate mode
   bit        noalloc_window;
 
+  // data bits flipped in the stored words of lines with an uncorrectable error
+  line_t     ecc_flips[line_addr_t];
+
   function new(tb_cfg cfg);
     this.cfg  = cfg;
     next_wid  = 1;
@@ -334,6 +337,12 @@ class dh_ref_model;
     reqs.delete();
     pulls.delete();
     snoops.delete();
+  endfunction
+
+  // A line with an uncorrectable error leaves as stored, so undo its flips
+  // before the data is held against the written values
+  function line_t ecc_unflip(line_addr_t line, line_t data);
+    return ecc_flips.exists(line) ? data ^ ecc_flips[line] : data;
   endfunction
 
   // ===========================================================================
@@ -749,7 +758,7 @@ class dh_ref_model;
       if (s.rsp_seen && !s.rsp.fwd_data) error({what, ": sent for a response without forwarded data"});
       if (data.byte_en != '1) error({what, ": byte enables not all set"});
       if (data.stale) error({what, ": marked stale"});
-      void'(check_bytes(s.req.addr, data.data, '1, s.time_sent, now, 0, what));
+      void'(check_bytes(s.req.addr, ecc_unflip(s.req.addr, data.data), '1, s.time_sent, now, 0, what));
       s.data_seen = 1;
       if (s.rsp_seen) snoops.delete(data.uqid);
       return;
@@ -776,7 +785,8 @@ class dh_ref_model;
         error({what, ": write data marked stale"});
       end
       if (!data.stale)
-        void'(check_bytes(r.req.addr, data.data, data.byte_en, r.time_sent, now, 0, what));
+        void'(check_bytes(r.req.addr, ecc_unflip(r.req.addr, data.data), data.byte_en, r.time_sent, now, 0,
+                          what));
       try_retire(r);
       return;
     end

@@ -140,6 +140,36 @@ module tb_top
     .model_writer_conflict(host_if.model_writer_conflict)
   );
 
+`ifdef DH_RAM_BACKDOOR
+  // ===========================================================================
+  // Data RAM backdoor
+  // ===========================================================================
+  localparam int unsigned RamRowWidth  = $clog2(sets_per_bank(CapacityKib) * WaysPerGroup);
+  localparam int unsigned CodeBitWidth = $clog2(CodedLineWidth);
+
+  // Flip at the falling edge, away from the RAM's own writes
+  task automatic apply_ram_flips(tb_env env);
+    forever begin
+      @(negedge clk);
+      while (env.ram_flips.size() > 0) begin
+        ram_flip_t               flip     = env.ram_flips.pop_front();
+        logic [ RamRowWidth-1:0] row      = RamRowWidth'(flip.row);
+        logic [CodeBitWidth-1:0] position = CodeBitWidth'(flip.position);
+        case ({flip.bank[1:0], flip.group[0]})
+          3'b000:  u_dut.u_data.gen_bank[0].u_bank.gen_group[0].u_ram.gen_flop.backdoor_flip(row, position);
+          3'b001:  u_dut.u_data.gen_bank[0].u_bank.gen_group[1].u_ram.gen_flop.backdoor_flip(row, position);
+          3'b010:  u_dut.u_data.gen_bank[1].u_bank.gen_group[0].u_ram.gen_flop.backdoor_flip(row, position);
+          3'b011:  u_dut.u_data.gen_bank[1].u_bank.gen_group[1].u_ram.gen_flop.backdoor_flip(row, position);
+          3'b100:  u_dut.u_data.gen_bank[2].u_bank.gen_group[0].u_ram.gen_flop.backdoor_flip(row, position);
+          3'b101:  u_dut.u_data.gen_bank[2].u_bank.gen_group[1].u_ram.gen_flop.backdoor_flip(row, position);
+          3'b110:  u_dut.u_data.gen_bank[3].u_bank.gen_group[0].u_ram.gen_flop.backdoor_flip(row, position);
+          default: u_dut.u_data.gen_bank[3].u_bank.gen_group[1].u_ram.gen_flop.backdoor_flip(row, position);
+        endcase
+      end
+    end
+  endtask
+`endif
+
   // ===========================================================================
   // Test
   // ===========================================================================
@@ -171,6 +201,12 @@ module tb_top
     env.reset_left = 10;
     $display("tb_top: test %s seed %0d, %0d ports, %0d trackers, %0d KiB, %0d partitions", name, seed,
              NumPorts, NumTrackers, CapacityKib, NumPartitions);
+`ifdef DH_RAM_BACKDOOR
+    env.backdoor_built = 1'b1;
+    fork
+      apply_ram_flips(env);
+    join_none
+`endif
     fork
       env.run();
     join_none
