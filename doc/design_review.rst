@@ -82,7 +82,8 @@ with its figure in the known issues of the README.
      - high
      - An uncorrectable error aborts a read-modify-write or atomic with SLVERR and keeps
        the stored code word.
-     - unit test ``data`` (uncorrectable errors in partial writes and atomics); an error cannot be injected at the top-level pins
+     - unit test ``data`` (uncorrectable errors in partial writes and atomics), top-level
+       ``ecc_double_write``, ``ecc_double_atomic``, ``ecc_double_read``
    * - DR-10
      - The tracker loop with 128-wide picks and a D4 fill is 163 cycles, so streaming
        reads reach only 0.785 lines per cycle.
