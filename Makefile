@@ -9,8 +9,11 @@ JOBS       ?= $(shell nproc)
 VFLAGS     := --timing --assert -Wall --x-initial unique --x-assign unique \
               -O2 --output-split 20000 -j $(JOBS)
 UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
+SYNTH_UNITS   ?= dh_port dh_arb dh_tag dh_data dh_mshr dh_d2hreq dh_h2drx dh_snp \
+                 dh_evict dh_csr
+SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_UNITS))
 
-.PHONY: all lint test elab model unit top synth pnr unit-timing mutants clean
+.PHONY: all lint test elab model unit top synth $(SYNTH_TARGETS) pnr unit-timing mutants clean
 
 all: lint test elab
 
@@ -49,9 +52,14 @@ model:
 # =============================================================================
 # Synthesis and layout (outside CI)
 # =============================================================================
-synth:
-	mkdir -p $(BUILD)/synth
-	TMPDIR=/tmp yosys -l $(BUILD)/synth/yosys.log -s syn/synth.ys
+# every unit at full size on its own, e.g. make -j2 synth, or SYNTH_UNITS=dh_top
+synth: $(SYNTH_TARGETS)
+	set -o pipefail; python3 syn/synth_summary.py $(BUILD)/synth $(SYNTH_UNITS) | tee $(BUILD)/synth/summary.txt
+
+$(SYNTH_TARGETS): synth-%:
+	mkdir -p $(BUILD)/synth/$*
+	DH_SYNTH_TOP=$* BUILD=$(BUILD) TMPDIR=/tmp \
+	  yosys -q -l $(BUILD)/synth/$*/yosys.log -s syn/synth.ys
 
 pnr:
 	mkdir -p $(BUILD)/pnr

@@ -27,6 +27,7 @@ set_input_delay  -min [expr {$clk_period * $input_min_pct}]  -clock $clk_name $n
 set_output_delay -max [expr {$clk_period * $output_max_pct}] -clock $clk_name [all_outputs]
 set_output_delay -min [expr {$clk_period * $output_min_pct}] -clock $clk_name [all_outputs]
 
-# rst_n is asynchronous and only reaches the reset synchronizer, so only the
-# synchronized reset is timed.
+# rst_n is cut. At dh_top it only reaches the reset synchronizer. In a unit it
+# is the synchronized reset, which stays unbuffered until placement, so the
+# unit flow times data pins only.
 set_false_path -from [get_ports rst_n]

@@ -1,22 +1,23 @@
 # -----------------------------------------------------------------------------
-# synth.tcl : ASAP7 mapping of the default build, cell count and area
+# synth.tcl : ASAP7 mapping of one unit or the whole design
 # -----------------------------------------------------------------------------
 yosys -import
 
 set root    [file normalize [file join [file dirname [info script]] ..]]
-set build   [file join $root [expr {[info exists ::env(BUILD)] ? $::env(BUILD) : "build"}] synth]
 set top     [expr {[info exists ::env(DH_SYNTH_TOP)] ? $::env(DH_SYNTH_TOP) : "dh_top"}]
+set build   [file join $root [expr {[info exists ::env(BUILD)] ? $::env(BUILD) : "build"}] synth]
+set out     [file join $build $top]
 set period  1739
 set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
 
 # =============================================================================
 # Libraries (slow corner, RVT)
 # =============================================================================
-file mkdir $build
+file mkdir $out
 set cell_libs {}
 foreach name {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
               SIMPLE_RVT_SS_nldm_211120} {
-  set lib [file join $build asap7sc7p5t_$name.lib]
+  set lib [file join $out asap7sc7p5t_$name.lib]
   exec gzip -dc [file join $lib_dir asap7sc7p5t_$name.lib.gz] > $lib
   lappend cell_libs $lib
 }
@@ -35,11 +36,20 @@ foreach lib [concat $cell_libs $macro_libs] {
 # =============================================================================
 # Design
 # =============================================================================
+# Every unit takes its parameters from the package defaults, which are the
+# default build of dh_top.
 cd $root
 # dh_port_table nests its per-entry loops past the default unroll limit of 4000
 read_slang --unroll-limit=100000 -D SYNTHESIS -D DH_ASAP7_MACROS --ignore-assertions --top $top -f rtl/dh_top.f
 hierarchy -check -top $top
-synth -top $top -flatten
+
+# Structural checks
+yosys proc
+select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
+check -assert
+
+synth -top $top -flatten -noabc
+check -assert
 
 # =============================================================================
 # Mapping
@@ -59,4 +69,11 @@ set stat_args {}
 foreach lib [concat $cell_libs $macro_libs] {
   lappend stat_args -liberty $lib
 }
-tee -o [file join $build stat.txt] stat {*}$stat_args
+tee -o [file join $out stat.txt] stat {*}$stat_args
+tee -q -o [file join $out stat.json] stat -json {*}$stat_args
+
+foreach lib $cell_libs {
+  if {$lib ne $seq_lib} {
+    file delete $lib
+  }
+}
