@@ -35,6 +35,9 @@ class host_txn;
   go_state_e       go;
   line_t           value;
   longint          t_done;
+  bit              closed;
+  longint          t_rsp;
+  longint          t_fwd;
 endclass
 
 class host_msg;
@@ -96,6 +99,20 @@ class host_agent;
   bit                forced_go_valid;
   go_state_e         forced_go;
 
+  // credit holds and snoop bursts
+  bit                hold_credit[3];
+  int unsigned       hold_shared_cycles;
+  int unsigned       hold_own_data_cycles;
+  host_txn           side_snoops[$];
+  bit                check_snoop_credits;
+  bit                burst_enable;
+  int unsigned       burst_gap_min;
+  int unsigned       burst_gap_max;
+  int unsigned       burst_hold;
+  int unsigned       burst_snoops;
+  longint            burst_next;
+  longint            burst_until;
+
   bit                trace;
 
   // statistics
@@ -103,6 +120,15 @@ class host_agent;
   longint            data_sent;
   longint            snoops_sent;
   longint            data_window[$];
+  longint            credits_in[3];
+  int                dev_credits[3];
+  int                snoops_open;
+  int                fwd_waiting;
+  int                peak_snoops_open;
+  int                peak_fwd_waiting;
+  longint            snoops_closed;
+  longint            starved_full_cycles;
+  longint            bursts_sent;
 
   function new(virtual tb_host_if vif, tb_cfg cfg, dh_ref_model model);
     this.vif       = vif;
@@ -112,6 +138,10 @@ class host_agent;
     cpu_stride     = 1;
     cpu_write_pct  = 45;
     snoop_after_go_states = 5'b01100;
+    burst_gap_min  = 400;
+    burst_gap_max  = 1200;
+    burst_hold     = 300;
+    burst_snoops   = 24;
   endfunction
 
   function void trace_pins();
@@ -188,6 +218,15 @@ class host_agent;
     end
     cpu_open  = 0;
     snoop_after_go_txn = null;
+    side_snoops.delete();
+    burst_until   = 0;
+    snoops_open   = 0;
+    fwd_waiting   = 0;
+    snoops_closed = 0;
+    for (int c = 0; c < 3; c++) begin
+      credits_in[c]  = 0;
+      dev_credits[c] = 0;
+    end
     vif.d2h_req_credit_return  = 1'b0;
     vif.d2h_rsp_credit_return  = 1'b0;
     vif.d2h_data_credit_return = 1'b0;
@@ -208,6 +247,7 @@ class host_agent;
     if (vif.h2d_req_credit_return === 1'b1) cred_req++;
     if (vif.h2d_rsp_credit_return === 1'b1) cred_rsp++;
     if (vif.h2d_data_credit_return === 1'b1) cred_data++;
+    count_credits();
 
     if (trace) trace_pins();
     if (vif.d2h_req_valid === 1'b1) begin
@@ -221,6 +261,7 @@ class host_agent;
       arrive  = cfg.fixed_latency ? model.now : model.now + longint'(tb_rand::below(cfg.arrive_max + 1));
       if (t.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) arrive += longint'(hold_evict_cycles);
       if (t.req.opcode inside {D2hRdOwn, D2hRdOwnNoData}) arrive += longint'(hold_own_cycles);
+      if (t.req.opcode == D2hRdShared) arrive += longint'(hold_shared_cycles);
       if (last_arrive.exists(t.addr) && last_arrive[t.addr] > arrive) arrive = last_arrive[t.addr];
       last_arrive[t.addr] = arrive;
       t.t_arrive = arrive;
@@ -233,6 +274,9 @@ class host_agent;
         host_txn t = by_uqid[vif.d2h_rsp.uqid];
         t.got_rsp = 1;
         t.rsp     = vif.d2h_rsp;
+        t.t_rsp   = model.now;
+        if (t.wait_rsp && vif.d2h_rsp.fwd_data && !t.got_data) fwd_waiting++;
+        close_snoop(t);
       end
       owed[1]++;
     end
@@ -240,11 +284,49 @@ class host_agent;
       model.on_d2h_data(vif.d2h_data);
       if (by_uqid.exists(vif.d2h_data.uqid)) begin
         host_txn t = by_uqid[vif.d2h_data.uqid];
+        if (t.wait_rsp && t.got_rsp && t.rsp.fwd_data && !t.got_data) fwd_waiting--;
         t.got_data = 1;
         t.data     = vif.d2h_data;
+        t.t_fwd    = model.now;
+        close_snoop(t);
       end
       owed[2]++;
     end
+    check_snoop_queue();
+  endfunction
+
+  // ===========================================================================
+  // Snoop queue and credit accounting
+  // ===========================================================================
+  // H2D credits taken from the block, and the block's D2H credit counters
+  function void count_credits();
+    if (vif.h2d_req_credit_return === 1'b1) credits_in[0]++;
+    if (vif.h2d_rsp_credit_return === 1'b1) credits_in[1]++;
+    if (vif.h2d_data_credit_return === 1'b1) credits_in[2]++;
+    dev_credits[0] += int'(vif.d2h_req_credit_return === 1'b1) - int'(vif.d2h_req_valid === 1'b1);
+    dev_credits[1] += int'(vif.d2h_rsp_credit_return === 1'b1) - int'(vif.d2h_rsp_valid === 1'b1);
+    dev_credits[2] += int'(vif.d2h_data_credit_return === 1'b1) - int'(vif.d2h_data_valid === 1'b1);
+  endfunction
+
+  // A snoop is closed once its response and any forwarded data are in
+  function void close_snoop(host_txn t);
+    if (!t.wait_rsp || t.closed || !t.got_rsp) return;
+    if (t.rsp.fwd_data && !t.got_data) return;
+    t.closed = 1;
+    snoops_open--;
+    snoops_closed++;
+  endfunction
+
+  // A snoop queue entry and its H2D Req credit are freed only after the
+  // response and any forwarded data have left, so no credit beyond the
+  // initial depth may come back ahead of a closed snoop.
+  function void check_snoop_queue();
+    if (snoops_open > peak_snoops_open) peak_snoops_open = snoops_open;
+    if (fwd_waiting > peak_fwd_waiting) peak_fwd_waiting = fwd_waiting;
+    if (snoops_open >= int'(SnoopQueueDepth) && dev_credits[2] <= 0) starved_full_cycles++;
+    if (check_snoop_credits && credits_in[0] > longint'(SnoopQueueDepth) + snoops_closed)
+      model.error($sformatf("H2D Req credit %0d returned with only %0d snoops answered and their data sent",
+                            credits_in[0], snoops_closed));
   endfunction
 
   // ===========================================================================
@@ -271,7 +353,9 @@ class host_agent;
     end
 
     generate_cpu();
+    generate_burst();
     process_lines();
+    process_side_snoops();
     send_snoop();
     return_credits();
   endfunction
@@ -330,6 +414,7 @@ class host_agent;
       vif.h2d_req       = m.req;
       cred_req--;
       snoops_sent++;
+      snoops_open++;
       m.txn.t_snoop = model.now;
       model.on_h2d_req(m.req);
       // a GO decided for this line and not yet sent would be overtaken
@@ -343,7 +428,9 @@ class host_agent;
     logic pulse[3];
     for (int c = 0; c < 3; c++) begin
       pulse[c] = 1'b0;
-      if (init_left[c] > 0) begin
+      if (hold_credit[c] || (c == 2 && model.now < burst_until)) begin
+        // withheld, initial credits included
+      end else if (init_left[c] > 0) begin
         pulse[c] = 1'b1;
         init_left[c]--;
       end else if (owed[c] > 0 && (!cfg.credit_sparse || tb_rand::below(cfg.sparse_period) == 0)) begin
@@ -430,6 +517,7 @@ class host_agent;
       data_due = go_due;
       go_due   = data_due + longint'(tb_rand::range(1, 6));
     end
+    if (t.req.opcode == D2hRdOwn) data_due += longint'(hold_own_data_cycles);
     if (with_go) send_rsp(t, H2dGo, state, '0, go_due);
     if (with_data) send_data(t, value, data_due);
   endfunction
@@ -710,8 +798,51 @@ class host_agent;
     cpu_open++;
   endfunction
 
+  // ===========================================================================
+  // Snoops outside the line queues, and snoop bursts
+  // ===========================================================================
+  // Sent at once, even while the line's own request still waits for its data
+  function host_txn snoop_now(line_addr_t addr, h2d_snp_opcode_e op);
+    host_txn t = new();
+    t.kind  = TxnSnoop;
+    t.addr  = addr;
+    t.stage = 1;
+    send_snoop_msg(t, op);
+    side_snoops.push_back(t);
+    return t;
+  endfunction
+
+  function void process_side_snoops();
+    for (int i = side_snoops.size() - 1; i >= 0; i--) begin
+      host_txn t = side_snoops[i];
+      if (snoop_finished(get_line(t.addr), t)) begin
+        t.done   = 1;
+        t.t_done = model.now;
+        side_snoops.delete(i);
+      end
+    end
+  endfunction
+
+  // D2H Data credits held for a while, and snoops to lines the device owns
+  function void generate_burst();
+    line_addr_t owned[$];
+    if (!burst_enable || model.now < burst_next) return;
+    burst_next  = model.now + longint'(tb_rand::range(burst_gap_min, burst_gap_max));
+    burst_until = model.now + longint'(burst_hold);
+    foreach (lines[a])
+      if (lines[a].dev inside {MesiE, MesiM} && lines[a].cur == null && lines[a].q.size() == 0)
+        owned.push_back(a);
+    for (int i = 0; i < int'(burst_snoops) && owned.size() > 0; i++) begin
+      int pick = int'(tb_rand::below(owned.size()));
+      int op   = int'(tb_rand::below(3));
+      void'(snoop(owned[pick], op == 0 ? SnpData : (op == 1 ? SnpInv : SnpCur)));
+      owned.delete(pick);
+    end
+    bursts_sent++;
+  endfunction
+
   function bit idle();
     return arrive_q.size() == 0 && active.size() == 0 && req_q.size() == 0 && rsp_q.size() == 0 &&
-           data_q.size() == 0;
+           data_q.size() == 0 && side_snoops.size() == 0;
   endfunction
 endclass
