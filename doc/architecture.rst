@@ -214,8 +214,8 @@ T2 (4), D1 (5), D2 (6), D3 (7) and R valid (8), two cycles inside the 10-cycle t
 Snoops
 ======
 
-``dh_snp`` queues up to 16 snoops, releases one H2D Req credit per answered snoop, and
-presents the oldest ready snoop of each bank on its snoop slot. A snoop to a line with an
+``dh_snp`` queues up to 16 snoops and presents the oldest ready snoop of each bank on its
+snoop slot. A snoop to a line with an
 older snoop queued, in flight or parked waits, so one line's snoops are answered in
 order. ``dh_arb`` gives the snoop slot priority over every other lookup op, subject only
 to the same-line interlock, which delays it by at most one read-modify-write.
@@ -228,6 +228,15 @@ answers from its own state, forwards dirty data once (``tag_evict_snoop_t2``) an
 its later pull data stale. Forwarded data from a cached line is read from the RAM at T2
 and travels D3 to ``dh_evict`` and out on D2H Data, ahead of pull data.
 
+Each snoop queue entry owns the snoop data entry of the same index in ``dh_evict``. The
+T3 outcome of a forwarding snoop carries its queue index, which ``dh_evict`` keeps in a
+small per-bank queue until the line arrives from D3, three cycles later in the same bank
+order. A queue entry, and with it one H2D Req credit, is freed only when its D2H Rsp has
+been sent and its forwarded data, if any, has left on D2H Data (``evict_snp_data_done``).
+A parked snoop keeps its entry. The snoop data entries therefore never overflow, and D2H
+Data credits withheld by the host hold back H2D Req credits rather than the bank
+pipelines.
+
 Evictions and pulls
 ===================
 
@@ -239,6 +248,34 @@ in a pull slot until WritePull or GO_WritePull. Because every entry and slot is 
 a host round trip, 16 entries carry 0.11 write-backs per cycle and 32 slots carry 0.22
 non-allocating writes per cycle at a 144-cycle host. S victims are dropped without a
 message, because a streaming load would otherwise need two D2H requests per fill.
+
+The lines are kept in four stores behind ``dh_ram_1r1w``, one per bank, so that four
+banks can write in one cycle and no bank pipeline ever stalls. Every store is indexed by
+the 6-bit buffer index in the table below, and a line is written into its own bank's
+store at the index given at T2. Each eviction entry, snoop data entry and pull slot
+records the bank that wrote its line, and the D2H Data path reads only that store.
+
+============ ============== ============================================
+Buffer index Holder         Written by
+============ ============== ============================================
+0 to 15      eviction entry victim line, or the line read for it at D3
+16 to 31     snoop data     line forwarded from the cache by a snoop
+32 to 63     pull slot      write data and byte mask of a non-allocating write
+============ ============== ============================================
+
+D2H Data grants one message a cycle while credits last. The store is read in the cycle
+after the grant while the message fields wait one stage beside it, and the message is
+registered at the output, so the channel still carries one line per cycle. A pull slot
+is freed in the cycle after its grant, when its line has been read.
+
+The occupancy of each partition is kept in registers, one for eviction entries and one
+for pull slots, updated by the allocations at T2 and by the frees. A pull slot cancelled
+by GO-Err leaves the count in the cycle its line and cancel have both arrived. An offer
+registered at T1 compares these counts with the partition's reserve and the shared
+remainder, so no population count is taken. The banks with an op at T1 are ranked from a
+rotating start, and a bank of rank r is offered a partition only while its headroom,
+after this cycle's allocations, exceeds r. Four banks allocating in one cycle therefore
+never take another partition's reserve.
 
 Partitions and arbitration
 ==========================
@@ -272,7 +309,8 @@ Tag array               4 banks x 64 sets x 8 ways x (tag + owner)   per bank si
 MESI, pending, RMW-busy 4 x 64 x (8 x 3 + 7) bits and busy bits      flops
 and PLRU
 Fill buffer             128 x 512 bits                               eight fakeregfile_128x64
-Eviction and pull data  48 x 576 bits                                flops or 1R1W macros
+Eviction, pull and      4 banks x 64 lines x (512 data + 64 byte     per bank nine fakeregfile_64x64
+snoop data              mask)                                        (1R1W), behind ``dh_ram_1r1w``
 Trackers, port tables                                                flops
 ======================= ============================================ ==================================
 

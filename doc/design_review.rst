@@ -137,6 +137,26 @@ with its figure in the known issues of the README.
      - medium
      - Covered by DR-05.
      - unit test ``pipe`` (DR-05 case)
+   * - DR-20
+     - Trackers are full, GO-E arrives for 16 lines with data delayed, and 16 SnpInv fill
+       the snoop queue. If each snoop took a snoop data entry at issue and kept it while
+       parked, none could re-issue after its release, and no D2H Rsp or H2D Req credit
+       would follow.
+     - high
+     - Each snoop queue entry owns the snoop data entry of the same index. The entry and
+       its H2D Req credit are freed when the response has been sent and any forwarded
+       data has left on D2H Data. A parked snoop keeps its entry.
+     - unit test ``snp`` (held snoop data case), top-level ``snoop_data_full`` and
+       ``snoop_data_parked``
+   * - DR-21
+     - Partition A holds 13 of 16 eviction entries and B reserves 2. Four misses of A
+       with dirty victims reach T1 in four banks, all read one registered count, and
+       three allocate, taking B's reserved entries.
+     - medium
+     - The offers of one cycle are counted against the registered occupancy in bank
+       order, so a bank is offered a partition only while the banks ranked ahead of it
+       leave headroom.
+     - unit test ``evict`` (same-cycle misses case)
    * - RC-1
      - With a one-way partition mask, a miss in a set picks as victim the M line that has
        an older partial write in flight, and the victim is read before the write lands.

@@ -306,8 +306,10 @@ Each H2D channel has a buffer in the block: 16 entries for H2D Req, 4 for H2D Rs
 for H2D Data. After reset the block raises ``*_credit_return`` for one cycle at a time,
 in consecutive cycles, until it has returned its whole buffer depth, and then once for
 every entry freed. The host sends a message only when it holds a credit. H2D Rsp and H2D
-Data are always drained within a few cycles, whatever the engines do. H2D Req entries
-are held until the snoop is answered.
+Data are always drained within a few cycles, whatever the engines do. An H2D Req entry
+is held until the snoop's D2H Rsp has been sent and its forwarded data, if any, has left
+on D2H Data. While the host withholds D2H Data credits, H2D Req credits therefore stop
+once 16 snoops are waiting, and no snoop data is lost.
 
 Requests to the host
 --------------------
@@ -434,7 +436,10 @@ Write pulls and the stale flag
 
 Write data reaches the host only on a pull (WritePull or GO_WritePull), as a D2H Data
 message that carries the pull's ``uqid``. Non-allocating write data waits in one of 32
-write-pull slots, and victim lines wait in one of 16 eviction entries.
+write-pull slots, and victim lines wait in one of 16 eviction entries. Each entry and
+slot is held for the host's round trip, from the D2H request to the pull data (and the
+GO for an eviction), so their number limits the write-back and write-pull throughput to
+the figures in the Limits section.
 
 The ``stale`` flag is set on the pull data of an eviction entry that a snoop reached
 before the entry's GO, when that snoop forwarded the data or left the entry in state I.

@@ -17,6 +17,7 @@ module dh_evict
   input  evict_alloc_t  tag_evict_alloc_t2  [NumBanks],
   input  evict_snoop_t  tag_evict_snoop_t2  [NumBanks],
   input  trk_alloc_t    tag_mshr_alloc_t2   [NumBanks],
+  input  outcome_t      tag_outcome_t3      [NumBanks],
 
   // data pipeline
   input evict_line_t data_evict_line_d4[NumBanks],
@@ -38,6 +39,10 @@ module dh_evict
   output logic      d2h_data_valid,
   output d2h_data_t d2h_data,
   input  logic      d2h_data_credit_return,
+
+  // snoop data sent
+  output logic       evict_snp_data_done,
+  output snoop_idx_t evict_snp_data_idx,
 
   // releases and status
   output evict_release_t evict_rel,
@@ -63,7 +68,9 @@ module dh_evict
   logic           entry_wb_req      [NumEvictEntries];
   host_id_t       entry_wb_uqid     [NumEvictEntries];
   logic           entry_stale       [NumEvictEntries];
-  line_data_t     entry_line        [NumEvictEntries];
+  logic [BankWidth-1:0] entry_bank  [NumEvictEntries];
+  snoop_idx_t     entry_fwd_snoop   [NumEvictEntries];
+  logic           snoop_fwd_t3      [       NumBanks];
   logic           dout_fwd_grant;
   evict_idx_t     dout_fwd_idx;
   logic           dout_wb_grant;
@@ -77,7 +84,7 @@ module dh_evict
     .tag_evict_alloc_t2 (tag_evict_alloc_t2),
     .tag_evict_snoop_t2 (tag_evict_snoop_t2),
     .data_evict_line_d4 (data_evict_line_d4),
-    .data_evict_data_d4 (data_evict_data_d4),
+    .tag_outcome_t3     (tag_outcome_t3),
     .evict_d2h_req_valid(evict_d2h_req_valid),
     .evict_d2h_req      (evict_d2h_req),
     .d2h_evict_req_ready(d2h_evict_req_ready),
@@ -94,7 +101,9 @@ module dh_evict
     .entry_wb_req       (entry_wb_req),
     .entry_wb_uqid      (entry_wb_uqid),
     .entry_stale        (entry_stale),
-    .entry_line         (entry_line),
+    .entry_bank         (entry_bank),
+    .entry_fwd_snoop    (entry_fwd_snoop),
+    .snoop_fwd_t3       (snoop_fwd_t3),
     .dout_fwd_grant     (dout_fwd_grant),
     .dout_fwd_idx       (dout_fwd_idx),
     .dout_wb_grant      (dout_wb_grant),
@@ -132,30 +141,34 @@ module dh_evict
   logic       slot_free_early [NumPullSlots];
   logic       slot_send_req   [NumPullSlots];
   host_id_t   slot_uqid       [NumPullSlots];
-  line_data_t slot_line       [NumPullSlots];
-  line_strb_t slot_strb       [NumPullSlots];
+  logic [BankWidth-1:0] slot_bank [NumPullSlots];
+  logic       slot_early_valid[  NumBanks+1];
+  part_idx_t  slot_early_part [  NumBanks+1];
   logic       dout_slot_grant;
   pull_idx_t  dout_slot_idx;
+  logic       dout_slot_sent;
+  pull_idx_t  dout_slot_sent_idx;
 
   dh_evict_pull u_pull (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
     .data_evict_line_d4    (data_evict_line_d4),
-    .data_evict_data_d4    (data_evict_data_d4),
-    .data_evict_strb_d4    (data_evict_strb_d4),
     .h2drx_evict_rsp       (h2drx_evict_rsp),
     .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
     .evict_mshr_pull_done  (evict_mshr_pull_done),
     .slot_busy             (slot_busy),
     .slot_part             (slot_part),
     .slot_free_early       (slot_free_early),
+    .early_free_valid      (slot_early_valid),
+    .early_free_part       (slot_early_part),
     .slot_send_req         (slot_send_req),
     .slot_uqid             (slot_uqid),
-    .slot_line             (slot_line),
-    .slot_strb             (slot_strb),
+    .slot_bank             (slot_bank),
     .dout_slot_grant       (dout_slot_grant),
-    .dout_slot_idx         (dout_slot_idx)
+    .dout_slot_idx         (dout_slot_idx),
+    .dout_slot_sent        (dout_slot_sent),
+    .dout_slot_sent_idx    (dout_slot_sent_idx)
   );
 
   // ===========================================================================
@@ -201,11 +214,18 @@ module dh_evict
   pull_idx_t                      pull_offer_idx     [NumBanks];
   logic       [MaxPartitions-1:0] pull_offer_part_ok [NumBanks];
   logic                           pull_refused_now;
+  logic                           entry_early_valid[1];
+  part_idx_t                      entry_early_part [1];
+
+  // Entries free only by the table release
+  assign entry_early_valid[0] = 1'b0;
+  assign entry_early_part[0]  = '0;
 
   dh_evict_offer #(
     .NumSlots     (NumEvictEntries),
     .NumPartitions(NumPartitions),
-    .ReserveWidth (EvictReserveWidth)
+    .ReserveWidth (EvictReserveWidth),
+    .NumEarlyFrees(1)
   ) u_evict_offer (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -215,6 +235,8 @@ module dh_evict
     .slot_free_idx    (table_release_now.evict),
     .slot_part        (entry_part),
     .part_reserve     (evict_reserve),
+    .early_free_valid (entry_early_valid),
+    .early_free_part  (entry_early_part),
     .alloc_valid      (evict_alloc_valid),
     .alloc_part       (evict_alloc_part),
     .bank_op_t1       (cam_op_t1),
@@ -228,16 +250,19 @@ module dh_evict
   dh_evict_offer #(
     .NumSlots     (NumPullSlots),
     .NumPartitions(NumPartitions),
-    .ReserveWidth (PullReserveWidth)
+    .ReserveWidth (PullReserveWidth),
+    .NumEarlyFrees(NumBanks + 1)
   ) u_pull_offer (
     .clk              (clk),
     .rst_n            (rst_n),
     .slot_busy        (slot_busy_vec),
     .slot_free_early  (slot_free_vec),
-    .slot_free_valid  (dout_slot_grant),
-    .slot_free_idx    (dout_slot_idx),
+    .slot_free_valid  (dout_slot_sent),
+    .slot_free_idx    (dout_slot_sent_idx),
     .slot_part        (slot_part),
     .part_reserve     (pull_reserve),
+    .early_free_valid (slot_early_valid),
+    .early_free_part  (slot_early_part),
     .alloc_valid      (pull_alloc_valid),
     .alloc_part       (pull_alloc_part),
     .bank_op_t1       (cam_op_t1),
@@ -260,49 +285,85 @@ module dh_evict
   end
 
   // ===========================================================================
+  // Line stores
+  // ===========================================================================
+  snoop_idx_t                      snoop_line_idx[NumBanks];
+  logic                            store_read_valid;
+  logic       [EvictIdxWidth+1:0]  store_read_idx;
+  logic       [    BankWidth-1:0]  store_read_bank;
+  line_data_t                      store_read_line;
+  line_strb_t                      store_read_strb;
+
+  dh_evict_store u_store (
+    .clk               (clk),
+    .data_evict_line_d4(data_evict_line_d4),
+    .data_evict_data_d4(data_evict_data_d4),
+    .data_evict_strb_d4(data_evict_strb_d4),
+    .snoop_line_idx    (snoop_line_idx),
+    .read_valid        (store_read_valid),
+    .read_idx          (store_read_idx),
+    .read_bank         (store_read_bank),
+    .read_line         (store_read_line),
+    .read_strb         (store_read_strb)
+  );
+
+  // ===========================================================================
   // D2H Data
   // ===========================================================================
-  logic dout_snoop_queue_empty;
+  logic dout_snoop_data_empty;
 
   dh_evict_dout u_dout (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .tag_outcome_t3        (tag_outcome_t3),
+    .snoop_fwd_t3          (snoop_fwd_t3),
     .data_evict_line_d4    (data_evict_line_d4),
-    .data_evict_data_d4    (data_evict_data_d4),
+    .snoop_line_idx        (snoop_line_idx),
     .entry_fwd_req         (entry_fwd_req),
     .entry_fwd_uqid        (entry_fwd_uqid),
+    .entry_fwd_snoop       (entry_fwd_snoop),
     .entry_wb_req          (entry_wb_req),
     .entry_wb_uqid         (entry_wb_uqid),
     .entry_stale           (entry_stale),
-    .entry_line            (entry_line),
+    .entry_bank            (entry_bank),
     .dout_fwd_grant        (dout_fwd_grant),
     .dout_fwd_idx          (dout_fwd_idx),
     .dout_wb_grant         (dout_wb_grant),
     .dout_wb_idx           (dout_wb_idx),
     .slot_send_req         (slot_send_req),
     .slot_uqid             (slot_uqid),
-    .slot_line             (slot_line),
-    .slot_strb             (slot_strb),
+    .slot_bank             (slot_bank),
     .dout_slot_grant       (dout_slot_grant),
     .dout_slot_idx         (dout_slot_idx),
+    .dout_slot_sent        (dout_slot_sent),
+    .dout_slot_sent_idx    (dout_slot_sent_idx),
+    .store_read_valid      (store_read_valid),
+    .store_read_idx        (store_read_idx),
+    .store_read_bank       (store_read_bank),
+    .store_read_line       (store_read_line),
+    .store_read_strb       (store_read_strb),
     .d2h_data_valid        (d2h_data_valid),
     .d2h_data              (d2h_data),
     .d2h_data_credit_return(d2h_data_credit_return),
-    .dout_snoop_queue_empty(dout_snoop_queue_empty)
+    .evict_snp_data_done   (evict_snp_data_done),
+    .evict_snp_data_idx    (evict_snp_data_idx),
+    .dout_snoop_data_empty (dout_snoop_data_empty)
   );
 
   // ===========================================================================
   // Release, wake-up and status
   // ===========================================================================
   // Besides entry releases, evict_rel pulses with no entry freed when a
-  // write-pull slot frees or a bank was refused only by its rank, so that an
-  // op parked for an eviction or pull credit always gets a wake-up.
+  // write-pull slot frees, by its data or by a cancel, or a bank was refused
+  // only by its rank, so that an op parked for an eviction or pull credit
+  // always gets a wake-up.
   evict_release_t rel_q;
   logic           empty_q;
   logic           drop_q;
   logic           wake_now;
 
-  assign wake_now = evict_refused_now || pull_refused_now || (slot_free_vec != '0);
+  assign wake_now = evict_refused_now || pull_refused_now || dout_slot_sent ||
+                    (slot_free_vec != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,7 +373,7 @@ module dh_evict
     end else begin
       rel_q.valid <= table_release_now.valid || wake_now;
       rel_q.evict <= table_release_now.evict;
-      empty_q     <= entry_busy_vec == '0 && slot_busy_vec == '0 && dout_snoop_queue_empty;
+      empty_q     <= entry_busy_vec == '0 && slot_busy_vec == '0 && dout_snoop_data_empty;
       drop_q      <= table_drop_now;
     end
   end

@@ -23,7 +23,11 @@ module dh_evict_chk
   input part_idx_t                      entry_part            [NumEvictEntries],
   input logic                           slot_busy             [   NumPullSlots],
   input part_idx_t                      slot_part             [   NumPullSlots],
-  input logic         [SnoopIdxWidth:0] snoop_queue_count
+  input logic                           slot_free_early       [   NumPullSlots],
+  input logic       [SnoopQueueDepth-1:0] snoop_fill,
+  input logic       [SnoopQueueDepth-1:0] snoop_ready,
+  input logic       [EvictIdxWidth+1:0] evict_count           [  NumPartitions],
+  input logic       [ PullIdxWidth+1:0] pull_count            [  NumPartitions]
 );
 
   // ===========================================================================
@@ -51,9 +55,11 @@ module dh_evict_chk
   assert property (@(posedge clk) disable iff (!rst_n || !check_on_q) data_credits <= 64)
   else $error("D2H Data credits above 64");
 
+  // Each snoop data entry belongs to the snoop queue entry of its index, so a
+  // line arriving at a full entry would overwrite data not yet sent.
   a_snoop_queue :
   assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
-    int'(snoop_queue_count) <= int'(SnoopQueueDepth))
+    (snoop_fill & snoop_ready) == '0)
   else $error("snoop data queue overflow");
 
   // ===========================================================================
@@ -121,6 +127,37 @@ module dh_evict_chk
         entry_live[i] && entry_live[j] |-> entry_addr[i] != entry_addr[j])
       else $error("two eviction entries hold one line");
     end
+  end
+
+  // ===========================================================================
+  // Occupancy registers
+  // ===========================================================================
+  // The registered counts equal the population count of the live entries and
+  // of the busy slots that are not freeing early.
+  for (genvar p = 0; p < NumPartitions; p++) begin : g_part
+    int evict_live;
+    int pull_live;
+
+    always_comb begin
+      evict_live = 0;
+      pull_live  = 0;
+      for (int e = 0; e < int'(NumEvictEntries); e++) begin
+        evict_live += int'(entry_live[e] && int'(entry_part[e]) == p);
+      end
+      for (int s = 0; s < int'(NumPullSlots); s++) begin
+        pull_live += int'(slot_busy[s] && !slot_free_early[s] && int'(slot_part[s]) == p);
+      end
+    end
+
+    a_evict_count :
+    assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
+      int'(evict_count[p]) == evict_live)
+    else $error("eviction occupancy register differs from the live entries");
+
+    a_pull_count :
+    assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
+      int'(pull_count[p]) == pull_live)
+    else $error("write-pull occupancy register differs from the busy slots");
   end
 
   // ===========================================================================
@@ -205,11 +242,15 @@ endmodule
 bind dh_evict dh_evict_chk #(
   .NumPartitions(NumPartitions)
 ) u_dh_evict_chk (
-  .snoop_queue_count(u_dout.count_q),
+  .snoop_fill       (u_dout.snoop_fill_now),
+  .snoop_ready      (u_dout.snoop_ready_q),
+  .evict_count      (u_evict_offer.used_q),
+  .pull_count       (u_pull_offer.used_q),
   .entry_live       (entry_live),
   .entry_addr       (entry_addr),
   .entry_part       (entry_part),
   .slot_busy        (slot_busy),
   .slot_part        (slot_part),
+  .slot_free_early  (slot_free_early),
   .*
 );

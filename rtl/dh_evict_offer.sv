@@ -7,6 +7,7 @@ module dh_evict_offer
   parameter  int unsigned NumSlots      = NumEvictEntries,
   parameter  int unsigned NumPartitions = DefaultPartitions,
   parameter  int unsigned ReserveWidth  = 5,
+  parameter  int unsigned NumEarlyFrees = 1,
   localparam int unsigned IdxWidth      = $clog2(NumSlots)
 ) (
   input logic clk,
@@ -19,6 +20,10 @@ module dh_evict_offer
   input logic      [    IdxWidth-1:0] slot_free_idx,
   input part_idx_t                    slot_part      [     NumSlots],
   input logic      [ReserveWidth-1:0] part_reserve   [NumPartitions],
+
+  // slots that turn early-free next cycle
+  input logic      early_free_valid[NumEarlyFrees],
+  input part_idx_t early_free_part [NumEarlyFrees],
 
   // allocations decided at T2 this cycle
   input logic      alloc_valid[NumBanks],
@@ -40,7 +45,6 @@ module dh_evict_offer
   // ===========================================================================
   localparam int unsigned CountWidth = IdxWidth + 2;
   localparam int unsigned RankWidth = BankWidth + 1;
-  localparam int unsigned TreeSize = 1 << $clog2(NumSlots);
   localparam int unsigned SatWidth = BankWidth + 2;
   localparam int unsigned SatLimit = 2 * NumBanks;
 
@@ -56,12 +60,12 @@ module dh_evict_offer
   // ===========================================================================
   // Headroom before this cycle's late free and allocations
   // ===========================================================================
-  // Frees come in two kinds: slots whose release is known from registered
-  // state, and at most one slot released late in the cycle (a data grant or
-  // a table release). All wide counting uses the early kind only; the late
-  // free then picks between two precomputed values of its partition.
+  // Frees come in two kinds: slots whose release is known a cycle ahead,
+  // which leave the counts one cycle early, and at most one slot released
+  // late in the cycle (a data grant or a table release). The late free picks
+  // between two precomputed values of its partition.
   slot_vec_t                busy_base;
-  count_t                   used            [NumPartitions];
+  count_t                   used_q          [NumPartitions];
   count_t                   reserved        [NumPartitions];
   logic      [CountWidth:0] reserved_dec    [NumPartitions];
   logic                     over_pos        [NumPartitions];
@@ -72,23 +76,6 @@ module dh_evict_offer
   logic      [CountWidth:0] shared_free_dec;
 
   assign busy_base = slot_busy & ~slot_free_early;
-
-  // Balanced count per partition
-  always_comb begin
-    for (int unsigned p = 0; p < NumPartitions; p++) begin
-      count_t tree[2*TreeSize];
-      for (int unsigned i = 0; i < 2 * TreeSize; i++) begin
-        tree[i] = '0;
-      end
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        tree[TreeSize+s] = count_t'(busy_base[s] && slot_part[s] == part_idx_t'(p));
-      end
-      for (int unsigned i = TreeSize - 1; i >= 1; i--) begin
-        tree[i] = tree[2*i] + tree[2*i+1];
-      end
-      used[p] = tree[1];
-    end
-  end
 
   // Sums over partitions as balanced trees
   always_comb begin
@@ -101,11 +88,11 @@ module dh_evict_offer
     for (int unsigned p = 0; p < NumPartitions; p++) begin
       count_t reserve;
       reserve = count_t'(part_reserve[p]);
-      over_pos[p] = used[p] > reserve;
-      reserved[p] = reserve > used[p] ? reserve - used[p] : '0;
-      reserved_dec[p] = reserve >= used[p] ? (CountWidth + 1)'(reserve - used[p]) + 1'b1 : '0;
+      over_pos[p] = used_q[p] > reserve;
+      reserved[p] = reserve > used_q[p] ? reserve - used_q[p] : '0;
+      reserved_dec[p] = reserve >= used_q[p] ? (CountWidth + 1)'(reserve - used_q[p]) + 1'b1 : '0;
       reserve_tree[MaxPartitions+p] = reserve;
-      over_tree[MaxPartitions+p] = over_pos[p] ? used[p] - reserve : '0;
+      over_tree[MaxPartitions+p] = over_pos[p] ? used_q[p] - reserve : '0;
     end
     for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
       reserve_tree[i] = reserve_tree[2*i] + reserve_tree[2*i+1];
@@ -173,6 +160,34 @@ module dh_evict_offer
       own         = reserved_sat[p] > alloc_count[p] ? reserved_sat[p] - alloc_count[p] : '0;
       shared_left = shared_free_sat > spill_sum ? shared_free_sat - spill_sum : '0;
       headroom[p] = (SatWidth + 1)'(own) + (SatWidth + 1)'(shared_left);
+    end
+  end
+
+  // ===========================================================================
+  // Occupancy update
+  // ===========================================================================
+  count_t used_next[NumPartitions];
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      count_t early_count;
+      early_count = '0;
+      for (int unsigned k = 0; k < NumEarlyFrees; k++) begin
+        early_count += count_t'(early_free_valid[k] && early_free_part[k] == part_idx_t'(p));
+      end
+      used_next[p] = used_q[p] + count_t'(alloc_count[p]) - count_t'(free_part[p]) - early_count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        used_q[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        used_q[p] <= used_next[p];
+      end
     end
   end
 

@@ -10,8 +10,6 @@ module dh_evict_pull
   // allocation and data
   input trk_alloc_t  tag_mshr_alloc_t2 [NumBanks],
   input evict_line_t data_evict_line_d4[NumBanks],
-  input line_data_t  data_evict_data_d4[NumBanks],
-  input line_strb_t  data_evict_strb_d4[NumBanks],
 
   // pulls and cancels naming a tracker
   // Slots ignore the entry field.
@@ -22,17 +20,20 @@ module dh_evict_pull
   output pull_done_t evict_mshr_pull_done,
 
   // slot view for the offers
-  output logic      slot_busy      [NumPullSlots],
-  output part_idx_t slot_part      [NumPullSlots],
-  output logic      slot_free_early[NumPullSlots],
+  output logic                 slot_busy       [NumPullSlots],
+  output part_idx_t            slot_part       [NumPullSlots],
+  output logic                 slot_free_early [NumPullSlots],
+  output logic                 early_free_valid[  NumBanks+1],
+  output part_idx_t            early_free_part [  NumBanks+1],
 
-  // D2H Data requests and grant
-  output logic       slot_send_req  [NumPullSlots],
-  output host_id_t   slot_uqid      [NumPullSlots],
-  output line_data_t slot_line      [NumPullSlots],
-  output line_strb_t slot_strb      [NumPullSlots],
-  input  logic       dout_slot_grant,
-  input  pull_idx_t  dout_slot_idx
+  // D2H Data requests, grant and line read
+  output logic                 slot_send_req   [NumPullSlots],
+  output host_id_t             slot_uqid       [NumPullSlots],
+  output logic [BankWidth-1:0] slot_bank       [NumPullSlots],
+  input  logic                 dout_slot_grant,
+  input  pull_idx_t            dout_slot_idx,
+  input  logic                 dout_slot_sent,
+  input  pull_idx_t            dout_slot_sent_idx
 );
 
   // ===========================================================================
@@ -45,8 +46,7 @@ module dh_evict_pull
   logic       pulled_q  [NumPullSlots];
   logic       cancel_q  [NumPullSlots];
   host_id_t   uqid_q    [NumPullSlots];
-  line_data_t line_q    [NumPullSlots];
-  line_strb_t strb_q    [NumPullSlots];
+  logic [BankWidth-1:0] bank_q [NumPullSlots];
 
   // ===========================================================================
   // Events per slot
@@ -54,11 +54,11 @@ module dh_evict_pull
   logic       alloc_now [NumPullSlots];
   trk_alloc_t alloc_in  [NumPullSlots];
   logic       fill_now  [NumPullSlots];
-  line_data_t fill_data [NumPullSlots];
-  line_strb_t fill_strb [NumPullSlots];
+  logic [BankWidth-1:0] fill_bank [NumPullSlots];
   logic       pull_now  [NumPullSlots];
   logic       cancel_now[NumPullSlots];
   logic       grant_now [NumPullSlots];
+  logic       sent_now  [NumPullSlots];
 
   logic       rsp_pull;
 
@@ -71,8 +71,7 @@ module dh_evict_pull
       alloc_now[s] = 1'b0;
       alloc_in[s]  = '0;
       fill_now[s]  = 1'b0;
-      fill_data[s] = '0;
-      fill_strb[s] = '0;
+      fill_bank[s] = '0;
     end
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].pull_valid) begin
@@ -81,8 +80,7 @@ module dh_evict_pull
       end
       if (data_evict_line_d4[b].valid && data_evict_line_d4[b].kind == EvictLinePull) begin
         fill_now[data_evict_line_d4[b].pull]  = 1'b1;
-        fill_data[data_evict_line_d4[b].pull] = data_evict_data_d4[b];
-        fill_strb[data_evict_line_d4[b].pull] = data_evict_strb_d4[b];
+        fill_bank[data_evict_line_d4[b].pull] = BankWidth'(b);
       end
     end
 
@@ -94,17 +92,49 @@ module dh_evict_pull
       cancel_now[s] = owner && mshr_evict_pull_cancel.valid &&
                       trk_q[s] == mshr_evict_pull_cancel.trk;
       grant_now[s] = dout_slot_grant && dout_slot_idx == pull_idx_t'(s);
+      sent_now[s] = dout_slot_sent && dout_slot_sent_idx == pull_idx_t'(s);
     end
   end
 
   // A cancelled slot stays busy until its line has arrived, so the late write
-  // cannot land in a reused slot.
+  // cannot land in a reused slot. A granted slot frees in the next cycle,
+  // when its line is read from the store.
   logic slot_free_now[NumPullSlots];
 
   always_comb begin
     for (int unsigned s = 0; s < NumPullSlots; s++) begin
       slot_free_early[s] = busy_q[s] && cancel_q[s] && filled_q[s];
-      slot_free_now[s]   = grant_now[s] || slot_free_early[s];
+      slot_free_now[s]   = sent_now[s] || slot_free_early[s];
+    end
+  end
+
+  // ===========================================================================
+  // Early frees of the next cycle
+  // ===========================================================================
+  // A slot turns early-free once both its cancel and its line have arrived.
+  // The cancel names at most one slot and each bank fills at most one, so
+  // these sources cover every slot that turns early-free.
+  logic      cancel_any;
+  pull_idx_t cancel_idx;
+
+  always_comb begin
+    cancel_any = 1'b0;
+    cancel_idx = '0;
+    for (int unsigned s = 0; s < NumPullSlots; s++) begin
+      cancel_any |= cancel_now[s];
+      cancel_idx |= cancel_now[s] ? pull_idx_t'(s) : '0;
+    end
+
+    early_free_valid[0] = cancel_any && !grant_now[cancel_idx] && !sent_now[cancel_idx] &&
+                          (filled_q[cancel_idx] || fill_now[cancel_idx]);
+    early_free_part[0]  = part_q[cancel_idx];
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      pull_idx_t s;
+      s = data_evict_line_d4[b].pull;
+      early_free_valid[b+1] = data_evict_line_d4[b].valid &&
+                              data_evict_line_d4[b].kind == EvictLinePull &&
+                              busy_q[s] && cancel_q[s] && !filled_q[s];
+      early_free_part[b+1]  = part_q[s];
     end
   end
 
@@ -133,7 +163,10 @@ module dh_evict_pull
           if (pull_now[s]) begin
             pulled_q[s] <= 1'b1;
           end
-          if (cancel_now[s] && !grant_now[s]) begin
+          if (grant_now[s]) begin
+            pulled_q[s] <= 1'b0;
+          end
+          if (cancel_now[s] && !grant_now[s] && !sent_now[s]) begin
             cancel_q[s] <= 1'b1;
           end
         end
@@ -151,8 +184,7 @@ module dh_evict_pull
         uqid_q[s] <= h2drx_evict_rsp.uqid;
       end
       if (fill_now[s]) begin
-        line_q[s] <= fill_data[s];
-        strb_q[s] <= fill_strb[s];
+        bank_q[s] <= fill_bank[s];
       end
     end
   end
@@ -166,9 +198,9 @@ module dh_evict_pull
     if (!rst_n) begin
       pull_done_q <= '0;
     end else begin
-      pull_done_q.valid <= dout_slot_grant;
-      if (dout_slot_grant) begin
-        pull_done_q.trk <= trk_q[dout_slot_idx];
+      pull_done_q.valid <= dout_slot_sent;
+      if (dout_slot_sent) begin
+        pull_done_q.trk <= trk_q[dout_slot_sent_idx];
       end
     end
   end
@@ -184,8 +216,7 @@ module dh_evict_pull
       slot_part[s]     = part_q[s];
       slot_send_req[s] = busy_q[s] && filled_q[s] && pulled_q[s] && !cancel_q[s];
       slot_uqid[s]     = uqid_q[s];
-      slot_line[s]     = line_q[s];
-      slot_strb[s]     = strb_q[s];
+      slot_bank[s]     = bank_q[s];
     end
   end
 

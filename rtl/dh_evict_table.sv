@@ -11,7 +11,7 @@ module dh_evict_table
   input evict_alloc_t tag_evict_alloc_t2[NumBanks],
   input evict_snoop_t tag_evict_snoop_t2[NumBanks],
   input evict_line_t  data_evict_line_d4[NumBanks],
-  input line_data_t   data_evict_data_d4[NumBanks],
+  input outcome_t     tag_outcome_t3    [NumBanks],
 
   // D2H Req
   output logic     evict_d2h_req_valid,
@@ -39,7 +39,9 @@ module dh_evict_table
   output logic       entry_wb_req  [NumEvictEntries],
   output host_id_t   entry_wb_uqid [NumEvictEntries],
   output logic       entry_stale   [NumEvictEntries],
-  output line_data_t entry_line    [NumEvictEntries],
+  output logic [BankWidth-1:0] entry_bank     [NumEvictEntries],
+  output snoop_idx_t           entry_fwd_snoop[NumEvictEntries],
+  output logic                 snoop_fwd_t3   [       NumBanks],
   input  logic       dout_fwd_grant,
   input  evict_idx_t dout_fwd_idx,
   input  logic       dout_wb_grant,
@@ -71,14 +73,15 @@ module dh_evict_table
   host_id_t     fwd_uqid_q    [NumEvictEntries];
   logic         fwd_done_q    [NumEvictEntries];
   logic         stale_q       [NumEvictEntries];
-  line_data_t   line_q        [NumEvictEntries];
+  logic [BankWidth-1:0] bank_q[NumEvictEntries];
+  snoop_idx_t   fwd_snoop_q   [NumEvictEntries];
 
   // ===========================================================================
   // Events per entry
   // ===========================================================================
   entry_vec_t   alloc_now;
   entry_vec_t   line_now;
-  line_data_t   line_in       [NumEvictEntries];
+  logic [BankWidth-1:0] line_bank[NumEvictEntries];
   entry_vec_t   snoop_now;
   entry_vec_t   snoop_fwd_now;
   entry_vec_t   snoop_inv_now;
@@ -93,7 +96,7 @@ module dh_evict_table
     snoop_inv_now = '0;
     for (int unsigned e = 0; e < NumEvictEntries; e++) begin
       alloc_in[e]   = '0;
-      line_in[e]    = '0;
+      line_bank[e]  = '0;
       snoop_uqid[e] = '0;
     end
     for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -103,7 +106,7 @@ module dh_evict_table
       end
       if (data_evict_line_d4[b].valid && data_evict_line_d4[b].kind == EvictLineVictim) begin
         line_now[data_evict_line_d4[b].evict] = 1'b1;
-        line_in[data_evict_line_d4[b].evict]  = data_evict_data_d4[b];
+        line_bank[data_evict_line_d4[b].evict] = BankWidth'(b);
       end
       if (tag_evict_snoop_t2[b].valid) begin
         snoop_now[tag_evict_snoop_t2[b].evict]     = 1'b1;
@@ -113,6 +116,32 @@ module dh_evict_table
       end
     end
   end
+
+  // Forwarding snoops reach T3 a cycle later with their queue index
+  logic       fwd_t3_q      [NumBanks];
+  evict_idx_t fwd_entry_t3_q[NumBanks];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        fwd_t3_q[b] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        fwd_t3_q[b] <= tag_evict_snoop_t2[b].valid && tag_evict_snoop_t2[b].fwd;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (tag_evict_snoop_t2[b].valid) begin
+        fwd_entry_t3_q[b] <= tag_evict_snoop_t2[b].evict;
+      end
+    end
+  end
+
+  assign snoop_fwd_t3 = fwd_t3_q;
 
   // host response for an entry
   logic rsp_entry;
@@ -144,17 +173,14 @@ module dh_evict_table
   end
 
   // round robin from the entry after the last one sent
-  always_comb begin
-    req_pick_valid = req_pending != '0;
-    req_pick_idx   = '0;
-    for (int k = int'(NumEvictEntries) - 1; k >= 0; k--) begin
-      evict_idx_t e;
-      e = req_last_q + evict_idx_t'(k) + 1'b1;
-      if (req_pending[e]) begin
-        req_pick_idx = e;
-      end
-    end
-  end
+  dh_evict_pick #(
+    .Width(NumEvictEntries)
+  ) u_req_pick (
+    .request(req_pending),
+    .last   (req_last_q),
+    .valid  (req_pick_valid),
+    .index  (req_pick_idx)
+  );
 
   assign req_load = req_pick_valid && (!req_valid_q || d2h_evict_req_ready);
 
@@ -200,13 +226,19 @@ module dh_evict_table
       pull_finished = go_err_q[e] || (pulled_q[e] ? wb_sent_q[e] : !dirty_q[e]);
       done_vec[e] = live_q[e] && go_seen_q[e] && line_valid_q[e] && !fwd_wait_q[e] && pull_finished;
     end
-    release_valid = done_vec != '0;
-    release_idx   = '0;
-    for (int e = int'(NumEvictEntries) - 1; e >= 0; e--) begin
-      if (done_vec[e]) begin
-        release_idx = evict_idx_t'(e);
-      end
-    end
+  end
+
+  // lowest done entry first
+  dh_evict_pick #(
+    .Width(NumEvictEntries)
+  ) u_release_pick (
+    .request(done_vec),
+    .last   ('1),
+    .valid  (release_valid),
+    .index  (release_idx)
+  );
+
+  always_comb begin
     for (int unsigned e = 0; e < NumEvictEntries; e++) begin
       entry_release_now[e] = release_valid && release_idx == evict_idx_t'(e);
     end
@@ -318,7 +350,12 @@ module dh_evict_table
         fwd_uqid_q[e] <= snoop_uqid[e];
       end
       if (line_now[e]) begin
-        line_q[e] <= line_in[e];
+        bank_q[e] <= line_bank[e];
+      end
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (fwd_t3_q[b] && fwd_entry_t3_q[b] == evict_idx_t'(e)) begin
+          fwd_snoop_q[e] <= tag_outcome_t3[b].snp_idx;
+        end
       end
     end
   end
@@ -340,7 +377,8 @@ module dh_evict_table
                           line_valid_q[e];
       entry_wb_uqid[e] = pull_uqid_q[e];
       entry_stale[e] = stale_q[e];
-      entry_line[e] = line_q[e];
+      entry_bank[e] = bank_q[e];
+      entry_fwd_snoop[e] = fwd_snoop_q[e];
 
       evict_h2drx_status[e].live = live_q[e];
       evict_h2drx_status[e].go_seen = go_seen_q[e];

@@ -16,9 +16,11 @@ module dh_snp
   output pipe_op_t snp_arb_op   [NumBanks],
   input  logic     arb_snp_ready[NumBanks],
 
-  // outcomes and tracker releases
+  // outcomes, tracker releases and forwarded data sent
   input outcome_t     tag_outcome_t3[NumBanks],
   input trk_release_t mshr_rel_trk  [NumBanks],
+  input logic         evict_snp_data_done,
+  input snoop_idx_t   evict_snp_data_idx,
 
   // D2H Rsp
   output logic     d2h_rsp_valid,
@@ -39,7 +41,8 @@ module dh_snp
     SnpReady    = 3'd1,
     SnpIssued   = 3'd2,
     SnpParked   = 3'd3,
-    SnpAnswered = 3'd4
+    SnpAnswered = 3'd4,
+    SnpDataWait = 3'd5
   } snp_state_e;
 
   typedef logic [NumEntries-1:0] entry_vec_t;
@@ -62,6 +65,7 @@ module dh_snp
   mesi_e           entry_final_d [NumEntries];
   logic            entry_fwd_q   [NumEntries];
   logic            entry_fwd_d   [NumEntries];
+  entry_vec_t      data_left_q;
 
   // entry_older_q[i][j]: entry i arrived before entry j
   entry_vec_t      entry_older_q [NumEntries];
@@ -72,6 +76,7 @@ module dh_snp
   entry_vec_t      answered_now;
   entry_vec_t      same_line_vec;
   entry_vec_t      taken_now;
+  entry_vec_t      data_done_now;
 
   always_comb begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -148,8 +153,12 @@ module dh_snp
   snoop_idx_t present_idx_q  [NumBanks];
 
   always_comb begin
-    taken_now    = '0;
-    answered_now = '0;
+    taken_now     = '0;
+    answered_now  = '0;
+    data_done_now = '0;
+    if (evict_snp_data_done) begin
+      data_done_now[evict_snp_data_idx] = 1'b1;
+    end
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (present_valid_q[b] && arb_snp_ready[b]) begin
         taken_now[present_idx_q[b]] = 1'b1;
@@ -182,8 +191,13 @@ module dh_snp
         entry_state_d[e] = SnpReady;
       end
 
-      // response sent
+      // The entry and its H2D Req credit are held until forwarded data has
+      // left on D2H Data, because the entry owns its snoop data entry.
       if (rsp_send && rsp_pick_vec[e]) begin
+        entry_state_d[e] = (entry_fwd_q[e] && !data_left_q[e] && !data_done_now[e]) ?
+                           SnpDataWait : SnpFree;
+      end
+      if (entry_state_q[e] == SnpDataWait && data_done_now[e]) begin
         entry_state_d[e] = SnpFree;
       end
     end
@@ -225,11 +239,13 @@ module dh_snp
         entry_wait_q[e]  <= '0;
         entry_older_q[e] <= '0;
       end
+      data_left_q <= '0;
     end else begin
       for (int unsigned e = 0; e < NumEntries; e++) begin
         entry_state_q[e] <= entry_state_d[e];
         entry_wait_q[e]  <= entry_wait_d[e];
       end
+      data_left_q <= (data_left_q | data_done_now) & ~(alloc_valid ? entry_vec_t'(1) << alloc_idx : '0);
 
       // the new entry is younger than every other
       if (alloc_valid) begin
@@ -364,19 +380,28 @@ module dh_snp
   // ===========================================================================
   // H2D Req credits
   // ===========================================================================
-  // All 16 credits are owed after reset; every sent response owes one more.
+  // All 16 credits are owed after reset; every freed entry owes one more.
   logic [ReturnWidth-1:0] credit_owed_q;
   logic                   credit_pulse;
   logic                   credit_return_q;
+  logic [            1:0] free_count;
 
   assign credit_pulse = credit_owed_q != '0;
+
+  logic rsp_free;
+  logic data_free;
+
+  assign rsp_free   = rsp_send && (!entry_fwd_q[rsp_pick_idx] || data_left_q[rsp_pick_idx] ||
+                                   data_done_now[rsp_pick_idx]);
+  assign data_free  = evict_snp_data_done && entry_state_q[evict_snp_data_idx] == SnpDataWait;
+  assign free_count = 2'(rsp_free) + 2'(data_free);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_owed_q   <= ReturnWidth'(NumEntries);
       credit_return_q <= 1'b0;
     end else begin
-      credit_owed_q   <= credit_owed_q - ReturnWidth'(credit_pulse) + ReturnWidth'(rsp_send);
+      credit_owed_q   <= credit_owed_q - ReturnWidth'(credit_pulse) + ReturnWidth'(free_count);
       credit_return_q <= credit_pulse;
     end
   end

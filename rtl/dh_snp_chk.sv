@@ -12,6 +12,8 @@ module dh_snp_chk
   input outcome_t                       tag_outcome_t3       [NumBanks],
   input logic                           d2h_rsp_valid,
   input logic                           d2h_rsp_credit_return,
+  input logic                           evict_snp_data_done,
+  input snoop_idx_t                     evict_snp_data_idx,
   input logic     [SnoopQueueDepth-1:0] free_vec,
   input logic     [SnoopQueueDepth-1:0] active_vec
 );
@@ -65,6 +67,12 @@ module dh_snp_chk
   a_rsp_credit_max :
   assert property (@(posedge clk) disable iff (!check_on_q) rsp_credits <= RspMax)
   else $error("D2H Rsp credits above 64");
+
+  // Forwarded data leaves before its entry is freed
+  a_data_entry_live :
+  assert property (@(posedge clk) disable iff (!check_on_q)
+    evict_snp_data_done |-> !free_vec[evict_snp_data_idx])
+  else $error("snoop data left for a free snoop queue entry");
 
   // ===========================================================================
   // Issue

@@ -18,6 +18,8 @@ rtl/dh_ecc_dec.sv
 rtl/dh_ecc_enc.sv
 rtl/dh_evict.sv
 rtl/dh_evict_cam.sv
+rtl/dh_evict_pick.sv
+rtl/dh_evict_store.sv
 rtl/dh_evict_dout.sv
 rtl/dh_evict_offer.sv
 rtl/dh_evict_pull.sv

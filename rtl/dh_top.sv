@@ -387,6 +387,9 @@ module dh_top
   // ===========================================================================
   // Snoops
   // ===========================================================================
+  logic       evict_snp_data_done;
+  snoop_idx_t evict_snp_data_idx;
+
   dh_snp u_snp (
     .clk                  (clk),
     .rst_n                (rst_n_sync),
@@ -397,6 +400,8 @@ module dh_top
     .arb_snp_ready        (arb_snp_ready),
     .tag_outcome_t3       (tag_outcome_t3),
     .mshr_rel_trk         (mshr_rel_trk),
+    .evict_snp_data_done  (evict_snp_data_done),
+    .evict_snp_data_idx   (evict_snp_data_idx),
     .d2h_rsp_valid        (d2h_rsp_valid),
     .d2h_rsp              (d2h_rsp),
     .d2h_rsp_credit_return(d2h_rsp_credit_return)
@@ -417,6 +422,7 @@ module dh_top
     .tag_evict_alloc_t2    (tag_evict_alloc_t2),
     .tag_evict_snoop_t2    (tag_evict_snoop_t2),
     .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
+    .tag_outcome_t3        (tag_outcome_t3),
     .data_evict_line_d4    (data_evict_line_d4),
     .data_evict_data_d4    (data_evict_data_d4),
     .data_evict_strb_d4    (data_evict_strb_d4),
@@ -430,6 +436,8 @@ module dh_top
     .d2h_data_valid        (d2h_data_valid),
     .d2h_data              (d2h_data),
     .d2h_data_credit_return(d2h_data_credit_return),
+    .evict_snp_data_done   (evict_snp_data_done),
+    .evict_snp_data_idx    (evict_snp_data_idx),
     .evict_rel             (evict_rel),
     .evict_csr_empty       (evict_csr_empty),
     .evict_csr_drop        (evict_csr_drop),

@@ -43,6 +43,7 @@ module tb_evict;
   evict_alloc_t   tag_evict_alloc_t2     [       NumBanks];
   evict_snoop_t   tag_evict_snoop_t2     [       NumBanks];
   trk_alloc_t     tag_mshr_alloc_t2      [       NumBanks];
+  outcome_t       tag_outcome_t3         [       NumBanks];
   evict_line_t    data_evict_line_d4     [       NumBanks];
   line_data_t     data_evict_data_d4     [       NumBanks];
   line_strb_t     data_evict_strb_d4     [       NumBanks];
@@ -56,6 +57,8 @@ module tb_evict;
   logic           d2h_data_valid;
   d2h_data_t      d2h_data;
   logic           d2h_data_credit_return;
+  logic           evict_snp_data_done;
+  snoop_idx_t     evict_snp_data_idx;
   evict_release_t evict_rel;
   logic           evict_csr_empty;
   logic           evict_csr_drop;
@@ -73,6 +76,7 @@ module tb_evict;
     .tag_evict_alloc_t2    (tag_evict_alloc_t2),
     .tag_evict_snoop_t2    (tag_evict_snoop_t2),
     .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
+    .tag_outcome_t3        (tag_outcome_t3),
     .data_evict_line_d4    (data_evict_line_d4),
     .data_evict_data_d4    (data_evict_data_d4),
     .data_evict_strb_d4    (data_evict_strb_d4),
@@ -86,6 +90,8 @@ module tb_evict;
     .d2h_data_valid        (d2h_data_valid),
     .d2h_data              (d2h_data),
     .d2h_data_credit_return(d2h_data_credit_return),
+    .evict_snp_data_done   (evict_snp_data_done),
+    .evict_snp_data_idx    (evict_snp_data_idx),
     .evict_rel             (evict_rel),
     .evict_csr_empty       (evict_csr_empty),
     .evict_csr_drop        (evict_csr_drop),
@@ -162,6 +168,7 @@ module tb_evict;
     line_strb_t byte_en;
     int         entry;
     int         slot;
+    int         snoop;
   } expect_t;
 
   // ===========================================================================
@@ -178,6 +185,8 @@ module tb_evict;
   expect_t     expected          [      host_id_t];
   bit          trk_used          [int];
   int          refusal_cycle     [              $];
+  outcome_t    outcome_next      [       NumBanks];
+  bit          snoop_idx_used    [SnoopQueueDepth];
 
   int          cycle;
   bit          directed_now;
@@ -186,6 +195,7 @@ module tb_evict;
   bit          traffic_on;
   bit          starve;
   bit          host_hold;
+  bit          force_dirty;
   part_cfg_t   cfg_seen          [       NumParts];
   host_id_t    next_uqid;
   int          credits_returned;
@@ -236,6 +246,37 @@ module tb_evict;
     return id;
   endfunction
 
+  // free snoop queue index, held until its data has left
+  function automatic int new_snoop_idx();
+    for (int k = 0; k < SnoopQueueDepth; k++) begin
+      if (!snoop_idx_used[k]) begin
+        snoop_idx_used[k] = 1'b1;
+        return k;
+      end
+    end
+    $fatal(1, "model ran out of snoop queue indices");
+    return -1;
+  endfunction
+
+  // snoop outcome reported at T3, the cycle after the T2 decision
+  function automatic void push_outcome(int b, bit fwd, int snoop);
+    outcome_next[b]             = '0;
+    outcome_next[b].valid       = 1'b1;
+    outcome_next[b].src         = SrcSnoop;
+    outcome_next[b].kind        = OpSnoop;
+    outcome_next[b].outcome     = OutSnoopDone;
+    outcome_next[b].fwd_data    = fwd;
+    outcome_next[b].snp_idx     = snoop_idx_t'(fwd ? snoop : $urandom_range(SnoopQueueDepth - 1));
+  endfunction
+
+  // a line of bank b outside the victim pool
+  function automatic line_addr_t fresh_addr(int b);
+    line_addr_t addr;
+    addr                = line_addr_t'({$urandom(), $urandom()});
+    addr[BankWidth-1:0] = BankWidth'(b);
+    return addr;
+  endfunction
+
   function automatic void make_pool();
     for (int b = 0; b < NumBanks; b++) begin
       pool[b].delete();
@@ -261,11 +302,11 @@ module tb_evict;
     if (entries[e].go_cycle < 0 || entries[e].line_cycle < 0 || entries[e].fwd_pending) return -1;
     done = entries[e].go_cycle + 1;
     if (entries[e].line_cycle + 1 > done) done = entries[e].line_cycle + 1;
-    if (entries[e].fwd_sent_cycle > done) done = entries[e].fwd_sent_cycle;
+    if (entries[e].fwd_sent_cycle - 1 > done) done = entries[e].fwd_sent_cycle - 1;
     if (!entries[e].go_err) begin
       if (entries[e].pulled) begin
         if (entries[e].wb_cycle < 0) return -1;
-        if (entries[e].wb_cycle > done) done = entries[e].wb_cycle;
+        if (entries[e].wb_cycle - 1 > done) done = entries[e].wb_cycle - 1;
       end else if (entries[e].dirty) begin
         return -1;
       end
@@ -448,7 +489,10 @@ module tb_evict;
     available = credits_returned - data_sent;
     credits_returned += credit_pipe;
     credit_pipe = 0;
-    if (!d2h_data_valid) return;
+    if (!d2h_data_valid) begin
+      if (evict_snp_data_done) $fatal(1, "snoop queue entry released with no data");
+      return;
+    end
     if (available <= 0) $fatal(1, "D2H Data sent without a credit");
     data_sent++;
     if (!expected.exists(d2h_data.uqid)) begin
@@ -471,10 +515,19 @@ module tb_evict;
     if (d2h_data.data != exp.data) $fatal(1, "D2H Data line differs for uqid %0h", d2h_data.uqid);
     if (d2h_data.byte_en != exp.byte_en) $fatal(1, "D2H Data byte enables differ");
 
-    // priority: nothing of the snoop class was ready when pull data left
+    // snoop queue entry released with its data
+    if (exp.snoop >= 0) begin
+      if (!evict_snp_data_done || int'(evict_snp_data_idx) != exp.snoop)
+        $fatal(1, "snoop data for queue entry %0d left without its release", exp.snoop);
+      snoop_idx_used[exp.snoop] = 1'b0;
+    end else if (evict_snp_data_done) begin
+      $fatal(1, "snoop queue entry released by write-back or pull data");
+    end
+
+    // priority: nothing of the snoop class was ready when pull data was granted
     if (!exp.snoop_class) begin
       foreach (expected[u]) begin
-        if (expected[u].snoop_class && expected[u].eligible <= cycle - 1)
+        if (expected[u].snoop_class && expected[u].eligible <= cycle - 2)
           $fatal(1, "pull data sent ahead of ready snoop data %0h", u);
       end
     end
@@ -483,11 +536,11 @@ module tb_evict;
       int e;
       bit stale;
       e = exp.entry;
-      stale = (entries[e].inv_cycle >= 0 && entries[e].inv_cycle <= cycle - 2) ||
-              (entries[e].fwd_cycle >= 0 && entries[e].fwd_cycle <= cycle - 2);
+      stale = (entries[e].inv_cycle >= 0 && entries[e].inv_cycle <= cycle - 3) ||
+              (entries[e].fwd_cycle >= 0 && entries[e].fwd_cycle <= cycle - 3);
       if (d2h_data.stale != stale) $fatal(1, "stale flag %0b, expected %0b", d2h_data.stale, stale);
       if (stale) count_stale++;
-      if (entries[e].go_err && entries[e].go_cycle < cycle - 1)
+      if (entries[e].go_err && entries[e].go_cycle < cycle - 2)
         $fatal(1, "write-back data sent after GO-Err");
       entries[e].wb_cycle = cycle;
     end else if (d2h_data.stale) begin
@@ -659,6 +712,7 @@ module tb_evict;
           exp.byte_en          = '1;
           exp.entry            = e;
           exp.slot             = -1;
+          exp.snoop            = -1;
           expected[rsp.uqid]   = exp;
         end
       end else begin
@@ -672,6 +726,7 @@ module tb_evict;
         exp.byte_en        = slots[s].strb;
         exp.entry          = -1;
         exp.slot           = s;
+        exp.snoop          = -1;
         expected[rsp.uqid] = exp;
       end
     end
@@ -705,6 +760,12 @@ module tb_evict;
   // ---------------------------------------------------------------------------
   task automatic drive_pipeline();
     op_t next_op[NumBanks];
+
+    // T3 outcomes of last cycle's snoops
+    for (int b = 0; b < NumBanks; b++) begin
+      tag_outcome_t3[b]  = outcome_next[b];
+      outcome_next[b]    = '0;
+    end
 
     // T2 decisions
     check_offers();
@@ -789,6 +850,7 @@ module tb_evict;
         if (e < 0) try_evict(b, op);
       end
       OpSnoopOp: begin
+        push_outcome(b, 1'b0, 0);
         if (e >= 0 && !look.go_seen) begin
           bit fwd;
           bit inv;
@@ -815,7 +877,9 @@ module tb_evict;
             exp.byte_en    = '1;
             exp.entry      = e;
             exp.slot       = -1;
+            exp.snoop      = new_snoop_idx();
             expected[uqid] = exp;
+            push_outcome(b, 1'b1, exp.snoop);
             snoop_outstanding++;
             count_fwd++;
           end
@@ -838,7 +902,9 @@ module tb_evict;
           exp.byte_en     = '1;
           exp.entry       = -1;
           exp.slot        = -1;
+          exp.snoop       = new_snoop_idx();
           expected[uqid]  = exp;
+          push_outcome(b, 1'b1, exp.snoop);
           snoop_outstanding++;
           count_snoop_line++;
         end
@@ -879,7 +945,7 @@ module tb_evict;
     tag_evict_alloc_t2[b].valid = 1'b1;
     tag_evict_alloc_t2[b].evict = evict_idx_t'(e);
     tag_evict_alloc_t2[b].addr  = victim;
-    tag_evict_alloc_t2[b].state = $urandom_range(2) == 0 ? MesiE : MesiM;
+    tag_evict_alloc_t2[b].state = (force_dirty || $urandom_range(2) != 0) ? MesiM : MesiE;
     tag_evict_alloc_t2[b].part  = op.part;
 
     entries[e].live             = 1'b1;
@@ -1008,7 +1074,9 @@ module tb_evict;
       slots[s].busy      = 1'b0;
       slots[s].cancelled = 1'b0;
     end
+    for (int k = 0; k < SnoopQueueDepth; k++) snoop_idx_used[k] = 1'b0;
     for (int b = 0; b < NumBanks; b++) begin
+      outcome_next[b]  = '0;
       stage_t1[b].kind = OpNone;
       stage_t2[b].kind = OpNone;
       line_queue[b].delete();
@@ -1033,6 +1101,7 @@ module tb_evict;
       tag_evict_alloc_t2[b] = '0;
       tag_evict_snoop_t2[b] = '0;
       tag_mshr_alloc_t2[b]  = '0;
+      tag_outcome_t3[b]     = '0;
       data_evict_line_d4[b] = '0;
       data_evict_data_d4[b] = '0;
       data_evict_strb_d4[b] = '0;
@@ -1116,6 +1185,7 @@ module tb_evict;
     traffic_on    = 1'b0;
     starve        = 1'b0;
     host_hold     = 1'b0;
+    force_dirty   = 1'b0;
     cycle         = 0;
     next_uqid     = '0;
     op_percent    = 60;
@@ -1182,6 +1252,70 @@ module tb_evict;
       repeat (4) @(negedge clk);
       drain();
     end
+
+    // Partition 0 holds all but three shared entries and partition 1 reserves
+    // two. Four dirty misses of partition 0 in four banks in one cycle take
+    // the three shared entries, and partition 1 still finds its two.
+    drain();
+    evict_res = '{0, 2, 0, 0};
+    pull_res  = '{0, 2, 0, 0};
+    set_reserves(evict_res, pull_res);
+    host_hold   = 1'b1;
+    force_dirty = 1'b1;
+    for (int k = 0; k < NumEvictEntries - 5; k++) begin
+      @(posedge clk);
+      for (int b = 0; b < NumBanks; b++) begin
+        directed_ops[b].kind       = b == k % NumBanks ? OpMiss : OpNone;
+        directed_ops[b].addr       = fresh_addr(b);
+        directed_ops[b].part       = '0;
+        directed_ops[b].snp_opcode = SnpData;
+      end
+      directed_now = 1'b1;
+      repeat (4) @(negedge clk);
+    end
+    if (quota_used(1'b0, 0) != NumEvictEntries - 5)
+      $fatal(1, "partition 0 holds %0d entries before the same-cycle misses", quota_used(1'b0, 0));
+    @(posedge clk);
+    for (int b = 0; b < NumBanks; b++) begin
+      directed_ops[b].kind       = OpMiss;
+      directed_ops[b].addr       = fresh_addr(b);
+      directed_ops[b].part       = '0;
+      directed_ops[b].snp_opcode = SnpData;
+    end
+    directed_now = 1'b1;
+    repeat (4) @(negedge clk);
+    if (quota_used(1'b0, 0) != NumEvictEntries - 2 || quota_used(1'b0, 1) != 0)
+      $fatal(1, "same-cycle misses left partitions 0 and 1 with %0d and %0d entries",
+             quota_used(1'b0, 0), quota_used(1'b0, 1));
+    for (int b = 0; b < NumBanks; b++) begin
+      if (evict_tag_offer[b].valid &&
+          (evict_tag_offer[b].part_ok[0] || !evict_tag_offer[b].part_ok[1]))
+        $fatal(1, "bank %0d offer after the same-cycle misses: partitions %b", b,
+               evict_tag_offer[b].part_ok);
+    end
+
+    // partition 1 then takes both, one miss at a time on a bank holding an offer
+    for (int k = 0; k < 8 && quota_used(1'b0, 1) < 2; k++) begin
+      int offered;
+      @(posedge clk);
+      offered = -1;
+      for (int b = 0; b < NumBanks; b++) begin
+        directed_ops[b].kind = OpNone;
+        if (offered < 0 && evict_tag_offer[b].valid) offered = b;
+      end
+      if (offered >= 0) begin
+        directed_ops[offered].kind = OpMiss;
+        directed_ops[offered].addr = fresh_addr(offered);
+        directed_ops[offered].part = part_idx_t'(1);
+      end
+      directed_now = 1'b1;
+      repeat (4) @(negedge clk);
+    end
+    if (quota_used(1'b0, 1) != 2)
+      $fatal(1, "partition 1 took %0d of its two reserved entries", quota_used(1'b0, 1));
+    host_hold   = 1'b0;
+    force_dirty = 1'b0;
+    drain();
 
     // reset in mid-traffic, then traffic from the first cycle
     apply_reset();

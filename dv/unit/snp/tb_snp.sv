@@ -30,6 +30,8 @@ module tb_snp;
   logic         arb_snp_ready         [NumBanks];
   outcome_t     tag_outcome_t3        [NumBanks];
   trk_release_t mshr_rel_trk          [NumBanks];
+  logic         evict_snp_data_done;
+  snoop_idx_t   evict_snp_data_idx;
   logic         d2h_rsp_valid;
   d2h_rsp_t     d2h_rsp;
   logic         d2h_rsp_credit_return;
@@ -44,6 +46,8 @@ module tb_snp;
     .arb_snp_ready        (arb_snp_ready),
     .tag_outcome_t3       (tag_outcome_t3),
     .mshr_rel_trk         (mshr_rel_trk),
+    .evict_snp_data_done  (evict_snp_data_done),
+    .evict_snp_data_idx   (evict_snp_data_idx),
     .d2h_rsp_valid        (d2h_rsp_valid),
     .d2h_rsp              (d2h_rsp),
     .d2h_rsp_credit_return(d2h_rsp_credit_return)
@@ -75,7 +79,14 @@ module tb_snp;
     logic            fwd;
     bool_t           bound_checked;
     snoop_idx_t      snp_idx;
+    bool_t           data_wait;
+    bool_t           responded;
   } snoop_t;
+
+  typedef struct {
+    int       due;
+    host_id_t uqid;
+  } pending_data_t;
 
   typedef struct {
     int       due;
@@ -95,6 +106,12 @@ module tb_snp;
   pending_release_t release_queue       [   NumBanks] [$];
   bit               trk_busy            [int];
   line_addr_t       addr_pool           [          $];
+  pending_data_t    data_queue          [          $];
+  bit               data_hold;
+  bit               data_driven;
+  host_id_t         data_driven_uqid;
+  int               freed_count;
+  int               data_sent_count;
 
   int               cycle;
   phase_e           phase;
@@ -119,16 +136,24 @@ module tb_snp;
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  function automatic void make_pool(int lines);
+  function automatic void make_pool(int lines, bit modified = 1'b0);
     addr_pool.delete();
     for (int i = 0; i < lines; i++) begin
       line_addr_t addr;
       addr = line_addr_t'({$urandom(), $urandom()});
       addr_pool.push_back(addr);
       if (!line_state.exists(addr)) begin
-        line_state[addr] = mesi_e'($urandom_range(3));
+        line_state[addr] = modified ? MesiM : mesi_e'($urandom_range(3));
       end
     end
+  endfunction
+
+  // A snoop's entry, and its credit, are free once it is answered and any
+  // forwarded data has left.
+  function automatic void finish_snoop(host_id_t uqid);
+    if (!snoops[uqid].responded || snoops[uqid].data_wait) return;
+    snoops.delete(uqid);
+    freed_count++;
   endfunction
 
   function automatic void snoop_table(input h2d_snp_opcode_e opcode, input mesi_e state,
@@ -162,6 +187,7 @@ module tb_snp;
     if (model_reset) begin
       h2d_req_valid         <= 1'b0;
       d2h_rsp_credit_return <= 1'b0;
+      evict_snp_data_done   <= 1'b0;
       for (int b = 0; b < NumBanks; b++) begin
         arb_snp_ready[b]  <= 1'b0;
         tag_outcome_t3[b] <= '0;
@@ -180,6 +206,8 @@ module tb_snp;
       host_req_credits++;
       credits_after_reset++;
       if (host_req_credits > SnoopQueueDepth) $fatal(1, "H2D Req credits above 16");
+      if (credits_after_reset > SnoopQueueDepth + freed_count)
+        $fatal(1, "H2D Req credit returned before its entry was answered and its data left");
     end
     if (d2h_rsp_credit_return) device_rsp_credits++;
     if (device_rsp_credits == 0) zero_credit_cycles++;
@@ -198,6 +226,8 @@ module tb_snp;
       s.final_state       = MesiI;
       s.fwd               = 1'b0;
       s.snp_idx           = '0;
+      s.data_wait         = 1'b0;
+      s.responded         = 1'b0;
       s.addr              = h2d_req.addr;
       s.opcode            = h2d_req.opcode;
       s.arrival           = cycle;
@@ -253,6 +283,13 @@ module tb_snp;
     if (d2h_rsp_valid) begin
       settle_response(d2h_rsp);
     end
+
+    // forwarded data left on D2H Data
+    if (data_driven) begin
+      snoops[data_driven_uqid].data_wait = 1'b0;
+      data_sent_count++;
+      finish_snoop(data_driven_uqid);
+    end
   endtask
 
   task automatic settle_outcome(outcome_t outcome);
@@ -264,6 +301,13 @@ module tb_snp;
         snoops[uqid].in_flight = 1'b0;
         snoops[uqid].answered  = 1'b1;
         answered_count++;
+        if (outcome.fwd_data) begin
+          pending_data_t data;
+          data.due                = cycle + $urandom_range(3, 24);
+          data.uqid               = uqid;
+          snoops[uqid].data_wait  = 1'b1;
+          data_queue.push_back(data);
+        end
         void'(line_unanswered[snoops[uqid].addr].pop_front());
         if (line_unanswered[snoops[uqid].addr].size() != 0) begin
           next                           = line_unanswered[snoops[uqid].addr][0];
@@ -352,7 +396,7 @@ module tb_snp;
     device_rsp_credits--;
     if (!snoops.exists(rsp.uqid)) $fatal(1, "response for an unknown snoop %0h", rsp.uqid);
     s = snoops[rsp.uqid];
-    if (!s.answered) $fatal(1, "response before the snoop was answered");
+    if (!s.answered || s.responded) $fatal(1, "response before the snoop was answered, or twice");
     if (rsp.prior_state != s.prior || rsp.final_state != s.final_state || rsp.fwd_data != s.fwd)
       $fatal(1, "response fields differ for snoop %0h", rsp.uqid);
     if (line_unresponded[s.addr][0] != rsp.uqid)
@@ -364,8 +408,9 @@ module tb_snp;
       if (latency > BoundCycles)
         $fatal(1, "snoop %0h answered after %0d cycles", rsp.uqid, latency);
     end
-    snoops.delete(rsp.uqid);
+    snoops[rsp.uqid].responded = 1'b1;
     responded_count++;
+    finish_snoop(rsp.uqid);
   endtask
 
   task automatic drive_cycle();
@@ -379,6 +424,21 @@ module tb_snp;
       next_uqid++;
       h2d_req_valid <= 1'b1;
       h2d_req       <= req;
+    end
+
+    // forwarded data, at most one line a cycle
+    evict_snp_data_done <= 1'b0;
+    data_driven = 1'b0;
+    if (!data_hold) begin
+      foreach (data_queue[k]) begin
+        if (!data_driven && data_queue[k].due <= cycle + 1) begin
+          data_driven      = 1'b1;
+          data_driven_uqid = data_queue[k].uqid;
+          evict_snp_data_done <= 1'b1;
+          evict_snp_data_idx  <= snoops[data_queue[k].uqid].snp_idx;
+          data_queue.delete(k);
+        end
+      end
     end
 
     // pipeline slot, outcomes and tracker releases
@@ -448,6 +508,9 @@ module tb_snp;
       release_queue[b].delete();
     end
     trk_busy.delete();
+    data_queue.delete();
+    data_driven         = 1'b0;
+    freed_count         = 0;
     host_req_credits    = 0;
     device_rsp_credits  = 0;
     credits_after_reset = 0;
@@ -484,7 +547,7 @@ module tb_snp;
     while (snoops.size() != 0 || host_req_credits != SnoopQueueDepth) begin
       @(posedge clk);
       wait_cycles++;
-      if (wait_cycles > 2000) $fatal(1, "%0d snoops never answered", snoops.size());
+      if (wait_cycles > 2000) $fatal(1, "%0d snoops never answered or never freed", snoops.size());
     end
   endtask
 
@@ -500,6 +563,9 @@ module tb_snp;
     retry_count        = 0;
     max_latency        = 0;
     zero_credit_cycles = 0;
+    data_hold          = 1'b0;
+    data_driven        = 1'b0;
+    data_sent_count    = 0;
     phase              = PhaseDrain;
     send_percent       = 50;
     ready_percent      = 80;
@@ -516,6 +582,22 @@ module tb_snp;
     // D2H Rsp credit starvation fills the queue
     set_phase(PhaseStarve, 400);
     if (host_req_credits != 0) $fatal(1, "queue did not fill while D2H Rsp credits starved");
+
+    // Forwarded data held back: every entry is answered but waits for its
+    // data, so the queue fills with D2H Rsp credits to spare, and drains
+    // once the data leaves.
+    drain();
+    make_pool(64, 1'b1);
+    data_hold      = 1'b1;
+    credit_percent = 100;
+    set_phase(PhaseOrder, 400);
+    if (host_req_credits != 0) $fatal(1, "queue did not fill while snoop data was held");
+    foreach (snoops[u]) begin
+      if (snoops[u].answered && !snoops[u].responded)
+        $fatal(1, "snoop %0h answered but held from D2H Rsp", u);
+    end
+    data_hold = 1'b0;
+    drain();
 
     // response bound on many lines
     make_pool(64);
@@ -540,7 +622,9 @@ module tb_snp;
 
     $display("snoops %0d answered %0d responded %0d parked %0d retried %0d max latency %0d",
              sent_count, answered_count, responded_count, parked_count, retry_count, max_latency);
+    $display("forwarded lines %0d entries freed %0d", data_sent_count, freed_count);
     if (parked_count == 0 || retry_count == 0) $fatal(1, "park or retry never exercised");
+    if (data_sent_count == 0) $fatal(1, "forwarded data never exercised");
     $display("TEST PASSED snp");
     $finish;
   end
