@@ -232,7 +232,6 @@ module dh_evict_offer
   slot_vec_t                     late_free;
 
   always_comb begin
-    slot_vec_t remaining;
     late_free = '0;
     if (slot_free_valid) begin
       late_free[slot_free_idx] = 1'b1;
@@ -243,18 +242,34 @@ module dh_evict_offer
         offered_vec[offer_idx_q[b]] = 1'b1;
       end
     end
-    pool      = (~slot_busy | slot_free_early | late_free) & ~offered_vec;
-    remaining = pool;
-    for (int unsigned c = 0; c < NumBanks; c++) begin
-      candidate_valid[c] = remaining != '0;
-      candidate_idx[c]   = '0;
-      for (int s = int'(NumSlots) - 1; s >= 0; s--) begin
-        if (remaining[s]) begin
-          candidate_idx[c] = slot_idx_t'(s);
-        end
+    pool = (~slot_busy | slot_free_early | late_free) & ~offered_vec;
+  end
+
+  // Candidate c is the pool slot with exactly c pool slots below it. The
+  // counts below are prefix sums in log2(NumSlots) levels, clipped at
+  // NumBanks.
+  logic [RankWidth-1:0] pool_below[NumSlots];
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      pool_below[s] = (s == 0) ? '0 : RankWidth'(pool[s-1]);
+    end
+    for (int unsigned step = 1; step < NumSlots; step = step * 2) begin
+      for (int s = int'(NumSlots) - 1; s >= int'(step); s--) begin
+        logic [RankWidth:0] sum;
+        sum           = (RankWidth + 1)'(pool_below[s]) + (RankWidth + 1)'(pool_below[s-int'(step)]);
+        pool_below[s] = sum > (RankWidth + 1)'(NumBanks) ? RankWidth'(NumBanks) : RankWidth'(sum);
       end
-      if (candidate_valid[c]) begin
-        remaining[candidate_idx[c]] = 1'b0;
+    end
+
+    for (int unsigned c = 0; c < NumBanks; c++) begin
+      candidate_valid[c] = 1'b0;
+      candidate_idx[c]   = '0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (pool[s] && pool_below[s] == RankWidth'(c)) begin
+          candidate_valid[c] = 1'b1;
+          candidate_idx[c]   = candidate_idx[c] | slot_idx_t'(s);
+        end
       end
     end
   end

@@ -16,6 +16,7 @@ module dh_evict_pick #(
   // ===========================================================================
   logic [Width-1:0] after_last;
   logic [Width-1:0] candidates;
+  logic [Width-1:0] below;
   logic [Width-1:0] lowest;
 
   always_comb begin
@@ -26,8 +27,15 @@ module dh_evict_pick #(
 
   assign candidates = ((request & after_last) != '0) ? (request & after_last) : request;
 
-  // Lowest set bit, isolated by a prefix-tree add
-  assign lowest = candidates & (~candidates + 1'b1);
+  // Lowest set bit, found with a prefix OR of log2(Width) levels
+  always_comb begin
+    below = candidates << 1;
+    for (int unsigned step = 1; step < Width; step = step * 2) begin
+      below = below | (below << step);
+    end
+  end
+
+  assign lowest = candidates & ~below;
 
   // ===========================================================================
   // One-hot to index
