@@ -121,13 +121,12 @@ class host_agent;
   longint            snoops_sent;
   longint            data_window[$];
   longint            credits_in[3];
-  int                dev_credits[3];
   int                snoops_open;
   int                fwd_waiting;
   int                peak_snoops_open;
   int                peak_fwd_waiting;
   longint            snoops_closed;
-  longint            starved_full_cycles;
+  longint            data_full_cycles;
   longint            bursts_sent;
 
   function new(virtual tb_host_if vif, tb_cfg cfg, dh_ref_model model);
@@ -223,10 +222,7 @@ class host_agent;
     snoops_open   = 0;
     fwd_waiting   = 0;
     snoops_closed = 0;
-    for (int c = 0; c < 3; c++) begin
-      credits_in[c]  = 0;
-      dev_credits[c] = 0;
-    end
+    for (int c = 0; c < 3; c++) credits_in[c] = 0;
     vif.d2h_req_credit_return  = 1'b0;
     vif.d2h_rsp_credit_return  = 1'b0;
     vif.d2h_data_credit_return = 1'b0;
@@ -298,14 +294,11 @@ class host_agent;
   // ===========================================================================
   // Snoop queue and credit accounting
   // ===========================================================================
-  // H2D credits taken from the block, and the block's D2H credit counters
+  // H2D credits taken from the block
   function void count_credits();
     if (vif.h2d_req_credit_return === 1'b1) credits_in[0]++;
     if (vif.h2d_rsp_credit_return === 1'b1) credits_in[1]++;
     if (vif.h2d_data_credit_return === 1'b1) credits_in[2]++;
-    dev_credits[0] += int'(vif.d2h_req_credit_return === 1'b1) - int'(vif.d2h_req_valid === 1'b1);
-    dev_credits[1] += int'(vif.d2h_rsp_credit_return === 1'b1) - int'(vif.d2h_rsp_valid === 1'b1);
-    dev_credits[2] += int'(vif.d2h_data_credit_return === 1'b1) - int'(vif.d2h_data_valid === 1'b1);
   endfunction
 
   // A snoop is closed once its response and any forwarded data are in
@@ -323,7 +316,7 @@ class host_agent;
   function void check_snoop_queue();
     if (snoops_open > peak_snoops_open) peak_snoops_open = snoops_open;
     if (fwd_waiting > peak_fwd_waiting) peak_fwd_waiting = fwd_waiting;
-    if (snoops_open >= int'(SnoopQueueDepth) && dev_credits[2] <= 0) starved_full_cycles++;
+    if (fwd_waiting >= int'(SnoopQueueDepth)) data_full_cycles++;
     if (check_snoop_credits && credits_in[0] > longint'(SnoopQueueDepth) + snoops_closed)
       model.error($sformatf("H2D Req credit %0d returned with only %0d snoops answered and their data sent",
                             credits_in[0], snoops_closed));

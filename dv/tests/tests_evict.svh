@@ -40,6 +40,31 @@
     return n;
   endfunction
 
+  // Mean hold of one kind at the pins, and mean gap from a free to the reuse of its cqid
+  function automatic void hold_times(tb_env env, bit evictions, longint from, longint to, output real hold,
+                                     output real reuse);
+    longint freed[cqid_t];
+    longint hold_sum = 0;
+    longint reuse_sum = 0;
+    int     holds = 0;
+    int     reuses = 0;
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (!(evictions ? r.req.opcode == D2hDirtyEvict : is_pull_write(r.req.opcode))) continue;
+      if (r.time_sent >= from && r.time_sent < to && freed.exists(r.req.cqid)) begin
+        reuse_sum += r.time_sent - freed[r.req.cqid];
+        reuses++;
+      end
+      if (r.time_done >= 0) freed[r.req.cqid] = r.time_done;
+      if (r.time_done >= from && r.time_done < to) begin
+        hold_sum += r.time_done - r.time_sent;
+        holds++;
+      end
+    end
+    hold  = holds > 0 ? real'(hold_sum) / real'(holds) : 0.0;
+    reuse = reuses > 0 ? real'(reuse_sum) / real'(reuses) : 0.0;
+  endfunction
+
   // Most requests of one kind live at the pins at once
   function automatic int peak_live(tb_env env, bit evictions);
     pin_req list[$];
@@ -74,12 +99,20 @@
     end
   endtask
 
-  task automatic check_rate(tb_env env, string what, real rate, real limit, int peak, int peak_limit);
+  task automatic check_rate(tb_env env, string what, bit evictions, longint from, longint to, real limit,
+                            int peak_limit);
+    real rate = real'(retired_in(env, evictions, from, to)) / real'(to - from);
     real low  = limit * (1.0 - RateTolerance);
     real high = limit * (1.0 + RateTolerance);
+    int  peak = peak_live(env, evictions);
+    real hold;
+    real reuse;
+    hold_times(env, evictions, from, to, hold, reuse);
     $display("%s rate: %0.3f lines per cycle", what, rate);
-    $display("%s: limit %0.2f, accepted %0.3f to %0.3f, at most %0d of %0d live at once", what, limit, low,
-             high, peak, peak_limit);
+    $display("%s: cycles %0d to %0d, limit %0.2f, accepted %0.3f to %0.3f, at most %0d of %0d live at once", what,
+             from, to, limit, low, high, peak, peak_limit);
+    $display("%s: each held %0.1f cycles from request to pull data on average", what, hold);
+    if (evictions) $display("%s: an entry is reused %0.1f cycles after its pull data on average", what, reuse);
     env.measure({what, "_rate"}, rate);
     if (peak > peak_limit)
       env.model.error($sformatf("%s: %0d requests live at once, more than the %0d the block holds", what, peak,
@@ -307,11 +340,11 @@
     env.watchdog_limit    = longint'(cycles) * 3 + 100000;
     env.wait_cycles(int'(cycles));
     env.host.burst_enable = 0;
-    $display("snoop bursts: %0d bursts, at most %0d snoops open and %0d with data waiting, %0d cycles full with D2H Data starved",
+    $display("snoop bursts: %0d bursts, at most %0d snoops open and %0d with data waiting, %0d cycles full of waiting data",
              env.host.bursts_sent, env.host.peak_snoops_open, env.host.peak_fwd_waiting,
-             env.host.starved_full_cycles);
-    env.measure("snoop_burst_full_cycles", real'(env.host.starved_full_cycles));
-    env.finish(env.host.starved_full_cycles > 0, "the snoop queue never filled while D2H Data was starved");
+             env.host.data_full_cycles);
+    env.measure("snoop_burst_full_cycles", real'(env.host.data_full_cycles));
+    env.finish(env.host.data_full_cycles > 0, "the snoop queue never filled with forwarded data waiting");
   endtask
 
   // ===========================================================================
@@ -339,8 +372,7 @@
     stream_writes(env, 1, int'(window), next);
     env.stop_traffic();
     env.wait_quiet();
-    check_rate(env, "writeback", real'(retired_in(env, 1, from, from + window)) / real'(window),
-               SpecWritebackRate, peak_live(env, 1), SpecEvictEntries);
+    check_rate(env, "writeback", 1, from, from + window, SpecWritebackRate, SpecEvictEntries);
   endtask
 
   task automatic t_pull_rate(tb_env env);
@@ -358,8 +390,7 @@
     from = env.cycle;
     stream_writes(env, 0, int'(window), next);
     env.wait_quiet();
-    check_rate(env, "pull", real'(retired_in(env, 0, from, from + window)) / real'(window), SpecPullRate,
-               peak_live(env, 0), SpecPullSlots);
+    check_rate(env, "pull", 0, from, from + window, SpecPullRate, SpecPullSlots);
   endtask
 
   // ===========================================================================
