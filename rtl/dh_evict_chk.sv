@@ -208,6 +208,7 @@ module dh_evict_chk
   logic [NumPartitions*ReserveBits-1:0] cfg_now;
   logic [NumPartitions*ReserveBits-1:0] cfg_prev_q;
   logic [NumPartitions*ReserveBits-1:0] cfg_prev2_q;
+  logic [NumPartitions*ReserveBits-1:0] cfg_prev3_q;
   logic                                 cfg_steady;
 
   always_comb begin
@@ -221,9 +222,12 @@ module dh_evict_chk
   always_ff @(posedge clk) begin
     cfg_prev_q  <= cfg_now;
     cfg_prev2_q <= cfg_prev_q;
+    cfg_prev3_q <= cfg_prev2_q;
   end
 
-  assign cfg_steady = cfg_now == cfg_prev_q && cfg_prev_q == cfg_prev2_q;
+  // The offers see a reserve write two cycles after it
+  assign cfg_steady = cfg_now == cfg_prev_q && cfg_prev_q == cfg_prev2_q &&
+                      cfg_prev2_q == cfg_prev3_q;
 
   a_evict_quota :
   assert property (@(posedge clk) disable iff (!rst_n || !check_on_q) cfg_steady && $past(

@@ -58,6 +58,46 @@ module dh_evict_offer
   endfunction
 
   // ===========================================================================
+  // Registered configuration
+  // ===========================================================================
+  // The reserves and the shared pool size load together from the partition
+  // settings, so a reserve write reaches the offers one cycle late and every
+  // offer still follows one whole configuration, as if the write had come a
+  // cycle later. A raised reserve can leave the shared pool overdrawn until
+  // entries drain, which the saturating counts handle like a lowered one.
+  count_t reserve_q   [NumPartitions];
+  count_t shared_total_q;
+  count_t reserve_sum;
+
+  always_comb begin
+    count_t reserve_tree[2*MaxPartitions];
+    for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
+      reserve_tree[i] = '0;
+    end
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      reserve_tree[MaxPartitions+p] = count_t'(part_reserve[p]);
+    end
+    for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
+      reserve_tree[i] = reserve_tree[2*i] + reserve_tree[2*i+1];
+    end
+    reserve_sum = reserve_tree[1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_total_q <= count_t'(NumSlots);
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        reserve_q[p] <= '0;
+      end
+    end else begin
+      shared_total_q <= count_t'(NumSlots) > reserve_sum ? count_t'(NumSlots) - reserve_sum : '0;
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        reserve_q[p] <= count_t'(part_reserve[p]);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Headroom before this cycle's late free and allocations
   // ===========================================================================
   // Frees come in two kinds: slots whose release is known a cycle ahead,
@@ -69,7 +109,6 @@ module dh_evict_offer
   count_t                   reserved        [NumPartitions];
   logic      [CountWidth:0] reserved_dec    [NumPartitions];
   logic                     over_pos        [NumPartitions];
-  count_t                   reserve_sum;
   count_t                   over_sum;
   count_t                   shared_total;
   count_t                   shared_free;
@@ -79,28 +118,23 @@ module dh_evict_offer
 
   // Sums over partitions as balanced trees
   always_comb begin
-    count_t reserve_tree[2*MaxPartitions];
-    count_t over_tree   [2*MaxPartitions];
+    count_t over_tree[2*MaxPartitions];
     for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
-      reserve_tree[i] = '0;
-      over_tree[i]    = '0;
+      over_tree[i] = '0;
     end
     for (int unsigned p = 0; p < NumPartitions; p++) begin
       count_t reserve;
-      reserve = count_t'(part_reserve[p]);
+      reserve = reserve_q[p];
       over_pos[p] = used_q[p] > reserve;
       reserved[p] = reserve > used_q[p] ? reserve - used_q[p] : '0;
       reserved_dec[p] = reserve >= used_q[p] ? (CountWidth + 1)'(reserve - used_q[p]) + 1'b1 : '0;
-      reserve_tree[MaxPartitions+p] = reserve;
       over_tree[MaxPartitions+p] = over_pos[p] ? used_q[p] - reserve : '0;
     end
     for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
-      reserve_tree[i] = reserve_tree[2*i] + reserve_tree[2*i+1];
       over_tree[i]    = over_tree[2*i] + over_tree[2*i+1];
     end
-    reserve_sum = reserve_tree[1];
     over_sum = over_tree[1];
-    shared_total = count_t'(NumSlots) > reserve_sum ? count_t'(NumSlots) - reserve_sum : '0;
+    shared_total = shared_total_q;
     shared_free = shared_total > over_sum ? shared_total - over_sum : '0;
     shared_free_dec = shared_total >= over_sum ? (CountWidth + 1)'(shared_total - over_sum) + 1'b1 : '0;
   end

@@ -197,6 +197,7 @@ module tb_evict;
   bit          host_hold;
   bit          force_dirty;
   part_cfg_t   cfg_seen          [       NumParts];
+  part_cfg_t   cfg_early         [       NumParts];
   host_id_t    next_uqid;
   int          credits_returned;
   int          credit_pipe;
@@ -339,9 +340,13 @@ module tb_evict;
   // Quota model
   // ===========================================================================
   // A partition may use its reserved entries, then entries of the unreserved
-  // remainder while any remain. Offers registered at a rising edge use the
-  // configuration seen at that edge.
-  always @(posedge clk) cfg_seen <= csr_evict_part_cfg;
+  // remainder while any remain. The reserves are registered before the
+  // offers, so offers registered at a rising edge use the configuration seen
+  // one edge earlier.
+  always @(posedge clk) begin
+    cfg_seen  <= cfg_early;
+    cfg_early <= csr_evict_part_cfg;
+  end
 
   // A cancelled slot stays taken until both the cancel and its line have
   // registered, and is counted free by the offers one cycle after that.
