@@ -7,6 +7,7 @@ module dh_evict_offer
   parameter  int unsigned NumSlots      = NumEvictEntries,
   parameter  int unsigned NumPartitions = DefaultPartitions,
   parameter  int unsigned ReserveWidth  = 5,
+  parameter  int unsigned NumEarlyFrees = 1,
   localparam int unsigned IdxWidth      = $clog2(NumSlots)
 ) (
   input logic clk,
@@ -19,6 +20,10 @@ module dh_evict_offer
   input logic      [    IdxWidth-1:0] slot_free_idx,
   input part_idx_t                    slot_part      [     NumSlots],
   input logic      [ReserveWidth-1:0] part_reserve   [NumPartitions],
+
+  // slots that turn early-free next cycle
+  input logic      early_free_valid[NumEarlyFrees],
+  input part_idx_t early_free_part [NumEarlyFrees],
 
   // allocations decided at T2 this cycle
   input logic      alloc_valid[NumBanks],
@@ -40,7 +45,6 @@ module dh_evict_offer
   // ===========================================================================
   localparam int unsigned CountWidth = IdxWidth + 2;
   localparam int unsigned RankWidth = BankWidth + 1;
-  localparam int unsigned TreeSize = 1 << $clog2(NumSlots);
   localparam int unsigned SatWidth = BankWidth + 2;
   localparam int unsigned SatLimit = 2 * NumBanks;
 
@@ -54,18 +58,57 @@ module dh_evict_offer
   endfunction
 
   // ===========================================================================
+  // Registered configuration
+  // ===========================================================================
+  // The reserves and the shared pool size load together from the partition
+  // settings, so a reserve write reaches the offers one cycle late and every
+  // offer still follows one whole configuration, as if the write had come a
+  // cycle later. A raised reserve can leave the shared pool overdrawn until
+  // entries drain, which the saturating counts handle like a lowered one.
+  count_t reserve_q   [NumPartitions];
+  count_t shared_total_q;
+  count_t reserve_sum;
+
+  always_comb begin
+    count_t reserve_tree[2*MaxPartitions];
+    for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
+      reserve_tree[i] = '0;
+    end
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      reserve_tree[MaxPartitions+p] = count_t'(part_reserve[p]);
+    end
+    for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
+      reserve_tree[i] = reserve_tree[2*i] + reserve_tree[2*i+1];
+    end
+    reserve_sum = reserve_tree[1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_total_q <= count_t'(NumSlots);
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        reserve_q[p] <= '0;
+      end
+    end else begin
+      shared_total_q <= count_t'(NumSlots) > reserve_sum ? count_t'(NumSlots) - reserve_sum : '0;
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        reserve_q[p] <= count_t'(part_reserve[p]);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Headroom before this cycle's late free and allocations
   // ===========================================================================
-  // Frees come in two kinds: slots whose release is known from registered
-  // state, and at most one slot released late in the cycle (a data grant or
-  // a table release). All wide counting uses the early kind only; the late
-  // free then picks between two precomputed values of its partition.
+  // Frees come in two kinds: slots whose release is known a cycle ahead,
+  // which leave the counts one cycle early, and at most one slot released
+  // late in the cycle (a data grant or a table release). The late free picks
+  // between two precomputed values of its partition.
   slot_vec_t                busy_base;
-  count_t                   used            [NumPartitions];
+  count_t                   used_q          [NumPartitions];
   count_t                   reserved        [NumPartitions];
   logic      [CountWidth:0] reserved_dec    [NumPartitions];
   logic                     over_pos        [NumPartitions];
-  count_t                   reserve_sum;
   count_t                   over_sum;
   count_t                   shared_total;
   count_t                   shared_free;
@@ -73,47 +116,25 @@ module dh_evict_offer
 
   assign busy_base = slot_busy & ~slot_free_early;
 
-  // Balanced count per partition
-  always_comb begin
-    for (int unsigned p = 0; p < NumPartitions; p++) begin
-      count_t tree[2*TreeSize];
-      for (int unsigned i = 0; i < 2 * TreeSize; i++) begin
-        tree[i] = '0;
-      end
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        tree[TreeSize+s] = count_t'(busy_base[s] && slot_part[s] == part_idx_t'(p));
-      end
-      for (int unsigned i = TreeSize - 1; i >= 1; i--) begin
-        tree[i] = tree[2*i] + tree[2*i+1];
-      end
-      used[p] = tree[1];
-    end
-  end
-
   // Sums over partitions as balanced trees
   always_comb begin
-    count_t reserve_tree[2*MaxPartitions];
-    count_t over_tree   [2*MaxPartitions];
+    count_t over_tree[2*MaxPartitions];
     for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
-      reserve_tree[i] = '0;
-      over_tree[i]    = '0;
+      over_tree[i] = '0;
     end
     for (int unsigned p = 0; p < NumPartitions; p++) begin
       count_t reserve;
-      reserve = count_t'(part_reserve[p]);
-      over_pos[p] = used[p] > reserve;
-      reserved[p] = reserve > used[p] ? reserve - used[p] : '0;
-      reserved_dec[p] = reserve >= used[p] ? (CountWidth + 1)'(reserve - used[p]) + 1'b1 : '0;
-      reserve_tree[MaxPartitions+p] = reserve;
-      over_tree[MaxPartitions+p] = over_pos[p] ? used[p] - reserve : '0;
+      reserve = reserve_q[p];
+      over_pos[p] = used_q[p] > reserve;
+      reserved[p] = reserve > used_q[p] ? reserve - used_q[p] : '0;
+      reserved_dec[p] = reserve >= used_q[p] ? (CountWidth + 1)'(reserve - used_q[p]) + 1'b1 : '0;
+      over_tree[MaxPartitions+p] = over_pos[p] ? used_q[p] - reserve : '0;
     end
     for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
-      reserve_tree[i] = reserve_tree[2*i] + reserve_tree[2*i+1];
       over_tree[i]    = over_tree[2*i] + over_tree[2*i+1];
     end
-    reserve_sum = reserve_tree[1];
     over_sum = over_tree[1];
-    shared_total = count_t'(NumSlots) > reserve_sum ? count_t'(NumSlots) - reserve_sum : '0;
+    shared_total = shared_total_q;
     shared_free = shared_total > over_sum ? shared_total - over_sum : '0;
     shared_free_dec = shared_total >= over_sum ? (CountWidth + 1)'(shared_total - over_sum) + 1'b1 : '0;
   end
@@ -177,6 +198,34 @@ module dh_evict_offer
   end
 
   // ===========================================================================
+  // Occupancy update
+  // ===========================================================================
+  count_t used_next[NumPartitions];
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      count_t early_count;
+      early_count = '0;
+      for (int unsigned k = 0; k < NumEarlyFrees; k++) begin
+        early_count += count_t'(early_free_valid[k] && early_free_part[k] == part_idx_t'(p));
+      end
+      used_next[p] = used_q[p] + count_t'(alloc_count[p]) - count_t'(free_part[p]) - early_count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        used_q[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        used_q[p] <= used_next[p];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Bank ranks
   // ===========================================================================
   // Banks with an op reaching T2 next cycle are ranked from a rotating start.
@@ -217,7 +266,6 @@ module dh_evict_offer
   slot_vec_t                     late_free;
 
   always_comb begin
-    slot_vec_t remaining;
     late_free = '0;
     if (slot_free_valid) begin
       late_free[slot_free_idx] = 1'b1;
@@ -228,18 +276,34 @@ module dh_evict_offer
         offered_vec[offer_idx_q[b]] = 1'b1;
       end
     end
-    pool      = (~slot_busy | slot_free_early | late_free) & ~offered_vec;
-    remaining = pool;
-    for (int unsigned c = 0; c < NumBanks; c++) begin
-      candidate_valid[c] = remaining != '0;
-      candidate_idx[c]   = '0;
-      for (int s = int'(NumSlots) - 1; s >= 0; s--) begin
-        if (remaining[s]) begin
-          candidate_idx[c] = slot_idx_t'(s);
-        end
+    pool = (~slot_busy | slot_free_early | late_free) & ~offered_vec;
+  end
+
+  // Candidate c is the pool slot with exactly c pool slots below it. The
+  // counts below are prefix sums in log2(NumSlots) levels, clipped at
+  // NumBanks.
+  logic [RankWidth-1:0] pool_below[NumSlots];
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      pool_below[s] = (s == 0) ? '0 : RankWidth'(pool[s-1]);
+    end
+    for (int unsigned step = 1; step < NumSlots; step = step * 2) begin
+      for (int s = int'(NumSlots) - 1; s >= int'(step); s--) begin
+        logic [RankWidth:0] sum;
+        sum           = (RankWidth + 1)'(pool_below[s]) + (RankWidth + 1)'(pool_below[s-int'(step)]);
+        pool_below[s] = sum > (RankWidth + 1)'(NumBanks) ? RankWidth'(NumBanks) : RankWidth'(sum);
       end
-      if (candidate_valid[c]) begin
-        remaining[candidate_idx[c]] = 1'b0;
+    end
+
+    for (int unsigned c = 0; c < NumBanks; c++) begin
+      candidate_valid[c] = 1'b0;
+      candidate_idx[c]   = '0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (pool[s] && pool_below[s] == RankWidth'(c)) begin
+          candidate_valid[c] = 1'b1;
+          candidate_idx[c]   = candidate_idx[c] | slot_idx_t'(s);
+        end
       end
     end
   end
