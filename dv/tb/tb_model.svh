@@ -28,6 +28,8 @@ class write_rec;
   longint     start;
 endclass
 
+typedef class pin_req;
+
 // In-flight engine access to one line
 class eng_access;
   int     port;
@@ -36,6 +38,8 @@ class eng_access;
   bit     alloc;
   bit     full;
   longint t_begin;
+  pin_req group;
+  int     group_reqs;
 endclass
 
 // Device view of one line at the pins
@@ -78,6 +82,8 @@ class pin_req;
   longint   time_done;
   mask_t    pull_byte_en;
   bit       pull_stale;
+  bit [MaxPorts-1:0] member_ports;
+  bit       served;
 endclass
 
 // Snoop at the pins
@@ -127,6 +133,13 @@ class dh_ref_model;
 
   // set by a test while a flush holds partitions in no-allocate mode
   bit        noalloc_window;
+
+  // merge groups: accesses of other ports that meet a live tracker request
+  pin_req    live_req[line_addr_t];
+  int        line_reqs[line_addr_t];
+  longint    line_taken[line_addr_t];
+  int        merges;
+  bit        strict_merge;
 
   function new(tb_cfg cfg);
     this.cfg  = cfg;
@@ -332,6 +345,8 @@ class dh_ref_model;
     inflight.delete();
     dev.delete();
     reqs.delete();
+    live_req.delete();
+    line_taken.delete();
     pulls.delete();
     snoops.delete();
   endfunction
@@ -349,6 +364,7 @@ class dh_ref_model;
     a.full      = full;
     a.t_begin   = now;
     inflight[line].push_back(a);
+    if (live_req.exists(line)) join_group(line, a);
     return a;
   endfunction
 
@@ -361,6 +377,11 @@ class dh_ref_model;
       end
     end
     if (inflight[line].size() == 0) inflight.delete(line);
+    // the first access a group serves stands for its request, every later one merged
+    if (performed && a.group != null && line_reqs[line] == a.group_reqs) begin
+      if (a.group.served) merges++;
+      else a.group.served = 1;
+    end
     // a write completed on an owned line makes it dirty
     if (performed && (a.is_write || a.is_atomic)) begin
       dev_line d = get_dev(line);
@@ -388,6 +409,58 @@ class dh_ref_model;
 
   function bit writes_pending(line_addr_t line);
     return has_access(line, 1, 1, -1) || has_access(line, 2, 1, -1) || has_access(line, 2, 0, -1);
+  endfunction
+
+  // ===========================================================================
+  // Merge groups
+  // ===========================================================================
+  // Reads join any read or ownership request, writes and atomics only RdOwn
+  // and RdOwnNoData. A port holds its second access to a line, so only the
+  // first access of each port joins.
+  function bit joins(d2h_req_opcode_e opcode, eng_access a);
+    if (opcode inside {D2hRdOwn, D2hRdOwnNoData}) return 1;
+    if (opcode inside {D2hRdShared, D2hRdAny}) return !a.is_write && !a.is_atomic;
+    return 0;
+  endfunction
+
+  function void join_group(line_addr_t line, eng_access a);
+    pin_req g = live_req[line];
+    if (a.group != null || a.port < 0 || a.port >= MaxPorts) return;
+    if (!joins(g.req.opcode, a) || g.member_ports[a.port]) return;
+    a.group      = g;
+    a.group_reqs = line_reqs[line];
+    g.member_ports[a.port] = 1'b1;
+  endfunction
+
+  // A group whose GO let it cache the line serves every member, so a new
+  // request of a member's kind while it is open is a second request for the
+  // group. A snoop or an eviction of the line since the GO, or a snoop still
+  // unanswered, sends members back legally.
+  function void check_group_served(d2h_req_t req, string what);
+    bit read_kind = req.opcode inside {D2hRdShared, D2hRdAny, D2hRdCurr};
+    bit write_kind = req.opcode inside {D2hRdOwn, D2hRdOwnNoData, D2hItoMWr, D2hWrCur, D2hWrInv};
+    if (!strict_merge || !inflight.exists(req.addr) || snoop_pending(req.addr)) return;
+    foreach (inflight[req.addr][i]) begin
+      eng_access a = inflight[req.addr][i];
+      pin_req    g = a.group;
+      bit        cached;
+      if (g == null || a.group_reqs != line_reqs[req.addr] || !g.go_seen) continue;
+      if (a.is_write || a.is_atomic) cached = write_kind && g.go_state inside {GoE, GoM};
+      else cached = read_kind && g.go_state inside {GoS, GoE, GoM};
+      if (!cached) continue;
+      if (line_taken.exists(req.addr) && line_taken[req.addr] >= g.time_go) continue;
+      error($sformatf("%s: second request for a merged group; port %0d joined the %s at %0d (GO-%s)", what,
+                      a.port, g.req.opcode.name(), g.time_sent, g.go_state.name()));
+      return;
+    end
+  endfunction
+
+  function void open_group(pin_req r);
+    line_addr_t line = r.req.addr;
+    if (line_reqs.exists(line)) line_reqs[line]++;
+    else line_reqs[line] = 1;
+    live_req[line] = r;
+    if (inflight.exists(line)) foreach (inflight[line][i]) join_group(line, inflight[line][i]);
   endfunction
 
   // ===========================================================================
@@ -443,6 +516,7 @@ class dh_ref_model;
       end
       d.ev_live  = 1;
       d.ev_go    = 0;
+      line_taken[req.addr] = now;
       if (after_snoop) d.ev_state = d.snooped_final;
       d.ev_fwd   = after_snoop && d.snooped_fwd;
       d.ev_inv   = after_snoop && d.snooped_inv;
@@ -526,7 +600,11 @@ class dh_ref_model;
       end
       default: error({what, ": unknown opcode"});
     endcase
-    if (req.opcode != D2hCacheFlushed) d.req_live++;
+    if (req.opcode != D2hCacheFlushed) begin
+      d.req_live++;
+      check_group_served(req, what);
+      open_group(r);
+    end
     reqs[req.cqid] = r;
   endfunction
 
@@ -561,6 +639,7 @@ class dh_ref_model;
     if (r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) d.ev_live = 0;
     else if (r.req.opcode != D2hCacheFlushed && d.req_live > 0) d.req_live--;
     if (r.pull_seen && pulls.exists(r.pull_uqid)) pulls.delete(r.pull_uqid);
+    if (live_req.exists(r.req.addr) && live_req[r.req.addr] == r) live_req.delete(r.req.addr);
     reqs.delete(r.req.cqid);
   endfunction
 
@@ -673,6 +752,7 @@ class dh_ref_model;
     if (s.rsp_seen) error({what, ": second response"});
     s.rsp_seen = 1;
     s.rsp      = rsp;
+    line_taken[s.req.addr] = now;
 
     // Judge the prior state by the line as it was when the snoop was sent. It
     // may sit in the eviction buffer, or move there while the snoop is in flight.

@@ -237,7 +237,12 @@ package dh_tb_tests_pkg;
     cpu_traffic(env, base, 1);
     env.watchdog_limit = longint'(cycles) * 3 + 100000;
     env.wait_cycles(int'(cycles));
-    env.finish();
+
+    // requests of other ports served by one live tracker request
+    env.stop_traffic();
+    env.wait_quiet();
+    $display("%s: %0d merges", env.test_name, env.model.merges);
+    env.finish(env.model.merges > 0, "no request was served by another port's tracker");
   endtask
 
   task automatic t_hit_latency(tb_env env);
