@@ -256,6 +256,7 @@ package tb_port_pkg;
     EvRelease,
     EvEvict,
     EvFlush,
+    EvMergeWake,
     EvWake,
     EvMcpl
   } ev_kind_e;
