@@ -142,8 +142,9 @@
     env.finish();
   endtask
 
-  // Merged reads are issued by the tracker and take no partition credit, so
-  // they complete while their partition's credits are all held elsewhere
+  // Merged reads give their credit back when they merge and are served by
+  // the tracker without one, so they complete while the partition's other
+  // credits are all held by requests the host answers late
   task automatic t_merge_credit(tb_env env);
     int part = part_of(env, 1);
     if (env.cfg.num_ports < 4 || env.cfg.num_partitions < 2) begin
@@ -152,8 +153,8 @@
     end
     start_up(env);
     env.model.strict_merge = 1;
-    for (int p = 1; p < 4; p++) env.set_port_part(p, part);
-    env.set_trackers(part, 0, 4);
+    for (int p = 0; p < 4; p++) env.set_port_part(p, part);
+    env.set_trackers(part, 0, 5);
     env.cfg.lat_min = 150;
     env.cfg.lat_max = 150;
     env.host.hold_own_cycles = 700;
@@ -175,7 +176,7 @@
         merged.push_back(op);
       end
 
-      // the partition's four credits, held by RdOwn the host answers late
+      // the partition's other four credits, held by RdOwn the host answers late
       env.wait_cycles(40);
       for (int k = 0; k < 4; k++) begin
         eng_op op = env.ports[3].write_bytes(line_at(env, k, 56 + round, 1151), tb_rand::line(), 64'hf0, 1,
@@ -203,7 +204,7 @@
     end
     env.host.hold_own_cycles = 0;
     env.set_trackers(part, 0, int'(env.cfg.num_trackers));
-    for (int p = 1; p < 4; p++) env.set_port_part(p, 0);
+    for (int p = 0; p < 4; p++) env.set_port_part(p, 0);
     env.finish();
   endtask
 
@@ -262,7 +263,8 @@
   endtask
 
   // A read merged into RdOwnNoData must not see the way before the write
-  // fills it. A one-way partition makes that way hold another line's data.
+  // fills it. A one-way partition makes that way hold another line's data,
+  // and its readers share the partition so that they merge.
   task automatic t_merge_nodata_read(tb_env env);
     int narrow = part_of(env, 1);
     int readers = merge_ports(env, 8) - 1;
@@ -272,7 +274,7 @@
     end
     start_up(env);
     env.model.strict_merge = 1;
-    env.set_port_part(0, narrow);
+    for (int p = 0; p <= readers; p++) env.set_port_part(p, narrow);
     env.set_way_mask(narrow, 8'h01);
     for (int round = 0; round < 12; round++) begin
       int         bank = round % 4;
@@ -311,7 +313,7 @@
     end
     env.host.hold_own_cycles = 0;
     env.set_way_mask(narrow, 8'hff);
-    env.set_port_part(0, 0);
+    for (int p = 0; p <= readers; p++) env.set_port_part(p, 0);
     check_trackers_free(env, line_addr_t'(46'h63_0000));
     env.finish();
   endtask
