@@ -169,8 +169,8 @@ GO and data are recorded by index as they arrive. A tracker with a cacheable GO 
 data (GO alone for RdOwnNoData) joins the bank's fill queue. At F2 the line is written
 and its state set. What follows depends on the primary.
 
-* Read without merged requests: the pending bit is cleared, the address released, and
-  the port woken to re-present the read, which is then a hit. A snoop waiting for the release may take the
+* Read: the pending bit is cleared, the address released, and the port woken to
+  re-present the read, which is then a hit. A snoop waiting for the release may take the
   line first, in which case the read returns to its port as a new request.
 * Write or atomic: the state is set but the pending bit is kept (``fill_state_t.keep``),
   the port re-presents the op with ``replay`` and its tracker, and T2 performs it as a
@@ -186,64 +186,10 @@ A read tracker is freed only after both its GO and its data have arrived, also o
 and GO-Err. The tracker index returns to the free list, and the credit to its
 partition, when both the address and the fill-buffer entry are free.
 
-GO-I on an RdOwn or RdOwnNoData whose primary is a write does not end the write. At F2
-the pending way is invalidated, the address is kept, and the port re-presents the write
-as a replay. T2 takes a write-pull slot and allocates the same tracker again as WrInv
-with the byte mask (partial line) or ItoMWr (full line), and the write data goes to the
-pull slot as for a non-allocating write. The engine's B is OKAY once the pull and GO of
-the re-issued request are done. An atomic answered with GO-I or GO-Err, and a write
-answered with GO-Err, complete with SLVERR and change nothing.
-
-Secondary merges
-----------------
-
-A read, write or atomic that finds a live tracker at T2 joins the tracker's merge list
-when the tracker accepts it, and parks on the tracker otherwise. The merge list holds
-one bit per port, because a port keeps at most one request per line in flight. A merged
-request leaves T2 as owned by the tracker, returns its partition credit at once and
-waits in its port for a merge wake. The decision uses the same bypass as allocation. A
-tracker allocated one cycle ahead is seen through the recent-allocation register, and a
-snoop parked one cycle ahead is seen from its T3 outcome.
-
-A tracker accepts a merge under the rules in the table below. In every case the request
-must be of the tracker's partition and would itself allocate (AxCACHE allocating and a
-partition not in no-allocate mode, or an atomic), and the tracker must still wait for
-its host messages, with no snoop parked on it. Non-allocating requests and requests of
-another partition park on the release.
-
-=================== ======= ==================
-Tracker             Reads   Writes and atomics
-=================== ======= ==================
-RdShared, RdAny     merge   park on release
-RdOwn, RdOwnNoData  merge   merge
-any other           park    park
-=================== ======= ==================
-
-Merged requests are woken only after the primary has passed T2, so a read merged into
-an RdOwnNoData tracker always reads the line after the primary's write. The order is
-kept as follows.
-
-* At F2 a tracker with merged requests keeps the address and the pending bit whatever
-  its primary. A read primary is then woken through the merge wake like any merged
-  request, and its early credit is not taken.
-* When the primary passes T2, a merge wake for the merged ports is queued. The ports
-  re-present the merged requests as replays in their own turns, with no credit.
-* The pending bit is cleared by the last of the primary and the merged requests, and the
-  address is released at that T2, so every merged read has passed T2 as a hit before the
-  line can be taken as a victim or snooped.
-* A woken read takes a return slot at the wake. A port with no slot sends it back as a
-  new request and reports the back to ``dh_mshr``, so no tracker waits on an engine's R
-  channel.
-
-Merged requests go back to their ports as new requests, through a merge wake with the
-retry flag, in three cases: a snoop was parked on the tracker when the primary passed
-T2, the GO was I or Err (the primary gets its single result), or the primary write is
-re-issued after GO-I. A tracker settled by a back or a retry wake is released through
-the completion queue of the fill lane, which carries its release broadcast and credit.
-
-Merge wakes leave ``dh_mshr`` through one queue, one wake per cycle, as a broadcast
-naming the tracker and the ports. Each tracker has at most one wake queued, and every
-back of one cycle answers the same wake.
+No secondary merge is built. A second request to a line with a live tracker parks on
+it. When merging is added, the tracker must keep the address until every merged read has
+passed T2 or gone back to its port, so that no merged read finds the address released
+before it is served.
 
 Budget
 ------

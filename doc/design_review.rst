@@ -33,11 +33,9 @@ with its figure in the known issues of the README.
      - A partial write merged into an RdShared tracker needs an upgrade after GO-S and
        parks on the tracker that waits for it, so the line and its snoops hang.
      - high
-     - Writes and atomics merge only into RdOwn and RdOwnNoData trackers and park on
-       every other tracker until its release; reads merge into RdShared, RdAny, RdOwn
-       and RdOwnNoData.
-     - unit test ``pipe`` (merge mix), top-level ``merge_park_rdshared``,
-       ``false_sharing``; message model
+     - No secondary merge in this build: a second request to a live tracker's line
+       waits for its release.
+     - top-level ``false_sharing``, ``rdown_write``; message model
    * - DR-03
      - A miss moves dirty victim Y to an eviction entry while a SnpInv to Y is at T1;
        the snoop misses both the entry and the tag and answers I, losing the data. Two
@@ -139,15 +137,6 @@ with its figure in the known issues of the README.
      - medium
      - Covered by DR-05.
      - unit test ``pipe`` (DR-05 case)
-   * - DR-18
-     - A full-line write misses with RdOwnNoData and a read of another port merges. GO-E
-       installs the line without data, and if the merged read wins its turn before the
-       write it returns stale bytes with OKAY.
-     - high
-     - Merged requests are woken only after the primary has passed T2, and the pending
-       bit keeps the line from hits until then.
-     - unit test ``pipe`` (merged requests replay after the primary); top-level
-       ``merge_nodata_read``
    * - RC-1
      - With a one-way partition mask, a miss in a set picks as victim the M line that has
        an older partial write in flight, and the victim is read before the write lands.
@@ -165,12 +154,10 @@ with its figure in the known issues of the README.
    * - RC-3
      - A tracker could release its address before its merged reads are served.
      - medium
-     - The address and pending bit stay with the tracker until the primary and every
-       merged request have passed T2 or gone back to the port; the last one clears the
-       pending bit, and a read without a return slot goes back at its wake.
-     - unit tests ``pipe`` (pending bit kept until the last merged request), ``port``
-       (merge wakes, reads sent back without a slot), ``mshr`` (release checks);
-       top-level ``merge_reads``, ``merge_go_i``, ``merge_go_err``
+     - No secondary merge in this build, so a second request waits for the release. When
+       merging is added, the tracker keeps the address until every merged read has
+       passed T2 or gone back to its port.
+     - not built yet
    * - RC-4
      - The RAM port is scheduled at pick, but the way group of a hit or victim is known
        only at T2.

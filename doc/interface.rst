@@ -360,10 +360,7 @@ RdOwn, RdOwnNoData               E, M              line installed, the write or 
                                                    performed, line M
 RdShared, RdAny                  I                 data returned once, OKAY, not cached
 RdShared, RdAny                  Err               all-ones data with SLVERR, not cached
-RdOwn, RdOwnNoData (write)       I                 S copy dropped; the write is sent again
-                                                   on the same tracker as WrInv with its
-                                                   byte mask, or ItoMWr for a full line;
-                                                   B OKAY after that pull and GO
+RdOwn, RdOwnNoData (write)       I                 SLVERR, nothing written, S copy dropped
 RdOwn, RdOwnNoData (write)       Err               SLVERR, nothing written, S copy dropped
 RdOwn (atomic)                   I, Err            SLVERR, no update, S copy dropped
 ItoMWr, WrCur, WrInv             GO_WritePull, or  data sent on the pull; B OKAY after GO
@@ -382,10 +379,8 @@ CleanEvict, DirtyEvict           Err               no data sent, entry freed; a 
 CLFlush, CacheFlushed            I or Err          flush command ends
 ================================ ================= =========================================
 
-A write re-issued after GO-I is not cached, and its second GO is a normal GO for a
-WrInv or ItoMWr. On GO-I or GO-Err the primary gets its single result and requests
-merged into the tracker go back to their ports as new requests (section "Secondary
-merges"). A GO state that the request does not allow is a host protocol error (section 5.7). A read tracker with a
+A GO-I on RdOwn carrying a write is answered SLVERR in this build. A GO state that the
+request does not allow is a host protocol error (section 5.7). A read tracker with a
 disallowed GO state completes as if it had GO-I, so RdShared with GO-E returns its data
 once and does not cache it. A read that finds no return slot when non-cacheable data
 arrives has the data discarded, its tracker freed, and goes back to its port as a new
@@ -394,42 +389,6 @@ request, which sends a new D2H request.
 After the fill of a cacheable read the read is re-presented and served as a hit. A snoop
 that was waiting for the same line is served first, so the re-presented read can find
 the line gone. It is then a new request and sends a new D2H request.
-
-Secondary merges
-----------------
-
-A request to a line whose tracker still waits for the host is merged into that tracker
-instead of sending a second D2H request, when the table below allows it. The merged
-request must be of the tracker's partition and must be one that would allocate (an
-allocating read or write of a partition not in no-allocate mode, or an atomic). Other
-requests, non-allocating ones and those of another partition included, wait for the
-tracker's release and then start again. A tracker takes no merges once its GO and data
-are complete or a snoop waits on it, and holds at most one request per port. A request
-needs a partition tracker credit to enter the pipeline even when it then merges, and the
-credit is returned as soon as it merges, so a partition with no credit left merges
-nothing until one of its trackers is freed.
-
-=================== ========================= =========================
-Tracker request     Reads                     Writes and atomics
-=================== ========================= =========================
-RdShared, RdAny     merged                    wait for the release
-RdOwn, RdOwnNoData  merged                    merged
-any other           wait for the release      wait for the release
-=================== ========================= =========================
-
-After the fill the primary request is served first and the merged requests after it,
-each in its port's turn. A read merged into an RdOwnNoData or RdOwn tracker therefore
-returns the line with the primary's write. The tracker keeps the line until every
-merged request has been served or has gone back to its port, so one D2H request serves
-the whole group. Merged requests go back to their ports as new requests, each sending
-its own D2H request later, when:
-
-* the GO is I or Err (the primary gets its one result, OKAY data or all ones with
-  SLVERR, and nothing is cached),
-* a snoop was waiting on the tracker when the primary was served, in which case only the
-  primary is performed before the snoop is answered,
-* the primary write is sent again after GO-I, or
-* a merged read finds no free return slot in its port.
 
 Snoop outcomes
 --------------
@@ -654,7 +613,7 @@ Case                               Engine response                   Record
 ================================== ================================= =======================
 GO-Err on a read                   R all ones, SLVERR                none
 GO-Err on RdOwn write or atomic    SLVERR, nothing written           none
-GO-I on RdOwn atomic               SLVERR, no update                 none
+GO-I on RdOwn write or atomic      SLVERR, nothing written           none
 GO-Err on a non-allocating write   B SLVERR                          none
 GO-Err on DirtyEvict               none (no engine waits)            DROP_COUNT, IRQ bit 4
 Uncorrectable ECC on a read        R SLVERR with the stored data     ECC_UE_COUNT, first
@@ -702,10 +661,8 @@ an engine access and a snoop on one line             order free, except that a s
 GO and snoop to one line in one cycle                GO first
 a miss to a line in the eviction buffer              waits until the entry is released (after its GO and
                                                      pull), then sends a new request
-a request to a line with a live tracker              merged into the tracker or waits for its release
-                                                     (section "Secondary merges")
-a read merged into an RdOwnNoData tracker            returns the line with the primary's full-line
-                                                     write, never the data before it
+a request to a line with a live tracker              waits for the tracker's release; no secondary merge
+                                                     in this build
 a snoop to a line with a tracker holding a           waits for the release (fill and primary write done)
 cacheable GO
 a snoop to a line in the eviction buffer before its  answered from the entry; later pull data stale
@@ -743,7 +700,9 @@ Snoop answer                                   within 40 cycles of H2D Req, or o
                                                and pending write, with D2H credits available
 Write-back throughput, host at 144 cycles      0.11 lines per cycle (16 eviction entries)
 Write-pull throughput, host at 144 cycles      0.22 lines per cycle (32 pull slots)
-Requests merged into one tracker               at most one per port
+Secondary merge                                not in this build; a second request to a line with
+                                               a live tracker waits for its release
+GO-I on RdOwn carrying a write                 SLVERR in this build
 Poison                                         none; a line with an uncorrectable error is sent
                                                with its stored data
 ============================================== =====================================================

@@ -26,11 +26,6 @@ module dh_mshr
     input  trk_data_t      h2drx_mshr_data,
     input  line_data_t     h2drx_mshr_data_line,
     output trk_status_t    mshr_h2drx_status     [NumTrackers],
-    // merges
-    input  trk_merge_t     tag_mshr_merge_t2     [   NumBanks],
-    output trk_member_t    mshr_tag_member_t2    [   NumBanks],
-    output merge_wake_t    mshr_port_merge_wake,
-    input  merge_back_t    port_mshr_back        [   NumPorts],
     // host requests
     output logic           mshr_d2h_req_valid    [   NumBanks],
     output d2h_req_t       mshr_d2h_req          [   NumBanks],
@@ -83,19 +78,11 @@ module dh_mshr
   trk_free_t                        table_replay_free[   NumBanks];
   logic           [NumTrackers-1:0] trk_live;
   trk_f2_result_t                   fill_table_f2;
-  logic           [NumTrackers-1:0] table_merge_open;
-  logic           [NumTrackers-1:0] table_replay;
-  logic           [NumTrackers-1:0] table_woken;
-  logic           [NumTrackers-1:0] table_snoop;
-  logic           [   NumPorts-1:0] table_merged     [NumTrackers];
-  logic           [NumTrackers-1:0] table_has_merged;
-  trk_settle_t                      table_settle     [          2];
   trk_free_t                        fill_free_f2;
   credit_return_t                   fill_credit_s0;
 
   dh_mshr_table #(
-      .NumTrackers(NumTrackers),
-      .NumPorts   (NumPorts)
+      .NumTrackers(NumTrackers)
   ) u_table (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -105,8 +92,6 @@ module dh_mshr
       .evict_mshr_pull_done  (evict_mshr_pull_done),
       .tag_outcome_t3        (tag_outcome_t3),
       .fill_table_f2         (fill_table_f2),
-      .tag_mshr_merge_t2     (tag_mshr_merge_t2),
-      .port_mshr_back        (port_mshr_back),
       .table_entry           (table_entry),
       .table_addr_live       (table_addr_live),
       .table_go_seen         (table_go_seen),
@@ -115,15 +100,7 @@ module dh_mshr
       .table_replay_free     (table_replay_free),
       .mshr_h2drx_status     (mshr_h2drx_status),
       .mshr_csr_trk_live     (trk_live),
-      .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
-      .table_merge_open      (table_merge_open),
-      .table_replay          (table_replay),
-      .table_woken           (table_woken),
-      .table_snoop           (table_snoop),
-      .table_merged          (table_merged),
-      .table_has_merged      (table_has_merged),
-      .table_settle          (table_settle),
-      .mshr_port_merge_wake  (mshr_port_merge_wake)
+      .mshr_evict_pull_cancel(mshr_evict_pull_cancel)
   );
 
   always_comb begin
@@ -137,21 +114,16 @@ module dh_mshr
   // ===========================================================================
   line_addr_t table_addr[NumTrackers];
   trk_kind_e  table_kind[NumTrackers];
-  port_idx_t  table_port[NumTrackers];
-  part_idx_t  table_part[NumTrackers];
 
   always_comb begin
     for (int unsigned t = 0; t < NumTrackers; t++) begin
       table_addr[t] = table_entry[t].addr;
       table_kind[t] = table_entry[t].kind;
-      table_port[t] = table_entry[t].port;
-      table_part[t] = table_entry[t].part;
     end
   end
 
   dh_mshr_cam #(
-      .NumTrackers(NumTrackers),
-      .NumPorts   (NumPorts)
+      .NumTrackers(NumTrackers)
   ) u_cam (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -163,16 +135,7 @@ module dh_mshr
       .table_go_seen     (table_go_seen),
       .table_go_state    (table_go_state),
       .h2drx_mshr_go     (h2drx_mshr_go),
-      .table_port        (table_port),
-      .table_part        (table_part),
-      .table_merge_open  (table_merge_open),
-      .table_replay      (table_replay),
-      .table_woken       (table_woken),
-      .table_snoop       (table_snoop),
-      .table_merged      (table_merged),
-      .tag_outcome_t3    (tag_outcome_t3),
-      .mshr_tag_lookup_t2(mshr_tag_lookup_t2),
-      .mshr_tag_member_t2(mshr_tag_member_t2)
+      .mshr_tag_lookup_t2(mshr_tag_lookup_t2)
   );
 
   // ===========================================================================
@@ -185,9 +148,7 @@ module dh_mshr
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      // A re-issue keeps its own tracker and leaves the offer in place
-      offer_taken[b] = tag_mshr_alloc_t2[b].valid && mshr_tag_offer[b].valid &&
-                       tag_mshr_alloc_t2[b].trk == mshr_tag_offer[b].trk;
+      offer_taken[b] = tag_mshr_alloc_t2[b].valid;
       op_credit_i[b] = arb_tag_op_i[b].valid && arb_tag_op_i[b].credit;
       free_valid[b]  = table_replay_free[b].valid;
       free_trk[b]    = table_replay_free[b].trk;
@@ -264,8 +225,6 @@ module dh_mshr
       .clk                   (clk),
       .rst_n                 (rst_n),
       .table_done            (table_done),
-      .table_settle          (table_settle),
-      .table_has_merged      (table_has_merged),
       .mshr_arb_fill_req     (mshr_arb_fill_req),
       .mshr_arb_fill_group   (mshr_arb_fill_group),
       .arb_mshr_fill_grant   (arb_mshr_fill_grant),

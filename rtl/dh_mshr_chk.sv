@@ -41,13 +41,7 @@ module dh_mshr_chk
     input trk_idx_t                           early_trk,
     input logic                               free_f2_valid,
     input trk_idx_t                           free_f2_trk,
-    input logic                               free_f2_credit,
-    input trk_merge_t                         tag_mshr_merge_t2  [   NumBanks],
-    input merge_back_t                        port_mshr_back     [   NumPorts],
-    input logic           [  NumTrackers-1:0] table_has_merged,
-    input logic           [  NumTrackers-1:0] hold,
-    input logic           [NumBanks+1:0]      wake_push,
-    input trk_idx_t                           wake_push_trk      [ NumBanks+2]
+    input logic                               free_f2_credit
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -95,32 +89,11 @@ module dh_mshr_chk
                      mshr_tag_offer[b].valid |-> !trk_live[mshr_tag_offer[b].trk[RowWidth-1:0]])
     else $error("dh_mshr: live tracker offered");
 
-    logic reissue;
-
-    assign reissue = trk_live[tag_mshr_alloc_t2[b].trk[RowWidth-1:0]] &&
-                     table_addr_live[tag_mshr_alloc_t2[b].trk[RowWidth-1:0]] &&
-                     table_addr[tag_mshr_alloc_t2[b].trk[RowWidth-1:0]] ==
-                     tag_mshr_alloc_t2[b].addr;
-
     a_alloc_offered :
     assert property (@(posedge clk) disable iff (!check_q)
-                     tag_mshr_alloc_t2[b].valid && !reissue |->
+                     tag_mshr_alloc_t2[b].valid |->
                      mshr_tag_offer[b].valid && tag_mshr_alloc_t2[b].trk == mshr_tag_offer[b].trk)
     else $error("dh_mshr: allocation of a tracker that was not offered");
-
-    a_reissue_write :
-    assert property (@(posedge clk) disable iff (!check_q)
-                     tag_mshr_alloc_t2[b].valid && reissue |->
-                     tag_mshr_alloc_t2[b].kind inside {TrkWrInv, TrkItoMWr} &&
-                     tag_mshr_alloc_t2[b].pull_valid)
-    else $error("dh_mshr: re-issue of a live tracker as anything but a pulled write");
-
-    a_merge_live :
-    assert property (@(posedge clk) disable iff (!check_q)
-                     tag_mshr_merge_t2[b].valid |->
-                     table_addr_live[tag_mshr_merge_t2[b].trk[RowWidth-1:0]] &&
-                     int'(tag_mshr_merge_t2[b].port) < int'(NumPorts))
-    else $error("dh_mshr: merge into a tracker without an address");
 
     a_alloc_bank :
     assert property (@(posedge clk) disable iff (!check_q)
@@ -130,8 +103,8 @@ module dh_mshr_chk
 
     a_alloc_unique :
     assert property (@(posedge clk) disable iff (!check_q)
-                     tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].kind != TrkCacheFlush &&
-                     !reissue |-> !addr_taken)
+                     tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].kind != TrkCacheFlush |->
+                     !addr_taken)
     else $error("dh_mshr: second tracker for a line");
 
     a_lookup_live :
@@ -236,30 +209,6 @@ module dh_mshr_chk
   else $error("dh_mshr: wake to a missing port");
 
   // ===========================================================================
-  // Merge lists
-  // ===========================================================================
-  a_free_settled :
-  assert property (@(posedge clk) disable iff (!check_q)
-                   free_f2_valid |-> !table_has_merged[free_f2_trk[RowWidth-1:0]] &&
-                   !hold[free_f2_trk[RowWidth-1:0]])
-  else $error("dh_mshr: tracker freed with merged requests or a wake queued");
-
-  for (genvar k = 0; k < NumBanks + 2; k++) begin : g_wake_push
-    a_wake_once :
-    assert property (@(posedge clk) disable iff (!check_q)
-                     wake_push[k] |-> !hold[wake_push_trk[k][RowWidth-1:0]])
-    else $error("dh_mshr: second merge wake queued for one tracker");
-  end
-
-  for (genvar p = 1; p < NumPorts; p++) begin : g_back
-    a_back_one_tracker :
-    assert property (@(posedge clk) disable iff (!check_q)
-                     port_mshr_back[p].valid && port_mshr_back[0].valid |->
-                     port_mshr_back[p].trk == port_mshr_back[0].trk)
-    else $error("dh_mshr: backs of one cycle name two trackers");
-  end
-
-  // ===========================================================================
   // Early credits
   // ===========================================================================
   logic     [2:0] early_pipe_q;
@@ -334,11 +283,5 @@ bind dh_mshr dh_mshr_chk #(
     .early_trk          (u_fill.s0.trk),
     .free_f2_valid      (fill_free_f2.valid),
     .free_f2_trk        (fill_free_f2.trk),
-    .free_f2_credit     (fill_free_f2.credit),
-    .tag_mshr_merge_t2  (tag_mshr_merge_t2),
-    .port_mshr_back     (port_mshr_back),
-    .table_has_merged   (table_has_merged),
-    .hold               (u_table.hold_q),
-    .wake_push          (u_table.wake_push),
-    .wake_push_trk      (u_table.wake_push_trk)
+    .free_f2_credit     (fill_free_f2.credit)
 );

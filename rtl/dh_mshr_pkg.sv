@@ -51,33 +51,13 @@ package dh_mshr_pkg;
     part_idx_t  part;
   } trk_free_t;
 
-  // Fill lane verdict on a tracker at F2. A tracker with merged requests is
-  // kept (replay) and may queue a merge wake: the primary read's own wake, or
-  // the merged requests sent back after a failed or re-issued primary.
+  // Fill lane verdict on a tracker at F2
   typedef struct packed {
     logic     valid;
     trk_idx_t trk;
     logic     free;
     logic     replay;
-    logic     served;
-    logic     wake;
-    logic     wake_primary;
   } trk_f2_result_t;
-
-  // Merge wake waiting for the port broadcast
-  typedef struct packed {
-    trk_idx_t            trk;
-    logic [MaxPorts-1:0] ports;
-    logic                retry;
-    logic                primary;
-  } merge_wake_entry_t;
-
-  // Tracker whose merged requests are settled, on its way to the release
-  typedef struct packed {
-    logic                 valid;
-    trk_idx_t             trk;
-    logic [BankWidth-1:0] bank;
-  } trk_settle_t;
 
   // ===========================================================================
   // Request classes
@@ -166,17 +146,8 @@ package dh_mshr_pkg;
     return kind inside {OpRead, OpWrite, OpAtomic};
   endfunction
 
-  // Trackers that take merged requests
-  function automatic logic trk_merges_reads(trk_kind_e kind);
-    return kind inside {TrkRdShared, TrkRdAny, TrkRdOwn, TrkRdOwnNoData};
-  endfunction
-
-  function automatic logic trk_merges_writes(trk_kind_e kind);
-    return kind inside {TrkRdOwn, TrkRdOwnNoData};
-  endfunction
-
-  // A fill for a read primary without merged requests frees its tracker at
-  // F2, three cycles after the grant, so its credit goes back at the grant.
+  // A fill for a read primary always frees its tracker at F2, three cycles
+  // after the grant, so its credit goes back at the grant.
   function automatic logic fill_credit_early(op_kind_e primary_kind);
     return primary_kind == OpRead;
   endfunction

@@ -5,8 +5,7 @@ module dh_mshr_table
   import dh_pkg::*;
   import dh_mshr_pkg::*;
 #(
-    parameter int unsigned NumTrackers = DefaultTrackers,
-    parameter int unsigned NumPorts    = DefaultPorts
+    parameter int unsigned NumTrackers = DefaultTrackers
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -16,8 +15,6 @@ module dh_mshr_table
     input  pull_done_t                       evict_mshr_pull_done,
     input  outcome_t                         tag_outcome_t3        [   NumBanks],
     input  trk_f2_result_t                   fill_table_f2,
-    input  trk_merge_t                       tag_mshr_merge_t2     [   NumBanks],
-    input  merge_back_t                      port_mshr_back        [   NumPorts],
     output trk_entry_t                       table_entry           [NumTrackers],
     output logic           [NumTrackers-1:0] table_addr_live,
     output logic           [NumTrackers-1:0] table_go_seen,
@@ -26,24 +23,11 @@ module dh_mshr_table
     output trk_free_t                        table_replay_free     [   NumBanks],
     output trk_status_t                      mshr_h2drx_status     [NumTrackers],
     output logic           [NumTrackers-1:0] mshr_csr_trk_live,
-    output pull_done_t                       mshr_evict_pull_cancel,
-    // merges
-    output logic           [NumTrackers-1:0] table_merge_open,
-    output logic           [NumTrackers-1:0] table_replay,
-    output logic           [NumTrackers-1:0] table_woken,
-    output logic           [NumTrackers-1:0] table_snoop,
-    output logic           [   NumPorts-1:0] table_merged          [NumTrackers],
-    output logic           [NumTrackers-1:0] table_has_merged,
-    output trk_settle_t                      table_settle          [          2],
-    output merge_wake_t                      mshr_port_merge_wake
+    output pull_done_t                       mshr_evict_pull_cancel
 );
 
   localparam int unsigned NumDone = 3;
   localparam int unsigned RowWidth = unsigned'($clog2(NumTrackers));
-  localparam int unsigned WakePush = NumBanks + 2;
-  localparam int unsigned WakeWidth = $bits(merge_wake_entry_t);
-
-  typedef logic [NumPorts-1:0] port_vec_t;
 
   trk_entry_t entry_q[NumTrackers];
   trk_state_e state_q[NumTrackers];
@@ -52,11 +36,6 @@ module dh_mshr_table
   go_state_e go_state_q[NumTrackers];
   logic [NumTrackers-1:0] data_seen_q;
   logic [NumTrackers-1:0] pull_done_q;
-  port_vec_t merged_q[NumTrackers];
-  logic [NumTrackers-1:0] woken_q;
-  logic [NumTrackers-1:0] served_q;
-  logic [NumTrackers-1:0] snoop_q;
-  logic [NumTrackers-1:0] hold_q;
 
   function automatic logic [MaxTrackers-1:0] index_mask();
     logic [MaxTrackers-1:0] mask;
@@ -82,10 +61,6 @@ module dh_mshr_table
 
   function automatic logic names(logic valid, trk_idx_t trk, trk_idx_t index);
     return valid && trk == index;
-  endfunction
-
-  function automatic port_vec_t port_bit(port_idx_t port);
-    return port_vec_t'(1) << port;
   endfunction
 
   // ===========================================================================
@@ -139,181 +114,26 @@ module dh_mshr_table
   end
 
   // ===========================================================================
-  // Replays passing T2
+  // Replayed primaries
   // ===========================================================================
-  // The replay is known by its tracker, port and line. A port keeps the slot
-  // of a woken primary until the replay is done, and holds at most one
-  // request per line, which is the merged one.
-  logic [NumBanks-1:0] t3_primary;
-  logic [NumBanks-1:0] t3_member;
-  logic [NumBanks-1:0] t3_wake;
-  logic [NumBanks-1:0] t3_snoop;
-
+  // The replay is known by its tracker, port, slot and line, because a port
+  // keeps the slot of a woken primary until the replay is done.
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      trk_idx_t                   trk;
-      logic                       match;
-      port_vec_t                  left;
-      logic     [RowWidth-1:0]    r;
-      trk     = tag_outcome_t3[b].trk;
-      r       = row(trk);
-      match   = tag_outcome_t3[b].valid && tag_outcome_t3[b].src == SrcPort && in_range(trk) &&
-                state_q[r] == TrkReplay && entry_q[r].addr == tag_outcome_t3[b].addr;
-      left    = merged_q[r] & ~port_bit(tag_outcome_t3[b].port);
-
-      t3_primary[b] = match && entry_q[r].port == tag_outcome_t3[b].port &&
-                      entry_q[r].slot == tag_outcome_t3[b].slot && !served_q[r] &&
-                      tag_outcome_t3[b].outcome inside {OutDone, OutError};
-      t3_member[b] = match && merged_q[r][tag_outcome_t3[b].port] && woken_q[r] &&
-                     tag_outcome_t3[b].outcome inside {OutDone, OutError};
-      t3_wake[b] = t3_primary[b] && merged_q[r] != '0;
-      t3_snoop[b] = tag_outcome_t3[b].valid && tag_outcome_t3[b].src == SrcSnoop && tag_outcome_t3[b].outcome == OutParkTrk &&
-                    in_range(trk);
-
-      table_replay_free[b].valid = (t3_primary[b] && merged_q[r] == '0) ||
-                                   (t3_member[b] && served_q[r] && left == '0);
+      trk_idx_t trk;
+      trk = tag_outcome_t3[b].trk;
+      table_replay_free[b].valid     = tag_outcome_t3[b].valid &&
+                                       tag_outcome_t3[b].src == SrcPort &&
+                                       tag_outcome_t3[b].outcome inside {OutDone, OutError} &&
+                                       in_range(trk) && state_q[row(trk)] == TrkReplay &&
+          entry_q[row(trk)].port == tag_outcome_t3[b].port && entry_q[row(trk)].slot ==
+          tag_outcome_t3[b].slot && entry_q[row(trk)].addr == tag_outcome_t3[b].addr;
       table_replay_free[b].trk = trk;
-      table_replay_free[b].addr = entry_q[r].addr;
+      table_replay_free[b].addr = entry_q[row(trk)].addr;
       table_replay_free[b].broadcast = 1'b1;
-      table_replay_free[b].credit = op_takes_credit(entry_q[r].primary_kind);
-      table_replay_free[b].part = entry_q[r].part;
+      table_replay_free[b].credit = op_takes_credit(entry_q[row(trk)].primary_kind);
+      table_replay_free[b].part = entry_q[row(trk)].part;
     end
-  end
-
-  // ===========================================================================
-  // Reads gone back to their ports
-  // ===========================================================================
-  // Every back of one cycle answers the same merge wake, so it names one tracker
-  port_vec_t             back_ports;
-  trk_idx_t              back_trk;
-  logic [RowWidth-1:0]   back_row;
-  logic                  back_primary;
-  port_vec_t             back_members;
-  logic                  back_wake;
-  logic                  back_settle;
-
-  always_comb begin
-    back_trk = '0;
-    for (int p = int'(NumPorts) - 1; p >= 0; p--) begin
-      back_ports[p] = port_mshr_back[p].valid;
-      if (port_mshr_back[p].valid) begin
-        back_trk = port_mshr_back[p].trk;
-      end
-    end
-    back_row     = row(back_trk);
-    back_primary = back_ports[entry_q[back_row].port] && state_q[back_row] == TrkReplay &&
-                   !served_q[back_row];
-    back_members = back_ports & merged_q[back_row];
-    back_wake    = back_primary && merged_q[back_row] != '0;
-    back_settle  = ((back_primary && merged_q[back_row] == '0) ||
-                    (back_members != '0 && served_q[back_row] &&
-                     (merged_q[back_row] & ~back_members) == '0)) &&
-                   state_q[back_row] == TrkReplay && !hold_q[back_row];
-  end
-
-  // ===========================================================================
-  // Merge wakes
-  // ===========================================================================
-  logic              [ WakePush-1:0] wake_push;
-  logic              [WakeWidth-1:0] wake_push_data[WakePush];
-  trk_idx_t                          wake_push_trk [WakePush];
-  logic              [WakeWidth-1:0] wake_head_raw;
-  merge_wake_entry_t                 wake_head;
-  logic                              wake_empty;
-  logic              [RowWidth-1:0]  wake_row;
-  logic                              wake_pop;
-  logic                              pop_settle;
-  // The queue holds one wake per tracker at most and is read at the head
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic              [WakeWidth-1:0] wake_second_raw;
-  logic              [$clog2(NumTrackers+1)-1:0] wake_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [MaxPorts-1:0] port_wide(port_vec_t ports);
-    return MaxPorts'(ports);
-  endfunction
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      merge_wake_entry_t entry;
-      logic [RowWidth-1:0] r;
-      r             = row(tag_outcome_t3[b].trk);
-      entry.trk     = tag_outcome_t3[b].trk;
-      entry.ports   = port_wide(merged_q[r]);
-      entry.retry   = snoop_q[r];
-      entry.primary = 1'b0;
-      wake_push[b]      = t3_wake[b];
-      wake_push_data[b] = entry;
-      wake_push_trk[b]  = entry.trk;
-    end
-    begin
-      merge_wake_entry_t entry;
-      logic [RowWidth-1:0] r;
-      r             = row(fill_table_f2.trk);
-      entry.trk     = fill_table_f2.trk;
-      entry.ports   = fill_table_f2.wake_primary ? port_wide(port_bit(entry_q[r].port)) :
-                                                   port_wide(merged_q[r]);
-      entry.retry   = !fill_table_f2.wake_primary;
-      entry.primary = fill_table_f2.wake_primary;
-      wake_push[NumBanks]      = fill_table_f2.valid && fill_table_f2.wake;
-      wake_push_data[NumBanks] = entry;
-      wake_push_trk[NumBanks]  = entry.trk;
-    end
-    begin
-      merge_wake_entry_t entry;
-      entry.trk     = back_trk;
-      entry.ports   = port_wide(merged_q[back_row]);
-      entry.retry   = snoop_q[back_row];
-      entry.primary = 1'b0;
-      wake_push[NumBanks+1]      = back_wake;
-      wake_push_data[NumBanks+1] = entry;
-      wake_push_trk[NumBanks+1]  = entry.trk;
-    end
-  end
-
-  dh_mshr_queue #(
-      .Depth  (NumTrackers),
-      .Width  (WakeWidth),
-      .NumPush(WakePush)
-  ) u_wake_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (wake_push),
-      .push_data  (wake_push_data),
-      .pop        (wake_pop),
-      .pop_data   (wake_head_raw),
-      .second_data(wake_second_raw),
-      .empty      (wake_empty),
-      .count      (wake_count)
-  );
-
-  assign wake_head  = merge_wake_entry_t'(wake_head_raw);
-  assign wake_row   = row(wake_head.trk);
-  assign wake_pop   = !wake_empty;
-  assign pop_settle = wake_pop && wake_head.retry && served_q[wake_row] &&
-                      state_q[wake_row] == TrkReplay;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mshr_port_merge_wake <= '0;
-    end else begin
-      mshr_port_merge_wake.valid <= wake_pop;
-      if (wake_pop) begin
-        mshr_port_merge_wake.trk   <= wake_head.trk;
-        mshr_port_merge_wake.ports <= wake_head.ports;
-        mshr_port_merge_wake.retry <= wake_head.retry;
-      end
-    end
-  end
-
-  // Settled trackers go to the release through the completion queue
-  always_comb begin
-    table_settle[0].valid = pop_settle;
-    table_settle[0].trk   = wake_head.trk;
-    table_settle[0].bank  = entry_q[wake_row].addr[BankWidth-1:0];
-    table_settle[1].valid = back_settle;
-    table_settle[1].trk   = back_trk;
-    table_settle[1].bank  = entry_q[back_row].addr[BankWidth-1:0];
   end
 
   // ===========================================================================
@@ -379,10 +199,6 @@ module dh_mshr_table
               )) begin
             state_q[t] <= TrkReplay;
           end
-          if (names(table_settle[0].valid, table_settle[0].trk, TrkIdxWidth'(t)) ||
-              names(table_settle[1].valid, table_settle[1].trk, TrkIdxWidth'(t))) begin
-            state_q[t] <= TrkQueued;
-          end
           if (free_hit) begin
             state_q[t] <= TrkIdle;
           end
@@ -397,86 +213,6 @@ module dh_mshr_table
           end
         end else if (free_hit) begin
           addr_live_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Merge lists
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned t = 0; t < NumTrackers; t++) begin
-        merged_q[t] <= '0;
-      end
-      woken_q  <= '0;
-      served_q <= '0;
-      snoop_q  <= '0;
-      hold_q   <= '0;
-    end else begin
-      for (int unsigned t = 0; t < NumTrackers; t++) begin
-        logic      fresh;
-        port_vec_t add;
-        port_vec_t clear;
-        logic      push_hit;
-        // A re-issue keeps its merge state until the send-back wake leaves
-        fresh = 1'b0;
-        for (int unsigned b = 0; b < NumBanks; b++) begin
-          fresh = fresh || (names(tag_mshr_alloc_t2[b].valid, tag_mshr_alloc_t2[b].trk,
-                                  TrkIdxWidth'(t)) && state_q[t] == TrkIdle);
-        end
-        add   = '0;
-        clear = '0;
-        for (int unsigned b = 0; b < NumBanks; b++) begin
-          if (names(tag_mshr_merge_t2[b].valid, tag_mshr_merge_t2[b].trk, TrkIdxWidth'(t))) begin
-            add |= port_bit(tag_mshr_merge_t2[b].port);
-          end
-          if (names(t3_member[b], tag_outcome_t3[b].trk, TrkIdxWidth'(t))) begin
-            clear |= port_bit(tag_outcome_t3[b].port);
-          end
-        end
-        if (names(back_ports != '0, back_trk, TrkIdxWidth'(t))) begin
-          clear |= back_members;
-        end
-        if (names(wake_pop && wake_head.retry, wake_head.trk, TrkIdxWidth'(t))) begin
-          clear |= port_vec_t'(wake_head.ports);
-        end
-        push_hit = 1'b0;
-        for (int unsigned k = 0; k < WakePush; k++) begin
-          push_hit = push_hit ||
-                     names(wake_push[k], wake_push_trk[k], TrkIdxWidth'(t));
-        end
-
-        if (fresh) begin
-          merged_q[t] <= '0;
-          woken_q[t]  <= 1'b0;
-          served_q[t] <= 1'b0;
-          snoop_q[t]  <= 1'b0;
-          hold_q[t]   <= 1'b0;
-        end else begin
-          merged_q[t] <= (merged_q[t] | add) & ~clear;
-          if (names(wake_pop && !wake_head.retry && !wake_head.primary, wake_head.trk,
-                    TrkIdxWidth'(t))) begin
-            woken_q[t] <= 1'b1;
-          end
-          for (int unsigned b = 0; b < NumBanks; b++) begin
-            if (names(t3_primary[b], tag_outcome_t3[b].trk, TrkIdxWidth'(t))) begin
-              served_q[t] <= 1'b1;
-            end
-            if (names(t3_snoop[b], tag_outcome_t3[b].trk, TrkIdxWidth'(t))) begin
-              snoop_q[t] <= 1'b1;
-            end
-          end
-          if (names(back_primary, back_trk, TrkIdxWidth'(t)) ||
-              names(fill_table_f2.valid && fill_table_f2.served, fill_table_f2.trk,
-                    TrkIdxWidth'(t))) begin
-            served_q[t] <= 1'b1;
-          end
-          if (names(wake_pop, wake_head.trk, TrkIdxWidth'(t))) begin
-            hold_q[t] <= 1'b0;
-          end
-          if (push_hit) begin
-            hold_q[t] <= 1'b1;
-          end
         end
       end
     end
@@ -542,18 +278,5 @@ module dh_mshr_table
 
   assign table_addr_live = addr_live_q;
   assign table_go_seen   = go_seen_q;
-
-  always_comb begin
-    for (int unsigned t = 0; t < NumTrackers; t++) begin
-      table_merge_open[t] = state_q[t] == TrkWait && addr_live_q[t] && !snoop_q[t] &&
-                            trk_merges_reads(entry_q[t].kind);
-      table_replay[t]     = state_q[t] == TrkReplay;
-      table_merged[t]     = merged_q[t];
-      table_has_merged[t] = merged_q[t] != '0;
-    end
-  end
-
-  assign table_woken = woken_q;
-  assign table_snoop = snoop_q;
 
 endmodule

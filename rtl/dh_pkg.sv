@@ -600,37 +600,6 @@ package dh_pkg;
   } pull_done_t;
 
   // ===========================================================================
-  // Secondary merges
-  // ===========================================================================
-  // Request of port `port` merged into live tracker trk at T2
-  typedef struct packed {
-    logic      valid;
-    trk_idx_t  trk;
-    port_idx_t port;
-  } trk_merge_t;
-
-  // Replay of the tracker's own primary or merged request, and whether it is
-  // the last one that needs the line kept pending
-  typedef struct packed {
-    logic own;
-    logic last;
-  } trk_member_t;
-
-  // Merged requests of trk sent to the lookup lane, or back to their ports
-  typedef struct packed {
-    logic                valid;
-    trk_idx_t            trk;
-    logic [MaxPorts-1:0] ports;
-    logic                retry;
-  } merge_wake_t;
-
-  // Woken read without a return slot, gone back to its port as a new request
-  typedef struct packed {
-    logic     valid;
-    trk_idx_t trk;
-  } merge_back_t;
-
-  // ===========================================================================
   // Errors, events and configuration
   // ===========================================================================
   typedef enum logic [2:0] {

@@ -35,8 +35,6 @@ module dh_port_table
     input  port_cpl_t      mshr_port_cpl,
     output logic           port_mshr_cpl_ready,
     input  trk_wake_t      mshr_port_wake,
-    input  merge_wake_t    mshr_port_merge_wake,
-    output merge_back_t    port_mshr_back,
     input  trk_release_t   mshr_rel_trk       [NumBanks],
     input  evict_release_t evict_rel,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -221,7 +219,6 @@ module dh_port_table
   trk_idx_t                  outcome_trk  [Entries];
   logic       [ Entries-1:0] outcome_both;
   entry_vec_t                wake_hit;
-  entry_vec_t                merge_hit;
   entry_vec_t                data_hit;
   logic                      mshr_mine;
   port_slot_t                mshr_idx;
@@ -241,9 +238,6 @@ module dh_port_table
       outcome_both[e] = tag_outcome_t3[bank].retry_both_groups;
       wake_hit[e]     = mshr_port_wake.valid && (mshr_port_wake.port == PortId) &&
                         (mshr_port_wake.slot == port_slot_t'(e));
-      merge_hit[e]    = mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortId] &&
-                        (ent_q[e].state == EntOwned) &&
-                        (ent_q[e].park_trk == mshr_port_merge_wake.trk);
       data_hit[e]     = data_cpl_valid && (data_cpl.slot == port_slot_t'(e)) &&
                         (ent_q[e].state == EntDone);
     end
@@ -335,32 +329,6 @@ module dh_port_table
   assign mshr_accept = mshr_mine && port_mshr_cpl_ready && (ent_q[mshr_idx].state == EntOwned);
   assign mshr_take = mshr_accept && mshr_needs;
   assign mshr_slot = slot_highest(slot_after_pick);
-
-  // ===========================================================================
-  // Merge wake
-  // ===========================================================================
-  // A woken read takes its return slot now. Without one it goes back as a new
-  // request, so that no tracker waits on the engine's R channel.
-  slot_vec_t  slot_after_mshr;
-  logic       head_needs_mshr;
-  logic       merge_any;
-  port_slot_t merge_idx;
-  logic       merge_needs;
-  logic       merge_grant;
-  logic       merge_take;
-  logic       merge_back;
-  ret_slot_t  merge_slot;
-
-  assign slot_after_mshr = slot_after_pick & ~((mshr_take ? slot_vec_t'(1) : '0) << mshr_slot);
-  assign head_needs_mshr = head_needs_after && !(mshr_take && head_vec[mshr_idx]);
-  assign merge_any = |merge_hit;
-  assign merge_idx = entry_encode(merge_hit);
-  assign merge_needs = merge_any && !mshr_port_merge_wake.retry && slot_need_vec[merge_idx];
-  assign merge_grant = (|slot_after_mshr) &&
-                       (!head_needs_mshr || head_vec[merge_idx] || slot_two(slot_after_mshr));
-  assign merge_take = merge_needs && merge_grant;
-  assign merge_back = merge_needs && !merge_grant;
-  assign merge_slot = slot_lowest(slot_after_mshr);
 
   // ===========================================================================
   // R and B picks
@@ -572,9 +540,8 @@ module dh_port_table
           case (outcome_kind[e])
             OutDone: nxt.state = EntDone;
             OutOwned: begin
-              nxt.state    = EntOwned;
-              nxt.park_trk = outcome_trk[e];
-              drop_slot    = (cur.kind == OpRead);
+              nxt.state = EntOwned;
+              drop_slot = (cur.kind == OpRead);
               if (wake_hit[e]) begin
                 nxt.state  = EntWait;
                 nxt.replay = !mshr_port_wake.retry;
@@ -616,10 +583,9 @@ module dh_port_table
               nxt.resp  = AxiRespSlvErr;
             end
           endcase
-          // A read replay that is not served goes back as a new request and
-          // takes a credit again, unless it only has to try both way groups.
-          if ((cur.kind == OpRead) && !(outcome_kind[e] inside {OutDone, OutOwned}) &&
-              !((outcome_kind[e] == OutRetry) && outcome_both[e])) begin
+          // A read's tracker is gone once it is woken, so a replay that is not
+          // served goes back as a new request and takes a credit again.
+          if ((cur.kind == OpRead) && !(outcome_kind[e] inside {OutDone, OutOwned})) begin
             nxt.replay = 1'b0;
           end
         end
@@ -653,15 +619,6 @@ module dh_port_table
               nxt.state  = EntWait;
               nxt.replay = !mshr_port_wake.retry;
               nxt.trk    = mshr_port_wake.retry ? '0 : mshr_port_wake.trk;
-            end
-            if (merge_hit[e]) begin
-              nxt.state  = EntWait;
-              nxt.replay = !mshr_port_merge_wake.retry && !merge_back;
-              nxt.trk    = nxt.replay ? mshr_port_merge_wake.trk : '0;
-              if (merge_take) begin
-                nxt.has_slot = 1'b1;
-                nxt.slot     = merge_slot;
-              end
             end
           end
           EntIdle, EntFill, EntWait, EntPresent, EntIssued, EntDone, EntComplete: ;
@@ -736,9 +693,9 @@ module dh_port_table
   // Return slots
   // ===========================================================================
   always_comb begin
-    slot_free_d = slot_after_mshr;
-    if (merge_take) begin
-      slot_free_d[merge_slot] = 1'b0;
+    slot_free_d = slot_after_pick;
+    if (mshr_take) begin
+      slot_free_d[mshr_slot] = 1'b0;
     end
     slot_free_d |= slot_release;
   end
@@ -783,7 +740,6 @@ module dh_port_table
       wr_starve_q  <= 1'b0;
       tick_q       <= '0;
       idle_q       <= 1'b1;
-      port_mshr_back <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         ent_q[e]   <= ent_d[e];
@@ -798,10 +754,6 @@ module dh_port_table
         pres_req_q <= pres_req_d;
       end
       wr_starve_q <= wr_alloc_want;
-      port_mshr_back.valid <= merge_back;
-      if (merge_back) begin
-        port_mshr_back.trk <= mshr_port_merge_wake.trk;
-      end
       tick_q      <= tick_q + 3'd1;
       idle_q      <= !(|valid_vec);
     end

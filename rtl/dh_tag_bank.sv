@@ -13,7 +13,6 @@ module dh_tag_bank
     input  pipe_op_t      arb_tag_op_i,
     input  part_cfg_t     csr_tag_part_cfg    [NumPartitions],
     input  trk_lookup_t   mshr_tag_lookup_t2,
-    input  trk_member_t   mshr_tag_member_t2,
     input  trk_offer_t    mshr_tag_offer,
     input  evict_lookup_t evict_tag_lookup_t2,
     input  evict_offer_t  evict_tag_offer,
@@ -21,7 +20,6 @@ module dh_tag_bank
     input  fill_state_t   mshr_tag_fill_f2,
     output data_op_t      tag_data_op_t2,
     output trk_alloc_t    tag_mshr_alloc_t2,
-    output trk_merge_t    tag_mshr_merge_t2,
     output evict_alloc_t  tag_evict_alloc_t2,
     output evict_snoop_t  tag_evict_snoop_t2,
     output outcome_t      tag_outcome_t3,
@@ -251,7 +249,6 @@ module dh_tag_bank
   perf_event_t        perf;
   data_op_t           data_op;
   trk_alloc_t         trk_alloc;
-  trk_merge_t         trk_merge;
   evict_alloc_t       evict_alloc;
   evict_snoop_t       evict_snoop;
   mesi_e              state_new   [NumWays];
@@ -281,7 +278,6 @@ module dh_tag_bank
       .way_addr    (addr_fwd),
       .plru        (row_fwd.plru),
       .trk_lookup  (mshr_tag_lookup_t2),
-      .trk_member  (mshr_tag_member_t2),
       .trk_offer   (mshr_tag_offer),
       .evict_lookup(evict_tag_lookup_t2),
       .evict_offer (evict_tag_offer),
@@ -290,7 +286,6 @@ module dh_tag_bank
       .perf        (perf),
       .data_op     (data_op),
       .trk_alloc   (trk_alloc),
-      .trk_merge   (trk_merge),
       .evict_alloc (evict_alloc),
       .evict_snoop (evict_snoop),
       .state_new   (state_new),
@@ -305,7 +300,6 @@ module dh_tag_bank
 
   assign tag_data_op_t2     = data_op;
   assign tag_mshr_alloc_t2  = trk_alloc;
-  assign tag_mshr_merge_t2  = trk_merge;
   assign tag_evict_alloc_t2 = evict_alloc;
   assign tag_evict_snoop_t2 = evict_snoop;
 

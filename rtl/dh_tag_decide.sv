@@ -18,7 +18,6 @@ module dh_tag_decide
     input  logic          [6:0] plru,
     input  trk_lookup_t         trk_lookup,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  trk_member_t         trk_member,
     input  trk_offer_t          trk_offer,
     input  evict_lookup_t       evict_lookup,
     input  evict_offer_t        evict_offer,
@@ -28,7 +27,6 @@ module dh_tag_decide
     output perf_event_t         perf,
     output data_op_t            data_op,
     output trk_alloc_t          trk_alloc,
-    output trk_merge_t          trk_merge,
     output evict_alloc_t        evict_alloc,
     output evict_snoop_t        evict_snoop,
     // row writes
@@ -85,8 +83,6 @@ module dh_tag_decide
   mesi_e     hit_state;
   logic      hit_in_groups;
   logic      own_replay;
-  logic      reissue;
-  logic      merge_ok;
   logic      other_trk;
   logic      allocating;
   logic      victim_found;
@@ -111,16 +107,13 @@ module dh_tag_decide
     hit_way = first_way(way_match & (way_valid | way_pend));
     hit_state = way_state[hit_way];
     hit_in_groups = op.groups[hit_way[WayWidth-1]];
-    // A read primary freed at F2 finds its old index reused by another
-    // request only as a stranger, because the tracker names its own replays.
-    own_replay    = op.replay && trk_lookup.hit && (trk_lookup.trk == op.trk) && trk_member.own;
-    reissue       = own_replay && (op.kind == OpWrite) && trk_lookup.go_seen &&
-                    (trk_lookup.go_state == GoI) &&
+    // A read replay never owns its tracker (released at F2), so a read that
+    // finds its old index reused by another request parks like any other op.
+    own_replay    = op.replay && (op.kind != OpRead) && trk_lookup.hit &&
+                    (trk_lookup.trk == op.trk) &&
                     ((trk_lookup.kind == TrkRdOwn) || (trk_lookup.kind == TrkRdOwnNoData));
     other_trk = trk_lookup.hit && !own_replay;
     allocating = (op.kind == OpAtomic) || (op.alloc && !cfg.no_alloc && (cfg.way_mask != '0));
-    merge_ok   = trk_lookup.accepts_merge && !op.replay && (op.src == SrcPort) &&
-                 ((op.kind == OpAtomic) ? !cfg.no_alloc : allocating);
     trk_ok = trk_offer.valid && op.credit;
     evict_ok = evict_offer.valid && evict_offer.part_ok[op.part];
     pull_ok = pull_offer.valid && pull_offer.part_ok[op.part];
@@ -177,9 +170,6 @@ module dh_tag_decide
     trk_alloc.slot         = op.slot;
     trk_alloc.part         = op.part;
     trk_alloc.pull         = pull_offer.pull;
-    trk_merge              = '0;
-    trk_merge.trk          = trk_lookup.trk;
-    trk_merge.port         = op.port;
     evict_alloc            = '0;
     evict_snoop            = '0;
     state_new              = way_state;
@@ -200,22 +190,7 @@ module dh_tag_decide
         // Engine read, write, atomic
         // ---------------------------------------------------------------------
         OpRead, OpWrite, OpAtomic: begin
-          if (reissue) begin
-            // GO-I took the line away, so the write goes out uncached on the same tracker
-            if (!pull_ok) begin
-              outcome.outcome = OutParkEvict;
-            end else begin
-              outcome.outcome      = OutOwned;
-              outcome.trk          = op.trk;
-              trk_alloc.valid      = 1'b1;
-              trk_alloc.trk        = op.trk;
-              trk_alloc.kind       = op.full ? TrkItoMWr : TrkWrInv;
-              trk_alloc.pull_valid = 1'b1;
-              data_op.valid        = 1'b1;
-              data_op.kind         = DataPull;
-              data_op.pull         = pull_offer.pull;
-            end
-          end else if (own_replay) begin
+          if (own_replay) begin
             if (!(|pend_vec) || ((op.kind != OpRead) &&
                                  (hit_state != MesiE) && (hit_state != MesiM))) begin
               outcome.outcome = OutError;
@@ -224,7 +199,7 @@ module dh_tag_decide
             end else begin
               outcome.outcome   = OutDone;
               plru_we           = 1'b1;
-              pend_new[hit_way] = !trk_member.last;
+              pend_new[hit_way] = 1'b0;
               if (op.kind != OpRead) begin
                 state_new[hit_way] = MesiM;
               end
@@ -237,12 +212,6 @@ module dh_tag_decide
               endcase
               rmw_busy = (op.kind == OpAtomic) || ((op.kind == OpWrite) && !op.full);
             end
-          end else if (other_trk && merge_ok) begin
-            outcome.outcome = OutOwned;
-            outcome.trk     = trk_lookup.trk;
-            outcome.miss    = 1'b1;
-            perf.miss       = 1'b1;
-            trk_merge.valid = 1'b1;
           end else if (other_trk) begin
             outcome.outcome = OutParkTrk;
             outcome.trk     = trk_lookup.trk;

@@ -52,8 +52,6 @@ module tb_pipe;
   part_cfg_t            part_cfg            [NumPartitions];
   logic                 arb_csr_trk_full    [NumPartitions];
   trk_lookup_t          mshr_tag_lookup_t2  [     NumBanks];
-  trk_member_t          mshr_tag_member_t2  [     NumBanks];
-  trk_merge_t           tag_mshr_merge_t2   [     NumBanks];
   trk_offer_t           mshr_tag_offer      [     NumBanks];
   evict_lookup_t        evict_tag_lookup_t2 [     NumBanks];
   evict_offer_t         evict_tag_offer     [     NumBanks];
@@ -104,7 +102,6 @@ module tb_pipe;
       .arb_tag_op_i        (arb_tag_op_i),
       .csr_tag_part_cfg    (part_cfg),
       .mshr_tag_lookup_t2  (mshr_tag_lookup_t2),
-      .mshr_tag_member_t2  (mshr_tag_member_t2),
       .mshr_tag_offer      (mshr_tag_offer),
       .evict_tag_lookup_t2 (evict_tag_lookup_t2),
       .evict_tag_offer     (evict_tag_offer),
@@ -112,7 +109,6 @@ module tb_pipe;
       .mshr_tag_fill_f2    (mshr_tag_fill_f2),
       .tag_data_op_t2      (tag_data_op_t2),
       .tag_mshr_alloc_t2   (tag_mshr_alloc_t2),
-      .tag_mshr_merge_t2   (tag_mshr_merge_t2),
       .tag_evict_alloc_t2  (tag_evict_alloc_t2),
       .tag_evict_snoop_t2  (tag_evict_snoop_t2),
       .tag_outcome_t3      (tag_outcome_t3),
@@ -229,8 +225,6 @@ module tb_pipe;
     int         f2_time;
     bit         pull_valid;
     int         pull;
-    bit   [7:0] merged;
-    bit         woken;
   } trk_model_t;
 
   typedef struct packed {
@@ -303,7 +297,6 @@ module tb_pipe;
   int          port_park_until[NumPorts];
   int          port_last_done [NumPorts];
   bit          port_random;
-  int          random_tags = 4;
   int          port_done_count[NumPorts];
 
   // outcome log for directed checks
@@ -370,8 +363,6 @@ module tb_pipe;
     bit         a_cacheable;
     bit         a_upgrade;
     bit         a_pull_valid;
-    bit         a_reissue;
-    bit         m_valid;
     bit         e_valid;
     line_addr_t e_addr;
     mesi_e      e_state;
@@ -418,8 +409,6 @@ module tb_pipe;
   int          count_park_set;
   int          count_retry_groups;
   int          count_flush;
-  int          count_merges;
-  int          count_reissues;
   int          count_alloc_by_addr[  line_addr_t];
 
   // ===========================================================================
@@ -485,7 +474,8 @@ module tb_pipe;
       pend_vec[w] = match[w] && ref_pend[b][set][w];
       if (match[w] && hw < 0) hw = w;
     end
-    own = op.replay && trk_hit >= 0 && trk_hit == int'(op.trk) && mshr_tag_member_t2[b].own;
+    own = op.replay && op.kind != OpRead && trk_hit >= 0 && trk_hit == int'(op.trk) &&
+          trk_m[trk_hit].kind inside {TrkRdOwn, TrkRdOwnNoData};
     alloc_mode = (op.kind == OpAtomic) || (op.alloc && !cfg.no_alloc && cfg.way_mask != 0);
     trk_ok = mshr_tag_offer[b].valid && op.credit;
     evict_ok = evict_tag_offer[b].valid && evict_tag_offer[b].part_ok[op.part];
@@ -495,23 +485,7 @@ module tb_pipe;
 
     case (op.kind)
       OpRead, OpWrite, OpAtomic: begin
-        if (own && op.kind == OpWrite && trk_m[trk_hit].go_seen && trk_m[trk_hit].go_state == GoI &&
-            trk_m[trk_hit].kind inside {TrkRdOwn, TrkRdOwnNoData}) begin
-          // GO-I: the write goes out again uncached on its own tracker
-          if (!pull_ok) begin
-            x.outcome = OutParkEvict;
-          end else begin
-            x.outcome = OutOwned;
-            x.trk = int'(op.trk);
-            x.a_valid = 1;
-            x.a_reissue = 1;
-            x.a_kind = op.full ? TrkItoMWr : TrkWrInv;
-            x.a_pull_valid = 1;
-            x.d_valid = 1;
-            x.d_kind = DataPull;
-            x.d_pull = int'(evict_tag_pull_offer[b].pull);
-          end
-        end else if (own) begin
+        if (own) begin
           if (hw < 0 || !pend_vec[hw] ||
               (op.kind != OpRead && !(ref_state[b][set][hw] inside {MesiE, MesiM}))) begin
             x.outcome = OutError;
@@ -523,16 +497,10 @@ module tb_pipe;
             x.d_way = hw;
             x.d_kind = (op.kind == OpRead) ? DataReadPort : (op.kind == OpAtomic) ? DataAtomic :
                        op.full ? DataWriteFull : DataWriteRmw;
-            ref_pend[b][set][hw] = !mshr_tag_member_t2[b].last;
+            ref_pend[b][set][hw] = 0;
             if (op.kind != OpRead) ref_state[b][set][hw] = MesiM;
             ref_plru[b][set] = plru_touch(ref_plru[b][set], hw);
           end
-        end else if (trk_hit >= 0 && mshr_tag_lookup_t2[b].accepts_merge && !op.replay &&
-                     op.src == SrcPort && ((op.kind == OpAtomic) ? !cfg.no_alloc : alloc_mode)) begin
-          x.outcome = OutOwned;
-          x.trk = trk_hit;
-          x.miss = 1;
-          x.m_valid = 1;
         end else if (trk_hit >= 0) begin
           x.outcome = OutParkTrk;
           x.trk = trk_hit;
@@ -765,15 +733,9 @@ module tb_pipe;
         fail($sformatf("%s: alloc flags", who));
       if (x.a_cacheable && int'(a.way) != x.a_way)
         fail($sformatf("%s: alloc way %0d exp %0d", who, a.way, x.a_way));
-      if (a.trk !== (x.a_reissue ? op.trk : mshr_tag_offer[b].trk))
-        fail($sformatf("%s: alloc trk", who));
+      if (a.trk !== mshr_tag_offer[b].trk) fail($sformatf("%s: alloc trk", who));
       if (a.addr !== op.addr) fail($sformatf("%s: alloc addr", who));
     end
-    if (tag_mshr_merge_t2[b].valid !== x.m_valid)
-      fail($sformatf("%s: merge valid %0b exp %0b", who, tag_mshr_merge_t2[b].valid, x.m_valid));
-    if (x.m_valid && (int'(tag_mshr_merge_t2[b].trk) != x.trk || tag_mshr_merge_t2[b].port !== op.port))
-      fail($sformatf("%s: merge names tracker %0d port %0d", who, tag_mshr_merge_t2[b].trk,
-                     tag_mshr_merge_t2[b].port));
     if (e.valid !== x.e_valid)
       fail($sformatf("%s: evict alloc valid %0b exp %0b", who, e.valid, x.e_valid));
     if (x.e_valid) begin
@@ -826,24 +788,7 @@ module tb_pipe;
   task automatic apply_t2(int b, pipe_op_t op, expect_t x);
     int t;
     int e;
-    if (x.m_valid) begin
-      trk_m[x.trk].merged[int'(op.port)] = 1'b1;
-      count_merges++;
-    end
-    if (x.a_valid && x.a_reissue) begin
-      t = int'(op.trk);
-      trk_m[t].kind = x.a_kind;
-      trk_m[t].cacheable = 0;
-      trk_m[t].go_seen = 0;
-      trk_m[t].go_state = GoI;
-      trk_m[t].phase = 0;
-      trk_m[t].go_time = cycle + go_latency_min;
-      trk_m[t].pull_valid = 1;
-      trk_m[t].pull = int'(evict_tag_pull_offer[b].pull);
-      if (pull_busy[trk_m[t].pull]) fail("offered pull slot busy");
-      pull_busy[trk_m[t].pull] = 1;
-      count_reissues++;
-    end else if (x.a_valid) begin
+    if (x.a_valid) begin
       t = int'(mshr_tag_offer[b].trk);
       if (trk_m[t].live) fail($sformatf("offered tracker %0d is live", t));
       trk_m[t] = '0;
@@ -917,15 +862,6 @@ module tb_pipe;
     end
   endtask
 
-  // Merged request of port q woken to replay, or sent back as a new request
-  task automatic wake_merged(int t, int q, bit back);
-    if (port_phase[q] != PortWaitWake) fail($sformatf("merge wake for port %0d not waiting", q));
-    port_cur[q].req.replay = !back;
-    port_cur[q].req.trk = back ? '0 : trk_idx_t'(t);
-    port_phase[q] = PortPresent;
-    if (back) trk_m[t].merged[q] = 0;
-  endtask
-
   task automatic mshr_step();
     go_state_e go;
     int        t;
@@ -973,7 +909,7 @@ module tb_pipe;
         if (trk_m[t].go_state inside {GoS, GoE, GoM}) begin
           mshr_tag_fill_f2[b].state = (trk_m[t].go_state == GoS) ? MesiS :
                                       (trk_m[t].go_state == GoE) ? MesiE : MesiM;
-          mshr_tag_fill_f2[b].keep = (trk_m[t].primary != OpRead) || (trk_m[t].merged != 0);
+          mshr_tag_fill_f2[b].keep = (trk_m[t].primary != OpRead);
         end else begin
           mshr_tag_fill_f2[b].state = MesiI;
           mshr_tag_fill_f2[b].keep  = 0;
@@ -983,18 +919,7 @@ module tb_pipe;
         if (mshr_tag_fill_f2[b].keep) begin
           trk_m[t].phase = 3;
           wake_port(t, 0);
-        end else if (trk_m[t].go_state == GoI && trk_m[t].primary == OpWrite &&
-                     trk_m[t].kind inside {TrkRdOwn, TrkRdOwnNoData}) begin
-          // re-issue of the write on the same tracker; merged requests go back
-          trk_m[t].phase = 5;
-          for (int q = 0; q < NumPorts; q++) begin
-            if (trk_m[t].merged[q]) wake_merged(t, q, 1);
-          end
-          wake_port(t, 0);
         end else begin
-          for (int q = 0; q < NumPorts; q++) begin
-            if (trk_m[t].merged[q]) wake_merged(t, q, 1);
-          end
           release_trk(t);
           wake_port(t, !(trk_m[t].go_state inside {GoS, GoE, GoM}));
         end
@@ -1082,8 +1007,8 @@ module tb_pipe;
     item = '0;
     roll = int'($urandom_range(99));
     item.req.kind = (roll < 50) ? OpRead : (roll < 85) ? OpWrite : OpAtomic;
-    item.req.addr = make_line(int'($urandom_range(random_tags - 1)), int'($urandom_range(3)),
-                              int'($urandom_range(3)));
+    item.req.addr =
+        make_line(int'($urandom_range(3)), int'($urandom_range(3)), int'($urandom_range(3)));
     item.req.alloc = ($urandom_range(9) != 0);
     item.req.full = (item.req.kind == OpWrite) && ($urandom_range(2) == 0);
     item.req.slot = port_slot_t'($urandom);
@@ -1106,22 +1031,9 @@ module tb_pipe;
         port_done_count[p]++;
         port_last_done[p] = cycle;
         if (port_cur[p].req.replay && trk_m[int'(port_cur[p].req.trk)].live &&
+            trk_m[int'(port_cur[p].req.trk)].phase == 3 &&
             trk_m[int'(port_cur[p].req.trk)].addr == port_cur[p].req.addr) begin
-          int t;
-          t = int'(port_cur[p].req.trk);
-          if (trk_m[t].phase == 3 && trk_m[t].merged == 0) begin
-            release_trk(t);
-          end else if (trk_m[t].phase == 3) begin
-            // primary done: merged requests replay, the line stays pending until the last
-            trk_m[t].phase = 6;
-            trk_m[t].woken = 1;
-            for (int q = 0; q < NumPorts; q++) begin
-              if (trk_m[t].merged[q]) wake_merged(t, q, 0);
-            end
-          end else if (trk_m[t].phase == 6 && trk_m[t].merged[p]) begin
-            trk_m[t].merged[p] = 0;
-            if (trk_m[t].merged == 0) release_trk(t);
-          end
+          release_trk(int'(port_cur[p].req.trk));
         end
       end
       OutOwned: port_phase[p] = PortWaitWake;
@@ -1367,29 +1279,12 @@ module tb_pipe;
       if (pipe_t2[b].valid) begin
         t = trk_cam(pipe_t2[b].addr);
         e = evict_cam(pipe_t2[b].addr);
-        mshr_tag_member_t2[b] = '0;
         if (t >= 0) begin
-          bit primary;
-          bit member;
           mshr_tag_lookup_t2[b].hit = 1;
           mshr_tag_lookup_t2[b].trk = trk_idx_t'(t);
           mshr_tag_lookup_t2[b].kind = trk_m[t].kind;
           mshr_tag_lookup_t2[b].go_seen = trk_m[t].go_seen;
           mshr_tag_lookup_t2[b].go_state = trk_m[t].go_state;
-          // Merge table of the tracker stand-in: reads into the four reads for
-          // ownership or sharing, writes and atomics into RdOwn and RdOwnNoData,
-          // same partition, before the fill
-          mshr_tag_lookup_t2[b].accepts_merge =
-              trk_m[t].phase == 0 && trk_m[t].from_port && trk_m[t].part == int'(pipe_t2[b].part) &&
-              ((pipe_t2[b].kind == OpRead &&
-                trk_m[t].kind inside {TrkRdShared, TrkRdAny, TrkRdOwn, TrkRdOwnNoData}) ||
-               (pipe_t2[b].kind inside {OpWrite, OpAtomic} &&
-                trk_m[t].kind inside {TrkRdOwn, TrkRdOwnNoData}));
-          primary = trk_m[t].phase inside {3, 5} && trk_m[t].port == int'(pipe_t2[b].port);
-          member = trk_m[t].phase == 6 && trk_m[t].merged[int'(pipe_t2[b].port)];
-          mshr_tag_member_t2[b].own = primary || member;
-          mshr_tag_member_t2[b].last = primary ? trk_m[t].merged == 0 :
-              (trk_m[t].merged & ~(8'(1) << int'(pipe_t2[b].port))) == 0;
         end
         if (e >= 0) begin
           evict_tag_lookup_t2[b].hit = 1;
@@ -1684,7 +1579,6 @@ module tb_pipe;
       mshr_arb_fill_req[b] = 0;
       mshr_arb_fill_group[b] = 0;
       mshr_tag_lookup_t2[b] = '0;
-      mshr_tag_member_t2[b] = '0;
       mshr_tag_offer[b] = '0;
       evict_tag_lookup_t2[b] = '0;
       evict_tag_offer[b] = '0;
@@ -1897,9 +1791,7 @@ module tb_pipe;
     wait_quiet("DR-03 reads");
     allocs = count_alloc_by_addr.exists(z) ? count_alloc_by_addr[z] : 0;
     if (allocs != 1) fail($sformatf("DR-03 %0d trackers for one line", allocs));
-    // The second read sees the first one's tracker and merges into it
-    if (find_log(id1, 0).outcome != OutOwned || find_log(id1, 0).trk != find_log(id0, 0).trk)
-      fail("DR-03 second read did not merge into the first read's tracker");
+    if (find_log(id1, 0).outcome != OutParkTrk) fail("DR-03 second read did not park");
     $display("[%0d] DR-03 passed", cycle);
   endtask
 
@@ -2053,27 +1945,6 @@ module tb_pipe;
         count_park_set, count_retry_groups);
     for (int p = 0; p < NumPorts; p++)
       $display("  port %0d completions %0d", p, port_done_count[p]);
-    $display("  merges %0d, writes re-issued after GO-I %0d", count_merges, count_reissues);
-    if (count_reissues == 0) fail("no write re-issued in the random mix");
-  endtask
-
-  // Ports 0 and 3 share partition 0, so their misses to one line merge
-  task automatic test_merge_random();
-    int start;
-    int merges_before;
-    set_defaults();
-    merges_before = count_merges;
-    random_tags = 12;
-    port_random = 1;
-    inject_errors = 1;
-    start = cycle;
-    while (cycle - start < RandomCycles / 2) @(posedge clk);
-    port_random = 0;
-    wait_quiet("merge random");
-    $display("[%0d] merge mix passed: %0d merges", cycle, count_merges - merges_before);
-    if (count_merges - merges_before == 0) fail("no merge in the merge mix");
-    inject_errors = 0;
-    random_tags = 4;
   endtask
 
   task automatic test_reset_first_access();
@@ -2192,7 +2063,6 @@ module tb_pipe;
     test_way_group();
     test_credits();
     test_random();
-    test_merge_random();
     test_reset_first_access();
     $display("TEST PASSED pipe");
     $finish;

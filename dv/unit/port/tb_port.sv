@@ -63,8 +63,6 @@ module tb_port;
   line_data_t     mshr_port_cpl_line;
   logic           port_mshr_cpl_ready;
   trk_wake_t      mshr_port_wake;
-  merge_wake_t    mshr_port_merge_wake;
-  merge_back_t    port_mshr_back;
   trk_release_t   mshr_rel_trk        [NumBanks];
   evict_release_t evict_rel;
   logic           csr_port_flush_done;
@@ -102,8 +100,6 @@ module tb_port;
       .mshr_port_cpl_line (mshr_port_cpl_line),
       .port_mshr_cpl_ready(port_mshr_cpl_ready),
       .mshr_port_wake     (mshr_port_wake),
-      .mshr_port_merge_wake(mshr_port_merge_wake),
-      .port_mshr_back     (port_mshr_back),
       .mshr_rel_trk       (mshr_rel_trk),
       .evict_rel          (evict_rel),
       .csr_port_flush_done(csr_port_flush_done),
@@ -688,12 +684,6 @@ module tb_port;
   bit       trk_used     [int];
   pipe_op   mcpl_op;
   longint   outcomes_seen[  outcome_e];
-  // merged requests woken by tracker, and how each one ended
-  int       merge_slot   [int];
-  bit       merge_read   [int];
-  longint   merge_woken;
-  longint   merge_backs;
-  longint   merge_sent_back;
 
   function automatic void post(longint at, model_ev ev);
     sched[at].push_back(ev);
@@ -865,7 +855,6 @@ module tb_port;
   port_cpl_t      mcpl_next;
   line_data_t     mcpl_line_next;
   trk_wake_t      wake_next;
-  merge_wake_t    merge_next;
   evict_release_t evict_next;
   logic           flush_next;
 
@@ -925,10 +914,6 @@ module tb_port;
         end else begin
           act.kind  = EvWake;
           act.retry = (action >= 70) || ((op.req.kind == OpAtomic) && (action >= 40));
-          // A third of the owned requests are merged into a tracker and woken by it
-          if ($urandom_range(2) == 0) begin
-            act.kind = EvMergeWake;
-          end
           post(free_cycle(wake_busy, cycle + longint'(delay)), act);
         end
       end
@@ -977,10 +962,8 @@ module tb_port;
       default:  ;
     endcase
 
-    // an unserved read replay comes back as a new request, unless it only
-    // tries both way groups
-    if ((op.req.kind == OpRead) && op.req.replay && !(kind inside {OutDone, OutOwned}) &&
-        !((kind == OutRetry) && want_both.exists(slot))) begin
+    // an unserved read replay comes back as a new request
+    if ((op.req.kind == OpRead) && op.req.replay && !(kind inside {OutDone, OutOwned})) begin
       replay_due.delete(slot);
     end
 
@@ -1044,23 +1027,6 @@ module tb_port;
         trk_used.delete(int'(ev.trk));
         post_release(ev.trk, ev.bank, cycle);
       end
-      EvMergeWake: begin
-        merge_next = '{
-            valid: 1'b1,
-            trk: ev.trk,
-            ports: (MaxPorts'(1) << PortIndex) | MaxPorts'($urandom()),
-            retry: ev.retry
-        };
-        if (!ev.retry) begin
-          replay_due[int'(ev.op.req.slot)] = ev.trk;
-          merge_woken++;
-        end else begin
-          merge_sent_back++;
-        end
-        merge_slot[int'(ev.trk)] = int'(ev.op.req.slot);
-        merge_read[int'(ev.trk)] = (ev.op.req.kind == OpRead);
-        post_release(ev.trk, ev.bank, cycle);
-      end
       EvMcpl: begin
         axi_resp_e resp;
         mcpl_line_next = perform(ev.op, resp);
@@ -1107,14 +1073,6 @@ module tb_port;
           retry: 1'b0
       };
     end
-    if (!merge_next.valid && ($urandom_range(19) == 0)) begin
-      merge_next = '{
-          valid: 1'b1,
-          trk: trk_idx_t'($urandom()),
-          ports: MaxPorts'($urandom()) & ~(MaxPorts'(1) << PortIndex),
-          retry: 1'($urandom())
-      };
-    end
     if (!mcpl_next.valid && ($urandom_range(19) == 0)) begin
       mcpl_next = '{
           valid: 1'b1,
@@ -1137,8 +1095,6 @@ module tb_port;
     parked.delete();
     want_both.delete();
     trk_used.delete();
-    merge_slot.delete();
-    merge_read.delete();
     mcpl_op = null;
   endfunction
 
@@ -1148,7 +1104,6 @@ module tb_port;
       arb_port_req_ready  <= 1'b0;
       mshr_port_cpl       <= '0;
       mshr_port_wake      <= '0;
-      mshr_port_merge_wake <= '0;
       evict_rel           <= '0;
       csr_port_flush_done <= 1'b0;
       for (int bank = 0; bank < NumBanks; bank++) begin
@@ -1157,20 +1112,7 @@ module tb_port;
         mshr_rel_trk[bank]     <= '0;
       end
     end else begin
-      // Observations of the cycle just ended. A woken read without a return
-      // slot goes back as a new request; a write never does.
-      if (port_mshr_back.valid) begin
-        int trk;
-        trk = int'(port_mshr_back.trk);
-        if (!merge_slot.exists(trk) || !merge_read[trk]) begin
-          $fatal(1, "back for tracker %0d that woke no read here", trk);
-        end
-        replay_due.delete(merge_slot[trk]);
-        merge_backs++;
-      end
-      if (mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortIndex]) begin
-        trk_used.delete(int'(mshr_port_merge_wake.trk));
-      end
+      // Observations of the cycle just ended
       if (port_arb_req_valid && arb_port_req_ready) begin
         on_accept(now);
       end
@@ -1203,7 +1145,6 @@ module tb_port;
       mcpl_next      = '0;
       mcpl_line_next = {16{$urandom()}};
       wake_next      = '0;
-      merge_next     = '0;
       evict_next     = '0;
       flush_next     = 1'b0;
       // Outcomes before releases, so a same-cycle release counts for a new park;
@@ -1244,7 +1185,6 @@ module tb_port;
       mshr_port_cpl       <= mcpl_next;
       mshr_port_cpl_line  <= mcpl_line_next;
       mshr_port_wake      <= wake_next;
-      mshr_port_merge_wake <= merge_next;
       evict_rel           <= evict_next;
       csr_port_flush_done <= flush_next;
       arb_port_req_ready  <= ($urandom_range(99) < arb_ready_pct);
@@ -1562,9 +1502,6 @@ module tb_port;
     eng_w        = '0;
     serial_next  = 1;
     txns_done    = 0;
-    merge_woken  = 0;
-    merge_backs  = 0;
-    merge_sent_back = 0;
     err_lines_on = 1'b0;
     default_controls();
     ar_cur = null;
@@ -1605,11 +1542,6 @@ module tb_port;
     end
     foreach (outcomes_seen[kind]) begin
       $display("  outcome %-14s %0d", kind.name(), outcomes_seen[kind]);
-    end
-    $display("  merge wakes %0d replayed, %0d sent back, %0d reads without a slot went back",
-             merge_woken, merge_sent_back, merge_backs);
-    if (merge_woken == 0 || merge_sent_back == 0 || merge_backs == 0) begin
-      $fatal(1, "merge wake paths not all exercised");
     end
     if (!port_arb_idle) begin
       $fatal(1, "port not idle at the end");

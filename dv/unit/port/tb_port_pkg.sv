@@ -256,7 +256,6 @@ package tb_port_pkg;
     EvRelease,
     EvEvict,
     EvFlush,
-    EvMergeWake,
     EvWake,
     EvMcpl
   } ev_kind_e;
