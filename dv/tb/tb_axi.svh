@@ -466,17 +466,20 @@ class eng_agent;
       logic [PaddrWidth-1:0] addr = beat_addr(op.aw.addr, op.aw.len, op.aw.size, op.aw.burst, n);
       int unsigned           nbytes = 1 << op.aw.size;
       logic [PaddrWidth-1:0] base = addr & ~PaddrWidth'(nbytes - 1);
+      // GO-Err returns all ones, an uncorrectable data error the stored data
       if (op.rresp[n] == AxiRespSlvErr) begin
         error_beat = 1;
-        for (int unsigned k = 0; k < nbytes; k++) begin
-          int unsigned lane = int'(base[4:0]) + k;
-          if (op.rdata[n][lane*8+:8] !== 8'hff)
-            model.error($sformatf("%s: SLVERR beat %0d without all-ones data", op.name(), n));
+        if (!model.ecc_flips.exists(line_of(base))) begin
+          for (int unsigned k = 0; k < nbytes; k++) begin
+            int unsigned lane = int'(base[4:0]) + k;
+            if (op.rdata[n][lane*8+:8] !== 8'hff)
+              model.error($sformatf("%s: SLVERR beat %0d without all-ones data", op.name(), n));
+          end
+          continue;
         end
-        continue;
-      end
-      if (op.rresp[n] != AxiRespOkay)
+      end else if (op.rresp[n] != AxiRespOkay) begin
         model.error($sformatf("%s: beat %0d response %s", op.name(), n, op.rresp[n].name()));
+      end
       for (int unsigned k = 0; k < nbytes; k++) begin
         logic [PaddrWidth-1:0] byte_addr = base + PaddrWidth'(k);
         line_addr_t            line = line_of(byte_addr);
@@ -490,7 +493,8 @@ class eng_agent;
     end
     if (!op.check_off)
       foreach (seen[line])
-        void'(model.check_bytes(line, seen[line], seen_mask[line], op.t_addr, op.t_end, 1, op.name()));
+        void'(model.check_bytes(line, model.ecc_unflip(line, seen[line]), seen_mask[line], op.t_addr,
+                                op.t_end, 1, op.name()));
     model.read_close(op.read_token);
     close_lines(op, !error_beat);
     reads_done++;
