@@ -44,8 +44,10 @@ Unit          Job                                                           Stat
 ``dh_port``   AXI5 subordinate per engine: bursts to line requests, write   32-entry outstanding table, write line
               line assembly, atomic decode, per-ID response order, parked   buffer, 4 read return slots, B queue
               requests
-``dh_arb``    one lookup-lane pick per bank per cycle, fill-lane grants,    WRR deficit counters, partition credits,
-              partition credits, data-port schedule, same-line interlock    group reservations, recent pick addresses
+``dh_arb``    one lookup-lane pick per bank per cycle by weighted           lookup and credit deficit counters,
+              round-robin that charges every slot to its port, flush ops    partition credits, group reservations,
+              below owed ports, fill-lane grants, partition credits in      recent pick addresses
+              weighted order, data-port schedule, same-line interlock
 ``dh_tag``    bank pipelines I to T2, MESI, pending bit, owner partition,   tag register files, state, pending,
               tree PLRU per partition mask, hit and victim decisions,       RMW-busy and PLRU flops
               same-set forwarding
@@ -79,7 +81,7 @@ operation. The stages are given in the table below.
 ====== ====== ================= ===============================================================
 Stage  Cycle  Unit              Work
 ====== ====== ================= ===============================================================
-P      P      ``dh_arb``        pick (snoop, then replays, then flush, then engines by WRR),
+P      P      ``dh_arb``        pick (snoop, then owed ports, then flush, then other ports),
                                 credit take, interlock and group reservation check
 I      P+1    ``dh_tag``,       tag register-file read address; tracker and eviction search
               ``dh_mshr``,      keys latched
@@ -245,12 +247,71 @@ Partitions and arbitration
 
 Each port maps to a partition. A partition owns a way mask, a tracker reserve with a
 cap on the shared pool, eviction-entry and pull-slot reserves, and opcode policies.
-``dh_arb`` takes a tracker credit for every engine read, write or atomic at I (reserve
-first, then the pool) and gets it back from the outcome if the op did not allocate.
-Replays take no credit. Engine requests are picked by weighted round-robin with one
-deficit counter per port shared by the four banks, so the weights hold across banks.
 Partitions whose way masks lie in different way groups never share a data-RAM port,
-which is how a streaming partition is kept off the hit latency of its neighbours.
+which keeps a streaming partition off the hit latency of its neighbours.
+
+Lookup pick
+-----------
+
+Each bank picks one lookup op per cycle. Every op a port presents competes in that
+port's own turn: new requests, parked requests presented again, and the writes and
+atomics a tracker performs for the port (replays). A port presents one request at a
+time and puts its replay ahead of its new request, so no class of one port's
+operations ranks ahead of another port. A port is ready in a bank when its request is
+for that bank, the same-line interlock does not hold it, the way groups it reserves
+are free, and it holds a credit permit or needs no credit. The ranks are given in the
+table below.
+
+==== ============================================ ========================================
+Rank Candidate                                    Note
+==== ============================================ ========================================
+1    snoop                                        subject only to the same-line interlock
+2    ready port with deficit left                 rotating from the bank's pointer
+3    flush op                                     from the flush sequencer
+4    ready port without deficit                   rotating from the bank's pointer
+==== ============================================ ========================================
+
+The pick is work-conserving. A ready port without deficit is served whenever no ready
+port with deficit is in the bank, so a tracker's write never waits for another port's
+credit. A flush never takes a slot a port is owed, yet it progresses in every round.
+
+Deficit counters
+----------------
+
+Each port has one 8-bit deficit counter shared by the four banks, so the weights hold
+across banks. Every lookup slot a port takes is charged to its counter while the
+counter is above zero. All counters are loaded with their port weights (a weight of 0
+counts as 1) when no port that is ready, or held only by the interlock or its way
+groups' data port, has deficit left. A port waiting for a tracker credit or for a
+return slot does not hold the reload back, so credit-starved ports cannot freeze the
+shares of other ports.
+
+Tracker credits
+---------------
+
+``dh_arb`` takes a tracker credit for every new engine read, write or atomic at pick
+(reserve first, then the pool) and gets it back from the outcome if the op did not
+allocate. Replays take no credit. The free credits of a partition are its cap less its
+held and just-taken credits, limited by its reserve room or a pool room of at least
+four, because at most four credits are taken per cycle. Permits are granted as in the
+table below.
+
+========================================================= ====================================
+Partition state                                           Ports permitted
+========================================================= ====================================
+at least as many free credits as waiting ports            every waiting port
+fewer free credits than waiting ports                     the lowest-numbered waiting port with
+                                                          credit deficit left
+only pool credits below four left                         as above, in one partition per cycle,
+                                                          chosen by a rotating start
+no free credit                                            none; one tracker-full cycle counted
+========================================================= ====================================
+
+Each port has a second 8-bit counter, its credit deficit, which is loaded with the port
+weight, decremented by each credit take, and reloaded for all ports of a partition when
+none of its waiting ports has credit deficit left. Takes within a partition that is
+short of credits therefore follow the weights, and a port that holds a permit also holds
+the lookup reload like a ready port.
 
 The flush sequencer puts the flushed partition (every partition for flush-all) into
 no-allocate mode, waits for the trackers that were live at the start, walks every set

@@ -137,6 +137,25 @@ with its figure in the known issues of the README.
      - medium
      - Covered by DR-05.
      - unit test ``pipe`` (DR-05 case)
+   * - DR-19
+     - The deficit reload waits for ports blocked on a credit. Credit-starved ports of A
+       keep their deficit, reloads stop, B runs out and loses every same-bank collision
+       with A, and B's p99 latency rises past 10%. Read as a strict deficit round-robin,
+       the same rule leaves a tracker's write waiting behind another port's credit.
+     - high
+     - Work-conserving pick (ports with deficit first, any ready port otherwise). The
+       reload ignores ports waiting for a credit or a return slot. Credit takes are
+       ordered by a second deficit counter per port.
+     - top-level ``a3_isolation``, ``a4_fairness``, ``credit_order``,
+       ``deficit_reload``, ``tracker_write_wait``; unit test ``pipe`` (credit order)
+   * - DR-22
+     - Flush operations rank above all port operations, so a partition flush walking
+       sets with nothing to evict holds a bank's lookup lane for about 64 cycles and
+       stalls another partition's hits.
+     - medium
+     - Flush operations rank below ready ports with deficit and above ready ports
+       without.
+     - top-level ``flush_beside_hits``; unit test ``pipe`` (flush rank)
    * - RC-1
      - With a one-way partition mask, a miss in a set picks as victim the M line that has
        an older partial write in flight, and the victim is read before the write lands.

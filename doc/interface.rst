@@ -569,6 +569,50 @@ Counters count per partition of the requester for hits and misses, of the line's
 (the partition that allocated it) for snoops and evictions, and per partition for
 tracker-full cycles. They saturate at the maximum value.
 
+Arbitration
+-----------
+
+Each bank serves one lookup per cycle. A snoop always has the first claim on its bank.
+The ports share the remaining lookups by weighted round-robin, and every lookup a
+port's operation takes counts against that port's weight: new line requests, requests
+presented again after parking, and the writes and atomics performed for the port after
+a fill. Within a port, an operation performed after a fill goes ahead of a new request.
+A flush operation takes a lookup only when no port in that bank is owed one under its
+weight, so a flush walk never takes a neighbour's share, and it still progresses. A port that cannot use a
+lookup (its line is still being written by an older operation, or its way group's RAM
+port is busy) keeps its share. A port waiting for a tracker credit does not delay the
+other ports, and a port that has used its share is still served when no port owed a
+lookup is waiting in the bank.
+
+When a partition has fewer free tracker credits than ports waiting for one, the
+credits go to its waiting ports in proportion to their weights. Operations performed
+after a fill never need a credit, so they complete while other ports of the partition
+wait for one.
+
+Shares under load
+-----------------
+
+Partition isolation and fair sharing are measured with the setups in the table below.
+
+================= ========================================================================
+Run               Setup and bound
+================= ========================================================================
+Isolation (A3)    Partition B is ports 6 and 7 with way mask 0xF0 and weight 4 each,
+                  reading 16 resident lines (four per bank) with at most eight reads
+                  outstanding per port. Partition A is ports 0 to 5 with way mask 0x0F
+                  and weight 1. B is measured alone, then while ports 0 to 3 stream
+                  distinct-line misses and ports 4 and 5 run the false-sharing ping-pong
+                  on two lines against the host CPU. The weights are the same in both
+                  runs. B's p99 read latency and its completed reads per cycle must stay
+                  within 10% of the figures measured alone.
+Fairness (A4)     Eight ports at weight 1, then ports 0 to 3 at 4:2:1:1, each once with
+                  distinct-line misses in one partition capped at 48 trackers (host
+                  answering in 144 cycles) and once with partial-line write hits to 32
+                  lines of one bank. Each port's
+                  completions over 200,000 cycles must be within 5% of its weighted
+                  share of the total.
+================= ========================================================================
+
 Interrupt
 ---------
 

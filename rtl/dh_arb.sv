@@ -82,79 +82,69 @@ module dh_arb
   // ===========================================================================
   // Credits
   // ===========================================================================
-  logic [NumPartitions-1:0] demand_bank[NumBanks];
-  logic [NumPartitions-1:0] permit_bank[NumBanks];
+  logic [NumPorts-1:0] port_wait;
+  logic [NumPorts-1:0] port_take;
+  logic [NumPorts-1:0] port_permit;
+  logic [NumPorts-1:0] port_credit_ok;
+  logic [NumPorts-1:0] port_hold;
+  logic [NumPorts-1:0] port_accept;
 
   always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      demand_bank[b] = '0;
-      for (int p = 0; p < NumPorts; p++) begin
-        if (port_arb_req_valid[p] && port_needs_credit[p] && !port_interlock[p] &&
-            port_bank[p] == BankWidth'(b)) begin
-          demand_bank[b][PartSelWidth'(port_part[p])] = 1'b1;
-        end
-      end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_wait[p]      = port_arb_req_valid[p] && port_needs_credit[p];
+      port_take[p]      = port_accept[p] && port_needs_credit[p];
+      port_credit_ok[p] = !port_needs_credit[p] || port_permit[p];
+      port_hold[p]      = port_arb_req_valid[p] && port_credit_ok[p];
     end
   end
 
   dh_arb_credit #(
+      .NumPorts     (NumPorts),
       .NumPartitions(NumPartitions),
       .NumTrackers  (NumTrackers)
   ) u_credit (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .demand_bank     (demand_bank),
-      .permit_bank     (permit_bank),
-      .arb_tag_op_i    (arb_tag_op_i),
-      .tag_outcome_t3  (tag_outcome_t3),
-      .mshr_arb_credit (mshr_arb_credit),
-      .csr_arb_part_cfg(csr_arb_part_cfg),
-      .arb_csr_trk_full(arb_csr_trk_full)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .port_wait          (port_wait),
+      .port_part          (port_part),
+      .csr_arb_port_weight(csr_arb_port_weight),
+      .port_take          (port_take),
+      .port_permit        (port_permit),
+      .arb_tag_op_i       (arb_tag_op_i),
+      .tag_outcome_t3     (tag_outcome_t3),
+      .mshr_arb_credit    (mshr_arb_credit),
+      .csr_arb_part_cfg   (csr_arb_part_cfg),
+      .arb_csr_trk_full   (arb_csr_trk_full)
   );
 
   // ===========================================================================
   // Weighted round-robin
   // ===========================================================================
-  logic [NumPorts-1:0] engine_ready_bank[NumBanks];
-  logic [NumPorts-1:0] port_accept_bank [NumBanks];
-  logic [NumPorts-1:0] engine_ready;
-  logic [NumPorts-1:0] engine_accept;
-
-  always_comb begin
-    engine_ready  = '0;
-    engine_accept = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      engine_ready  = engine_ready | engine_ready_bank[b];
-      engine_accept = engine_accept | (port_accept_bank[b] & engine_ready_bank[b]);
-    end
-  end
-
   dh_arb_wrr #(
       .NumPorts(NumPorts)
   ) u_wrr (
       .clk                (clk),
       .rst_n              (rst_n),
       .csr_arb_port_weight(csr_arb_port_weight),
-      .engine_ready       (engine_ready),
-      .engine_accept      (engine_accept),
+      .port_hold          (port_hold),
+      .port_accept        (port_accept),
       .port_has_deficit   (port_has_deficit)
   );
 
   // ===========================================================================
   // Banks
   // ===========================================================================
-  logic flush_ready_bank[NumBanks];
+  logic                flush_ready_bank[NumBanks];
+  logic [NumPorts-1:0] port_accept_bank[NumBanks];
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic [NumPorts-1:0] port_present;
-    logic [NumPorts-1:0] port_credit_ok;
     logic                flush_present;
 
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
-        port_present[p]   = port_arb_req_valid[p] && !port_interlock[p] &&
-                            port_bank[p] == BankWidth'(b);
-        port_credit_ok[p] = !port_needs_credit[p] || permit_bank[b][PartSelWidth'(port_part[p])];
+        port_present[p] = port_arb_req_valid[p] && !port_interlock[p] &&
+                          port_bank[p] == BankWidth'(b);
       end
     end
 
@@ -177,7 +167,6 @@ module dh_arb
         .port_needs_credit(port_needs_credit),
         .port_has_deficit (port_has_deficit),
         .port_accept      (port_accept_bank[b]),
-        .engine_ready     (engine_ready_bank[b]),
         .snp_op           (snp_arb_op[b]),
         .snp_ready        (arb_snp_ready[b]),
         .flush_op         (csr_arb_flush_op),
@@ -199,11 +188,12 @@ module dh_arb
     for (int b = 0; b < NumBanks; b++) begin
       arb_csr_flush_ready = arb_csr_flush_ready | flush_ready_bank[b];
     end
+    port_accept = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      port_accept = port_accept | port_accept_bank[b];
+    end
     for (int p = 0; p < NumPorts; p++) begin
-      arb_port_req_ready[p] = 1'b0;
-      for (int b = 0; b < NumBanks; b++) begin
-        arb_port_req_ready[p] = arb_port_req_ready[p] | port_accept_bank[b][p];
-      end
+      arb_port_req_ready[p] = port_accept[p];
     end
   end
 

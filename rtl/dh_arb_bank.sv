@@ -20,7 +20,6 @@ module dh_arb_bank
     input  logic       [    NumPorts-1:0] port_needs_credit,
     input  logic       [    NumPorts-1:0] port_has_deficit,
     output logic       [    NumPorts-1:0] port_accept,
-    output logic       [    NumPorts-1:0] engine_ready,
     // snoop, flush and fill lanes
     input  pipe_op_t                      snp_op,
     output logic                          snp_ready,
@@ -42,12 +41,11 @@ module dh_arb_bank
   localparam int unsigned ResvDepth = 5;
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
-  typedef enum logic [2:0] {
-    PickNone   = 3'd0,
-    PickSnoop  = 3'd1,
-    PickReplay = 3'd2,
-    PickFlush  = 3'd3,
-    PickEngine = 3'd4
+  typedef enum logic [1:0] {
+    PickNone  = 2'd0,
+    PickSnoop = 2'd1,
+    PickFlush = 2'd2,
+    PickPort  = 2'd3
   } pick_e;
 
   // ===========================================================================
@@ -106,9 +104,8 @@ module dh_arb_bank
   // ===========================================================================
   logic                snoop_go;
   logic                flush_go;
-  logic [NumPorts-1:0] replay_cand;
-  logic [NumPorts-1:0] engine_cand;
-  logic [NumPorts-1:0] engine_high;
+  logic [NumPorts-1:0] port_ready;
+  logic [NumPorts-1:0] port_owed;
 
   assign snoop_go = snp_op.valid && !line_interlocked(
       snp_op.addr, hist_valid, hist_addr
@@ -121,11 +118,10 @@ module dh_arb_bank
       groups_free[fill_group] = 1'b0;
     end
     for (int p = 0; p < NumPorts; p++) begin
-      port_fit[p]    = (port_groups[p] & ~groups_free) == '0;
-      replay_cand[p] = port_present[p] && port_req[p].replay && port_fit[p];
-      engine_cand[p] = port_present[p] && !port_req[p].replay && port_fit[p] && port_credit_ok[p];
+      port_fit[p]   = (port_groups[p] & ~groups_free) == '0;
+      port_ready[p] = port_present[p] && port_fit[p] && port_credit_ok[p];
     end
-    engine_high = engine_cand & port_has_deficit;
+    port_owed = port_ready & port_has_deficit;
   end
 
   assign flush_go = flush_present && (groups_free == '1) &&
@@ -133,11 +129,13 @@ module dh_arb_bank
                      !line_interlocked(
       flush_op.addr, hist_valid, hist_addr
   ));
-  assign engine_ready = engine_cand;
 
   // ===========================================================================
   // Pick
   // ===========================================================================
+  // Every class of a port's operations competes in the port's own turn.
+  // Flush operations sit between ports that are owed a slot and ports that
+  // are not, so a flush never takes an owed slot yet always progresses.
   port_idx_t                rr_q;
   pick_e                    pick;
   logic      [NumPorts-1:0] port_pick;
@@ -148,14 +146,14 @@ module dh_arb_bank
     port_pick = '0;
     if (snoop_go) begin
       pick = PickSnoop;
-    end else if (|replay_cand) begin
-      pick      = PickReplay;
-      port_pick = rotate_pick(replay_cand, rr_q);
+    end else if (|port_owed) begin
+      pick      = PickPort;
+      port_pick = rotate_pick(port_owed, rr_q);
     end else if (flush_go) begin
       pick = PickFlush;
-    end else if (|engine_cand) begin
-      pick      = PickEngine;
-      port_pick = rotate_pick((|engine_high) ? engine_high : engine_cand, rr_q);
+    end else if (|port_ready) begin
+      pick      = PickPort;
+      port_pick = rotate_pick(port_ready, rr_q);
     end
     pick_index = '0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -193,7 +191,7 @@ module dh_arb_bank
         op_pick.credit = 1'b0;
         op_pick.groups = '1;
       end
-      PickReplay, PickEngine: begin
+      PickPort: begin
         op_pick.valid  = 1'b1;
         op_pick.src    = SrcPort;
         op_pick.kind   = req_pick.kind;
@@ -206,13 +204,13 @@ module dh_arb_bank
         op_pick.amo    = req_pick.amo;
         op_pick.replay = req_pick.replay;
         op_pick.trk    = req_pick.trk;
-        op_pick.credit = (pick == PickEngine) && port_needs_credit[PortSelWidth'(pick_index)];
+        op_pick.credit = port_needs_credit[PortSelWidth'(pick_index)];
         op_pick.groups = port_groups[PortSelWidth'(pick_index)];
       end
       default: op_pick = '0;
     endcase
     op_pick.valid = (pick != PickNone);
-    rmw_pick      = ((pick == PickReplay) || (pick == PickEngine)) &&
+    rmw_pick      = (pick == PickPort) &&
                     ((req_pick.kind == OpAtomic) || ((req_pick.kind == OpWrite) && !req_pick.full));
   end
 
@@ -233,13 +231,13 @@ module dh_arb_bank
       end
       op_valid_q <= 1'b0;
     end else begin
-      if ((pick == PickReplay) || (pick == PickEngine)) begin
+      if (pick == PickPort) begin
         rr_q <= (pick_index == port_idx_t'(NumPorts - 1)) ? '0 : pick_index + port_idx_t'(1);
       end
       for (int g = 0; g < NumWayGroups; g++) begin
         resv_q[g] <= {rmw_pick && op_pick.groups[g], resv_q[g][ResvDepth-1:1]};
       end
-      hist_valid[0] <= ((pick == PickReplay) || (pick == PickEngine)) && writes_line(req_pick.kind);
+      hist_valid[0] <= (pick == PickPort) && writes_line(req_pick.kind);
       for (int k = 1; k < InterlockDepth; k++) begin
         hist_valid[k] <= hist_valid[k-1];
       end
@@ -259,7 +257,7 @@ module dh_arb_bank
     if (op_pick.valid) begin
       op_payload_q <= op_pick;
     end
-    if ((pick == PickReplay) || (pick == PickEngine)) begin
+    if (pick == PickPort) begin
       wdata_i <= port_wdata[PortSelWidth'(pick_index)];
       wstrb_i <= port_wstrb[PortSelWidth'(pick_index)];
     end

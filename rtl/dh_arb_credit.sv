@@ -4,13 +4,17 @@
 module dh_arb_credit
   import dh_pkg::*;
 #(
+    parameter int unsigned NumPorts      = DefaultPorts,
     parameter int unsigned NumPartitions = DefaultPartitions,
     parameter int unsigned NumTrackers   = DefaultTrackers
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
-    input  logic           [NumPartitions-1:0] demand_bank     [     NumBanks],
-    output logic           [NumPartitions-1:0] permit_bank     [     NumBanks],
+    input  logic           [     NumPorts-1:0] port_wait,
+    input  part_idx_t                          port_part       [     NumPorts],
+    input  logic           [              7:0] csr_arb_port_weight[NumPorts],
+    input  logic           [     NumPorts-1:0] port_take,
+    output logic           [     NumPorts-1:0] port_permit,
     input  pipe_op_t                           arb_tag_op_i    [     NumBanks],
     input  outcome_t                           tag_outcome_t3  [     NumBanks],
     input  credit_return_t                     mshr_arb_credit [   NumBanks+1],
@@ -138,58 +142,150 @@ module dh_arb_credit
   end
 
   // ===========================================================================
-  // Permits
+  // Free credits
   // ===========================================================================
   // held_q lags takes by one cycle and pool_used_q by two, so the rooms below
   // subtract the takes not yet counted. Returns lag too, which only delays a
-  // credit. A partition with room for four takes may take in every bank; any
-  // other partition takes at most one credit per cycle, in the one token bank.
+  // credit. At most one take per bank is made in a cycle, so a pool room of
+  // NumBanks covers every partition at once.
+  localparam int unsigned WaitWidth = $clog2(NumPorts + 1);
+
   room_t                     part_room     [NumPartitions];
   room_t                     reserve_room  [NumPartitions];
   room_t                     pool_room;
+  logic  [    WaitWidth-1:0] wait_count    [NumPartitions];
+  logic  [NumPartitions-1:0] part_waiting;
   logic  [NumPartitions-1:0] ample;
-  logic  [NumPartitions-1:0] scarce_ok;
-  logic  [     NumBanks-1:0] scarce_demand;
-  logic  [    BankWidth-1:0] token_start_q;
-  logic  [    BankWidth-1:0] token_bank;
-  logic                      token_valid;
+  logic  [NumPartitions-1:0] single_ok;
+  logic  [NumPartitions-1:0] pool_only;
+  logic  [NumPartitions-1:0] credit_free;
 
   always_comb begin
     pool_room = room_t'(pool_size_q) - room_t'(pool_used_q) - room_t'(take_total_q) -
                 room_t'(take_total);
     for (int n = 0; n < NumPartitions; n++) begin
+      wait_count[n] = '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_wait[p] && PartWidth'(port_part[p]) == PartWidth'(n)) begin
+          wait_count[n] = wait_count[n] + WaitWidth'(1);
+        end
+      end
+      part_waiting[n] = (wait_count[n] != '0);
       part_room[n]    = room_t'(limit_q[n]) - room_t'(held_q[n]) - room_t'(take_count[n]);
       reserve_room[n] = room_t'(reserve_q[n]) - room_t'(held_q[n]) - room_t'(take_count[n]);
-      ample[n]        = (part_room[n] >= 4) && ((reserve_room[n] >= 4) || (pool_room >= 4));
-      scarce_ok[n]    = (part_room[n] >= 1) && ((reserve_room[n] >= 1) || (pool_room >= 1));
+      ample[n]        = (part_room[n] >= room_t'(wait_count[n])) &&
+                        ((reserve_room[n] >= room_t'(wait_count[n])) ||
+                         (pool_room >= room_t'(NumBanks)));
+      single_ok[n]    = (part_room[n] >= 1) &&
+                        ((reserve_room[n] >= 1) || (pool_room >= room_t'(NumBanks)));
+      pool_only[n]    = (part_room[n] >= 1) && (reserve_room[n] < 1) && (pool_room >= 1) &&
+                        (pool_room < room_t'(NumBanks));
+      credit_free[n]  = (part_room[n] >= 1) && ((reserve_room[n] >= 1) || (pool_room >= 1));
     end
   end
 
+  // ===========================================================================
+  // Credit order
+  // ===========================================================================
+  // Once a partition has fewer free credits than waiting ports, only its
+  // first waiting port with credit deficit may take one, so takes follow the
+  // weights. The counters of a partition reload when none of its waiting
+  // ports has credit deficit left.
+  logic [             7:0] credit_deficit_q[NumPorts];
+  logic [    NumPorts-1:0] port_credit_left;
+  logic [NumPartitions-1:0] part_reload;
+  logic [    NumPorts-1:0] port_candidate;
+  logic [    NumPorts-1:0] port_first;
+  logic [NumPartitions-1:0] part_claimed;
+
   always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      scarce_demand[b] = |(demand_bank[b] & scarce_ok & ~ample);
+    for (int p = 0; p < NumPorts; p++) begin
+      port_credit_left[p] = (credit_deficit_q[p] != 8'd0);
     end
-    token_valid = 1'b0;
-    token_bank  = token_start_q;
-    for (int k = NumBanks - 1; k >= 0; k--) begin
-      if (scarce_demand[BankWidth'(token_start_q+BankWidth'(k))]) begin
-        token_valid = 1'b1;
-        token_bank  = BankWidth'(token_start_q + BankWidth'(k));
+    for (int n = 0; n < NumPartitions; n++) begin
+      part_reload[n] = 1'b1;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_wait[p] && port_credit_left[p] && PartWidth'(port_part[p]) == PartWidth'(n)) begin
+          part_reload[n] = 1'b0;
+        end
       end
     end
-    for (int b = 0; b < NumBanks; b++) begin
-      permit_bank[b] = ample;
-      if (token_valid && token_bank == BankWidth'(b)) begin
-        permit_bank[b] = ample | scarce_ok;
+    for (int p = 0; p < NumPorts; p++) begin
+      port_candidate[p] = port_wait[p] &&
+                          (port_credit_left[p] || part_reload[PartWidth'(port_part[p])]);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_first[p] = port_candidate[p];
+      for (int q = 0; q < p; q++) begin
+        if (port_candidate[q] && PartWidth'(port_part[q]) == PartWidth'(port_part[p])) begin
+          port_first[p] = 1'b0;
+        end
+      end
+    end
+    for (int n = 0; n < NumPartitions; n++) begin
+      part_claimed[n] = 1'b0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_candidate[p] && PartWidth'(port_part[p]) == PartWidth'(n)) begin
+          part_claimed[n] = 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        credit_deficit_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (part_reload[PartWidth'(port_part[p])]) begin
+          credit_deficit_q[p] <= ((csr_arb_port_weight[p] == 8'd0) ? 8'd1 : csr_arb_port_weight[p]) -
+                                 8'(port_take[p]);
+        end else if (port_take[p] && port_credit_left[p]) begin
+          credit_deficit_q[p] <= credit_deficit_q[p] - 8'd1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Permits
+  // ===========================================================================
+  // A take that needs the last pool credits goes to one partition per cycle,
+  // chosen by a rotating start, so two partitions never share one credit.
+  logic [NumPartitions-1:0] token_want;
+  logic [NumPartitions-1:0] token;
+  logic [    PartWidth-1:0] token_start_q;
+
+  always_comb begin
+    token_want = part_claimed & pool_only & ~single_ok;
+    token      = '0;
+    for (int k = NumPartitions - 1; k >= 0; k--) begin
+      int unsigned index;
+      index = int'(token_start_q) + k;
+      if (index >= NumPartitions) begin
+        index = index - NumPartitions;
+      end
+      if (token_want[index]) begin
+        token        = '0;
+        token[index] = 1'b1;
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_permit[p] = ample[PartWidth'(port_part[p])] ||
+                       (port_first[p] && (single_ok[PartWidth'(port_part[p])] ||
+                                          token[PartWidth'(port_part[p])]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_start_q <= '0;
+    end else if (token_start_q == PartWidth'(NumPartitions - 1)) begin
       token_start_q <= '0;
     end else begin
-      token_start_q <= token_start_q + BankWidth'(1);
+      token_start_q <= token_start_q + PartWidth'(1);
     end
   end
 
@@ -197,20 +293,12 @@ module dh_arb_credit
   // Tracker-full cycles
   // ===========================================================================
   logic [NumPartitions-1:0] trk_full_q;
-  logic [NumPartitions-1:0] trk_full;
-
-  always_comb begin
-    trk_full = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      trk_full = trk_full | (demand_bank[b] & ~permit_bank[b]);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_full_q <= '0;
     end else begin
-      trk_full_q <= trk_full;
+      trk_full_q <= part_waiting & ~credit_free;
     end
   end
 

@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// dh_arb_wrr.sv : per-port deficit counters shared by the banks
+// dh_arb_wrr.sv : per-port lookup deficit counters shared by the banks
 // -----------------------------------------------------------------------------
 module dh_arb_wrr
   import dh_pkg::*;
@@ -9,8 +9,8 @@ module dh_arb_wrr
     input  logic                clk,
     input  logic                rst_n,
     input  logic [         7:0] csr_arb_port_weight[NumPorts],
-    input  logic [NumPorts-1:0] engine_ready,
-    input  logic [NumPorts-1:0] engine_accept,
+    input  logic [NumPorts-1:0] port_hold,
+    input  logic [NumPorts-1:0] port_accept,
     output logic [NumPorts-1:0] port_has_deficit
 );
 
@@ -25,10 +25,14 @@ module dh_arb_wrr
     end
   end
 
-  // Reload every counter once no ready port has deficit left; ports without
-  // deficit are still served when no port with deficit competes.
-  assign reload = |engine_ready && !(|(engine_ready & port_has_deficit));
+  // A port held by the interlock or a data port keeps the reload back, so a
+  // short block never costs it the rest of its share. A port waiting for a
+  // credit does not, or credit-starved ports would freeze every other share.
+  assign reload = !(|(port_hold & port_has_deficit));
 
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -37,8 +41,8 @@ module dh_arb_wrr
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (reload) begin
-          deficit_q[p] <= weight[p] - 8'(engine_accept[p]);
-        end else if (engine_accept[p] && port_has_deficit[p]) begin
+          deficit_q[p] <= weight[p] - 8'(port_accept[p]);
+        end else if (port_accept[p] && port_has_deficit[p]) begin
           deficit_q[p] <= deficit_q[p] - 8'd1;
         end
       end

@@ -314,6 +314,10 @@ module tb_pipe;
   port_log_t port_log     [       $];
   int        port_pick_cyc[NumPorts];
 
+  // share counters for the arbitration tests
+  int        credit_take_count[NumPorts];
+  int        flush_over_port;
+
   typedef struct {
     pipe_op_t op;
     int       not_before;
@@ -1340,6 +1344,15 @@ module tb_pipe;
         if (!port_arb_req_valid[p]) fail("ready without valid");
         port_phase[p] = PortWaitOutcome;
         port_pick_cyc[p] = cycle;
+        if (!port_arb_req[p].replay && port_arb_req[p].kind inside {OpRead, OpWrite, OpAtomic})
+          credit_take_count[p]++;
+      end
+    end
+    if (arb_csr_flush_ready) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_arb_req_valid[p] &&
+            line_bank(port_arb_req[p].addr) == line_bank(csr_arb_flush_op.addr))
+          flush_over_port++;
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
@@ -1914,6 +1927,87 @@ module tb_pipe;
     $display("[%0d] credit limits passed", cycle);
   endtask
 
+  // Four ports of one partition share one credit with weights 4:2:1:1. Each
+  // port hits in its own bank, so the credit is the only contended resource
+  // and the takes must follow the weights, within one round.
+  task automatic test_credit_order();
+    localparam int Rounds = 12;
+    int         weights   [NumPorts] = '{4, 2, 1, 1};
+    int         weight_sum;
+    int         takes     [NumPorts];
+    int         total;
+    int         id;
+    line_addr_t lines     [NumPorts];
+    set_defaults();
+    for (int p = 0; p < NumPorts; p++) begin
+      lines[p] = make_line(30 + p, 12, p);
+      make_resident(p, lines[p], 0);
+    end
+    part_cfg[0].trk_reserve  = 8'd0;
+    part_cfg[0].trk_pool_cap = 8'd1;
+    weight_sum = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      csr_arb_port_part[p]   = 0;
+      csr_arb_port_weight[p] = 8'(weights[p]);
+      weight_sum += weights[p];
+    end
+    repeat (4) @(posedge clk);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < 2 * Rounds * weights[p] + 8; i++) push_req(p, OpRead, lines[p], 0, 0, id);
+      credit_take_count[p] = 0;
+    end
+    total = 0;
+    while (total < Rounds * weight_sum) begin
+      @(posedge clk);
+      total = 0;
+      for (int p = 0; p < NumPorts; p++) total += credit_take_count[p];
+    end
+    for (int p = 0; p < NumPorts; p++) takes[p] = credit_take_count[p];
+    wait_quiet("credit order");
+    for (int p = 0; p < NumPorts; p++) begin
+      int share;
+      share = total * weights[p] / weight_sum;
+      $display("[%0d] credit order: port %0d weight %0d takes %0d share %0d", cycle, p,
+               weights[p], takes[p], share);
+      if (takes[p] > share + weights[p] || takes[p] < share - weights[p])
+        fail($sformatf("credit order: port %0d took %0d of %0d, share %0d", p, takes[p], total,
+                       share));
+    end
+    set_defaults();
+    $display("[%0d] credit order passed", cycle);
+  endtask
+
+  // A flush walk in bank 0 beside a port that hits in bank 0. The port always
+  // has deficit left when it presents, so a flush must never be picked over it.
+  task automatic test_flush_rank();
+    line_addr_t line;
+    pipe_op_t   flush;
+    int         id;
+    int         flush_done;
+    set_defaults();
+    line = make_line(34, 20, 0);
+    make_resident(0, line, 0);
+    flush_over_port = 0;
+    flush_done = count_flush;
+    for (int i = 0; i < 48; i++) begin
+      flush = '0;
+      flush.valid = 1;
+      flush.src = SrcFlush;
+      flush.kind = OpFlushWay;
+      flush.addr = make_line(0, i % SetsPerBank, 0);
+      flush.part = part_idx_t'(3);
+      flush.flush_set = set_idx_t'(i % SetsPerBank);
+      flush.flush_way = way_idx_t'(i % NumWays);
+      flush_queue.push_back(flush);
+      push_req(0, OpRead, line, 0, 0, id);
+    end
+    wait_quiet("flush rank");
+    if (flush_over_port != 0)
+      fail($sformatf("flush rank: %0d flush picks over a presenting port", flush_over_port));
+    if (count_flush - flush_done < 48) fail("flush rank: flush walk did not finish");
+    $display("[%0d] flush rank passed", cycle);
+  endtask
+
   task automatic test_random();
     int start;
     csr_arb_port_part[3] = 3;
@@ -2062,6 +2156,8 @@ module tb_pipe;
     test_rmw_victim();
     test_way_group();
     test_credits();
+    test_credit_order();
+    test_flush_rank();
     test_random();
     test_reset_first_access();
     $display("TEST PASSED pipe");
