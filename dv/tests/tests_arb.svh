@@ -5,11 +5,11 @@
   // ===========================================================================
   // Settings
   // ===========================================================================
-  localparam int          IsolationBound = 10;
-  localparam int          FairnessBound  = 5;
-  localparam int          IsolationPorts = 8;
-  localparam logic [7:0]  IsolationWeight = 8'd4;
-  localparam line_addr_t  IsolationBase  = line_addr_t'(46'h200_0000);
+  localparam int         IsolationBound  = 10;
+  localparam int         FairnessBound   = 5;
+  localparam int         IsolationPorts  = 8;
+  localparam logic [7:0] IsolationWeight = 8'd4;
+  localparam line_addr_t IsolationBase   = line_addr_t'(46'h200_0000);
 
   // ===========================================================================
   // Shared steps
@@ -437,7 +437,7 @@
     foreach (ports[i]) begin
       int port = ports[i];
       for (int k = 0; k < count; k++) begin
-        line_addr_t line = line_at(env, k % 2, 4 * port + k % 4, tag + k / 4);
+        line_addr_t line = line_at(env, k % 4, 4 * port + k % 4, tag + k / 4);
         eng_op      op;
         case (k % 3)
           0:       op = env.ports[port].read_line(line, 1, axi_id_t'(port * 16 + k % 4));
