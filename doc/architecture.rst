@@ -278,13 +278,17 @@ credit. A flush never takes a slot a port is owed, yet it progresses in every ro
 Deficit counters
 ----------------
 
-Each port has one 8-bit deficit counter shared by the four banks, so the weights hold
-across banks. Every lookup slot a port takes is charged to its counter while the
-counter is above zero. All counters are loaded with their port weights (a weight of 0
-counts as 1) when no port that is ready, or held only by the interlock or its way
-groups' data port, has deficit left. A port waiting for a tracker credit or for a
-return slot does not hold the reload back, so credit-starved ports cannot freeze the
-shares of other ports.
+Each port has one 10-bit signed deficit counter shared by the four banks, so the
+weights hold across banks. A port has deficit left while its counter is above zero.
+Every lookup slot a port takes is charged to its counter, including a slot taken
+without deficit, which drives the counter below zero (it saturates at -256). The
+counters are reloaded when no port that is ready, or held only by the interlock or its
+way groups' data port, has deficit left. At a reload a counter at or below zero has the
+port weight added (a weight of 0 counts as 1), and a port that borrowed slots gets that
+many fewer in the following rounds. A counter above zero is set to the weight, so an idle
+port cannot save up a burst. A port waiting for a tracker credit or for a return slot
+does not hold the reload back, so credit-starved ports cannot freeze the shares of
+other ports.
 
 Tracker credits
 ---------------
@@ -307,11 +311,12 @@ only pool credits below four left                         as above, in one parti
 no free credit                                            none; one tracker-full cycle counted
 ========================================================= ====================================
 
-Each port has a second 8-bit counter, its credit deficit, which is loaded with the port
-weight, decremented by each credit take, and reloaded for all ports of a partition when
-none of its waiting ports has credit deficit left. Takes within a partition that is
-short of credits therefore follow the weights, and a port that holds a permit also holds
-the lookup reload like a ready port.
+Each port has a second 10-bit signed counter, its credit deficit, which is decremented
+by every credit take, including takes made while the partition has ample credits. The
+counters of a partition are reloaded in the same way as the lookup counters when none
+of its waiting ports has credit deficit left. Takes within a partition therefore follow
+the weights over time, and a port that holds a permit also holds the lookup reload like
+a ready port.
 
 The flush sequencer puts the flushed partition (every partition for flush-all) into
 no-allocate mode, waits for the trackers that were live at the start, walks every set

@@ -582,10 +582,12 @@ weight, so a flush walk never takes a neighbour's share, and it still progresses
 lookup (its line is still being written by an older operation, or its way group's RAM
 port is busy) keeps its share. A port waiting for a tracker credit does not delay the
 other ports, and a port that has used its share is still served when no port owed a
-lookup is waiting in the bank.
+lookup is waiting in the bank. Such extra lookups are deducted from the port's share in
+the next rounds.
 
 When a partition has fewer free tracker credits than ports waiting for one, the
-credits go to its waiting ports in proportion to their weights. Operations performed
+credits go to its waiting ports in proportion to their weights. Credits a port takes
+while the partition has enough are deducted from its later credit share. Operations performed
 after a fill never need a credit, so they complete while other ports of the partition
 wait for one.
 

@@ -191,7 +191,16 @@ module dh_arb_credit
   // first waiting port with credit deficit may take one, so takes follow the
   // weights. The counters of a partition reload when none of its waiting
   // ports has credit deficit left.
-  logic [             7:0] credit_deficit_q[NumPorts];
+  localparam int unsigned DeficitWidth = 10;
+
+  typedef logic signed [DeficitWidth-1:0] deficit_t;
+
+  localparam deficit_t DeficitFloor = deficit_t'(-256);
+
+  deficit_t                 credit_deficit_q[NumPorts];
+  deficit_t                 credit_deficit_d[NumPorts];
+  deficit_t                 credit_weight   [NumPorts];
+  deficit_t                 credit_base     [NumPorts];
   logic [    NumPorts-1:0] port_credit_left;
   logic [NumPartitions-1:0] part_reload;
   logic [    NumPorts-1:0] port_candidate;
@@ -200,7 +209,7 @@ module dh_arb_credit
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_credit_left[p] = (credit_deficit_q[p] != 8'd0);
+      port_credit_left[p] = (credit_deficit_q[p] > deficit_t'(0));
     end
     for (int n = 0; n < NumPartitions; n++) begin
       part_reload[n] = 1'b1;
@@ -232,6 +241,24 @@ module dh_arb_credit
     end
   end
 
+  // Every take is charged, so a port that takes while credits are plentiful
+  // goes below zero and gets that much less after its partition's next reload.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      credit_weight[p] = (csr_arb_port_weight[p] == 8'd0) ? deficit_t'(1) :
+                         deficit_t'({2'b00, csr_arb_port_weight[p]});
+      credit_base[p]   = credit_deficit_q[p];
+      if (part_reload[PartWidth'(port_part[p])]) begin
+        credit_base[p] = port_credit_left[p] ? credit_weight[p] :
+                         credit_deficit_q[p] + credit_weight[p];
+      end
+      credit_deficit_d[p] = credit_base[p];
+      if (port_take[p] && (credit_base[p] > DeficitFloor)) begin
+        credit_deficit_d[p] = credit_base[p] - deficit_t'(1);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -239,11 +266,8 @@ module dh_arb_credit
       end
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (part_reload[PartWidth'(port_part[p])]) begin
-          credit_deficit_q[p] <= ((csr_arb_port_weight[p] == 8'd0) ? 8'd1 : csr_arb_port_weight[p]) -
-                                 8'(port_take[p]);
-        end else if (port_take[p] && port_credit_left[p]) begin
-          credit_deficit_q[p] <= credit_deficit_q[p] - 8'd1;
+        if (part_reload[PartWidth'(port_part[p])] || port_take[p]) begin
+          credit_deficit_q[p] <= credit_deficit_d[p];
         end
       end
     end

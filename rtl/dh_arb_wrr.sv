@@ -14,14 +14,23 @@ module dh_arb_wrr
     output logic [NumPorts-1:0] port_has_deficit
 );
 
-  logic [7:0] deficit_q[NumPorts];
-  logic [7:0] weight   [NumPorts];
-  logic       reload;
+  localparam int unsigned DeficitWidth = 10;
+
+  typedef logic signed [DeficitWidth-1:0] deficit_t;
+
+  localparam deficit_t DeficitFloor = deficit_t'(-256);
+
+  deficit_t deficit_q[NumPorts];
+  deficit_t deficit_d[NumPorts];
+  deficit_t weight   [NumPorts];
+  deficit_t base     [NumPorts];
+  logic     reload;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      weight[p]           = (csr_arb_port_weight[p] == 8'd0) ? 8'd1 : csr_arb_port_weight[p];
-      port_has_deficit[p] = (deficit_q[p] != 8'd0);
+      weight[p]           = (csr_arb_port_weight[p] == 8'd0) ? deficit_t'(1) :
+                            deficit_t'({2'b00, csr_arb_port_weight[p]});
+      port_has_deficit[p] = (deficit_q[p] > deficit_t'(0));
     end
   end
 
@@ -33,6 +42,22 @@ module dh_arb_wrr
   // ===========================================================================
   // Counters
   // ===========================================================================
+  // Every slot is charged, so a port served without deficit goes below zero
+  // and gets that much less after the next reload. Deficit left over at a
+  // reload is dropped, so an idle port cannot save up a burst.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      base[p] = deficit_q[p];
+      if (reload) begin
+        base[p] = (deficit_q[p] > deficit_t'(0)) ? weight[p] : deficit_q[p] + weight[p];
+      end
+      deficit_d[p] = base[p];
+      if (port_accept[p] && (base[p] > DeficitFloor)) begin
+        deficit_d[p] = base[p] - deficit_t'(1);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -40,10 +65,8 @@ module dh_arb_wrr
       end
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (reload) begin
-          deficit_q[p] <= weight[p] - 8'(port_accept[p]);
-        end else if (port_accept[p] && port_has_deficit[p]) begin
-          deficit_q[p] <= deficit_q[p] - 8'd1;
+        if (reload || port_accept[p]) begin
+          deficit_q[p] <= deficit_d[p];
         end
       end
     end
