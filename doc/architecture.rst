@@ -313,10 +313,11 @@ no free credit                                            none; one tracker-full
 
 Each port has a second 10-bit signed counter, its credit deficit, which is decremented
 by every credit take, including takes made while the partition has ample credits. The
-counters of a partition are reloaded in the same way as the lookup counters when none
-of its waiting ports has credit deficit left. Takes within a partition therefore follow
-the weights over time, and a port that holds a permit also holds the lookup reload like
-a ready port.
+counters of a partition are reloaded when none of its waiting ports has credit deficit
+left, and the port weight is added to every counter. A counter saturates at twice the
+weight, so a port that presented a replay or no request at the reload keeps the rest
+of its share. Takes within a partition therefore follow the weights over time, and a
+port that holds a permit also holds the lookup reload like a ready port.
 
 The flush sequencer puts the flushed partition (every partition for flush-all) into
 no-allocate mode, waits for the trackers that were live at the start, walks every set

@@ -243,13 +243,17 @@ module dh_arb_credit
 
   // Every take is charged, so a port that takes while credits are plentiful
   // goes below zero and gets that much less after its partition's next reload.
+  // Deficit left at a reload is kept up to one weight, because a port that
+  // presents a replay or no request then is not waiting and would otherwise
+  // lose the rest of its share.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       credit_weight[p] = (csr_arb_port_weight[p] == 8'd0) ? deficit_t'(1) :
                          deficit_t'({2'b00, csr_arb_port_weight[p]});
       credit_base[p]   = credit_deficit_q[p];
       if (part_reload[PartWidth'(port_part[p])]) begin
-        credit_base[p] = port_credit_left[p] ? credit_weight[p] :
+        credit_base[p] = (credit_deficit_q[p] > credit_weight[p]) ?
+                         credit_weight[p] + credit_weight[p] :
                          credit_deficit_q[p] + credit_weight[p];
       end
       credit_deficit_d[p] = credit_base[p];
