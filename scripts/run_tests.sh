@@ -99,6 +99,7 @@ run_top() {
 # =============================================================================
 # Reduced configurations
 # =============================================================================
+# only, if given, is config:test, e.g. wide:high_ports_only
 run_params() {
   local params=dv/tests/params.txt
   [ -f "$params" ] || return 0
@@ -106,6 +107,7 @@ run_params() {
     local cfg out
     cfg=$(echo "$head" | awk '{print $1}')
     [ -z "$cfg" ] || [ "$cfg" = default ] && continue
+    [ -n "$only" ] && [ "$cfg" != "${only%%:*}" ] && continue
     out=$build/$cfg
     # shellcheck disable=SC2046
     if ! build_tb "$out" $(echo "$head" | cut -d' ' -f2-); then
@@ -113,6 +115,7 @@ run_params() {
       continue
     fi
     for t in ${tests//,/ }; do
+      [ -n "$only" ] && [ "${t%%:*}" != "${only#*:}" ] && continue
       run_sim "$cfg:${t%%:*}/${t#*:}" "$out/sim" "$out/${t%%:*}.${t#*:}.log" "+TEST=${t%%:*}" "+SEED=${t#*:}" &
       throttle "$jobs"
     done
@@ -128,7 +131,7 @@ case $mode in
     run_units
     run_top
     run_params ;;
-  *) echo "usage: $0 unit|top|params|all [name]"; exit 2 ;;
+  *) echo "usage: $0 unit|top|params|all [name | config:test]"; exit 2 ;;
 esac
 
 passed=$(grep -lx pass "$results"/* 2>/dev/null | wc -l)
