@@ -142,8 +142,7 @@ module dh_evict
   logic       slot_send_req   [NumPullSlots];
   host_id_t   slot_uqid       [NumPullSlots];
   logic [BankWidth-1:0] slot_bank [NumPullSlots];
-  logic       slot_early_valid[  NumBanks+1];
-  part_idx_t  slot_early_part [  NumBanks+1];
+  logic [MaxPartitions-1:0] slot_early_parts[NumBanks+1];
   logic       dout_slot_grant;
   pull_idx_t  dout_slot_idx;
   logic       dout_slot_sent;
@@ -160,8 +159,7 @@ module dh_evict
     .slot_busy             (slot_busy),
     .slot_part             (slot_part),
     .slot_free_early       (slot_free_early),
-    .early_free_valid      (slot_early_valid),
-    .early_free_part       (slot_early_part),
+    .early_free_parts      (slot_early_parts),
     .slot_send_req         (slot_send_req),
     .slot_uqid             (slot_uqid),
     .slot_bank             (slot_bank),
@@ -214,12 +212,10 @@ module dh_evict
   pull_idx_t                      pull_offer_idx     [NumBanks];
   logic       [MaxPartitions-1:0] pull_offer_part_ok [NumBanks];
   logic                           pull_refused_now;
-  logic                           entry_early_valid[1];
-  part_idx_t                      entry_early_part [1];
+  logic       [MaxPartitions-1:0] entry_early_parts[1];
 
   // Entries free only by the table release
-  assign entry_early_valid[0] = 1'b0;
-  assign entry_early_part[0]  = '0;
+  assign entry_early_parts[0] = '0;
 
   dh_evict_offer #(
     .NumSlots     (NumEvictEntries),
@@ -235,8 +231,7 @@ module dh_evict
     .slot_free_idx    (table_release_now.evict),
     .slot_part        (entry_part),
     .part_reserve     (evict_reserve),
-    .early_free_valid (entry_early_valid),
-    .early_free_part  (entry_early_part),
+    .early_free_parts (entry_early_parts),
     .alloc_valid      (evict_alloc_valid),
     .alloc_part       (evict_alloc_part),
     .bank_op_t1       (cam_op_t1),
@@ -261,8 +256,7 @@ module dh_evict
     .slot_free_idx    (dout_slot_sent_idx),
     .slot_part        (slot_part),
     .part_reserve     (pull_reserve),
-    .early_free_valid (slot_early_valid),
-    .early_free_part  (slot_early_part),
+    .early_free_parts (slot_early_parts),
     .alloc_valid      (pull_alloc_valid),
     .alloc_part       (pull_alloc_part),
     .bank_op_t1       (cam_op_t1),

@@ -22,8 +22,7 @@ module dh_evict_offer
   input logic      [ReserveWidth-1:0] part_reserve   [NumPartitions],
 
   // slots that turn early-free next cycle
-  input logic      early_free_valid[NumEarlyFrees],
-  input part_idx_t early_free_part [NumEarlyFrees],
+  input logic [MaxPartitions-1:0] early_free_parts[NumEarlyFrees],
 
   // allocations decided at T2 this cycle
   input logic      alloc_valid[NumBanks],
@@ -207,9 +206,9 @@ module dh_evict_offer
       count_t early_count;
       early_count = '0;
       for (int unsigned k = 0; k < NumEarlyFrees; k++) begin
-        early_count += count_t'(early_free_valid[k] && early_free_part[k] == part_idx_t'(p));
+        early_count += count_t'(early_free_parts[k][p]);
       end
-      used_next[p] = used_q[p] + count_t'(alloc_count[p]) - count_t'(free_part[p]) - early_count;
+      used_next[p] = used_q[p] + (count_t'(alloc_count[p]) - count_t'(free_part[p]) - early_count);
     end
   end
 

@@ -20,11 +20,10 @@ module dh_evict_pull
   output pull_done_t evict_mshr_pull_done,
 
   // slot view for the offers
-  output logic                 slot_busy       [NumPullSlots],
-  output part_idx_t            slot_part       [NumPullSlots],
-  output logic                 slot_free_early [NumPullSlots],
-  output logic                 early_free_valid[  NumBanks+1],
-  output part_idx_t            early_free_part [  NumBanks+1],
+  output logic                     slot_busy       [NumPullSlots],
+  output part_idx_t                slot_part       [NumPullSlots],
+  output logic                     slot_free_early [NumPullSlots],
+  output logic [MaxPartitions-1:0] early_free_parts[  NumBanks+1],
 
   // D2H Data requests, grant and line read
   output logic                 slot_send_req   [NumPullSlots],
@@ -113,28 +112,25 @@ module dh_evict_pull
   // ===========================================================================
   // A slot turns early-free once both its cancel and its line have arrived.
   // The cancel names at most one slot and each bank fills at most one, so
-  // these sources cover every slot that turns early-free.
-  logic      cancel_any;
-  pull_idx_t cancel_idx;
-
+  // these sources cover every slot that turns early-free. The cancel is
+  // reduced per partition straight from the slot matches rather than through
+  // an encoded slot index, because the tracker arrives late in the cycle.
   always_comb begin
-    cancel_any = 1'b0;
-    cancel_idx = '0;
+    early_free_parts[0] = '0;
     for (int unsigned s = 0; s < NumPullSlots; s++) begin
-      cancel_any |= cancel_now[s];
-      cancel_idx |= cancel_now[s] ? pull_idx_t'(s) : '0;
+      if (cancel_now[s] && !grant_now[s] && !sent_now[s] && (filled_q[s] || fill_now[s])) begin
+        early_free_parts[0][part_q[s]] = 1'b1;
+      end
     end
 
-    early_free_valid[0] = cancel_any && !grant_now[cancel_idx] && !sent_now[cancel_idx] &&
-                          (filled_q[cancel_idx] || fill_now[cancel_idx]);
-    early_free_part[0]  = part_q[cancel_idx];
     for (int unsigned b = 0; b < NumBanks; b++) begin
       pull_idx_t s;
       s = data_evict_line_d4[b].pull;
-      early_free_valid[b+1] = data_evict_line_d4[b].valid &&
-                              data_evict_line_d4[b].kind == EvictLinePull &&
-                              busy_q[s] && cancel_q[s] && !filled_q[s];
-      early_free_part[b+1]  = part_q[s];
+      early_free_parts[b+1] = '0;
+      if (data_evict_line_d4[b].valid && data_evict_line_d4[b].kind == EvictLinePull &&
+          busy_q[s] && cancel_q[s] && !filled_q[s]) begin
+        early_free_parts[b+1][part_q[s]] = 1'b1;
+      end
     end
   end
 
