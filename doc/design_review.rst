@@ -9,7 +9,8 @@ Findings
 
 The architecture was reviewed against the requirements before design work started, by
 reviewers who worked concrete cases through it. A second review of the plan added the
-cases RC-1 to RC-4. Each row below gives the failing case, its severity, the fix or the
+cases RC-1 to RC-4, and a review of the revised arbitration, snoop data, eviction
+storage and merge release added DR-18 to DR-22. Each row below gives the failing case, its severity, the fix or the
 reason for none, and the test or model run that covers it. A test that fails is listed
 with its figure in the known issues of the README.
 
@@ -138,6 +139,15 @@ with its figure in the known issues of the README.
      - medium
      - Covered by DR-05.
      - unit test ``pipe`` (DR-05 case)
+   * - DR-18
+     - A full-line write misses and sends RdOwnNoData, and another port's read merges.
+       GO-E installs the line with no data, and the merged read wins its turn before the
+       write, returning stale bytes with OKAY.
+     - high
+     - Merged requests go back to their ports only after the primary has passed T2. No
+       secondary merge in this build, so the read waits for the tracker's release.
+     - top-level ``merge_nodata_read`` (data checks pass, listed as a known failure for
+       the tracker count)
    * - DR-19
      - The deficit reload waits for ports blocked on a credit. Credit-starved ports of A
        keep their deficit, reloads stop, B runs out and loses every same-bank collision
