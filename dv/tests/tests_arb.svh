@@ -456,7 +456,7 @@
   task automatic t_high_ports_only(tb_env env);
     int    top = int'(env.cfg.num_ports) - 1;
     int    ports[$];
-    if (!eight_ports(env, "high_ports_only")) env.finish(0, "built with fewer than eight ports");
+    if (top < 3) env.finish(0, "built with fewer than four ports");
     env.hang_limit = 3000;
     start_up(env);
 
