@@ -52,11 +52,19 @@ The specification is in `doc/interface.rst`, the microarchitecture in
   answered as prior state, final state and forwarded-data flag, with a dedicated snoop
   slot in every bank and a 16-entry snoop queue.
 - A 16-entry write-back buffer and 32 write-pull slots, WritePull and GO_WritePull in
-  either order with GO, stale flag on data that a snoop already forwarded.
+  either order with GO, stale flag on data that a snoop already forwarded. Eviction,
+  pull and snoop data lines sit in one 1R1W RAM store per bank, and partition occupancy
+  is kept in registers, with the offers of one cycle counted in bank order.
+- A snoop queue entry owns the snoop data entry of the same index and holds its H2D Req
+  credit until its response and forwarded data have left, so withheld D2H Data credits
+  stop snoop issue instead of overflowing a queue.
 - Eight partitions (1 to 8) with way masks, tracker reserves and pool caps, eviction and
-  pull reservations, read and write opcode policies, weighted round-robin port
-  arbitration, and per-partition counters of hits, misses, snoops, evictions and
-  tracker-full cycles.
+  pull reservations, read and write opcode policies, and per-partition counters of hits,
+  misses, snoops, evictions and tracker-full cycles.
+- Weighted round-robin per bank that charges every lookup slot to the port it serves
+  (new requests, replays and the writes a tracker performs), serves a ready port without
+  deficit when no owed port is ready, ranks flush operations between the two, and
+  orders tracker credit takes by a second deficit counter per port.
 - APB4 registers with a C header in `sw/dh_regs.h`, error logs and counters, interrupt,
   and a flush sequencer for flush by address, by partition and flush-all.
 
@@ -76,11 +84,11 @@ line `N passed, N failed`. The targets are listed in the table below.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the default build with its bound checkers |
 | `make elab` | Yosys reads the whole design with slang, finds no latch, loop, undriven or multiply driven net |
-| `make test` | every unit test in `dv/unit/` and every top-level test in `dv/tests/list.txt` |
+| `make test` | every unit test in `dv/unit/`, every top-level test in `dv/tests/list.txt`, and the reduced and wide builds of `dv/tests/params.txt` |
 | `make unit UNIT=name` | one unit test |
 | `make top TEST=name` | one top-level test |
 | `make model` | the rumur message and bank pipeline models in `dv/model/` (outside CI) |
-| `make synth` | Yosys synthesis of the default build (outside CI) |
+| `make synth` | Yosys synthesis of every unit at full default size on its own, with cells, flops and macros per unit (outside CI); `SYNTH_UNITS=dh_top` takes the whole design |
 | `make pnr` | the OpenROAD flow with `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
 | `make unit-timing UNIT=name` | one unit through the OpenROAD flow to floorplan, with its worst paths (outside CI) |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree |
