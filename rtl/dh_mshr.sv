@@ -142,6 +142,7 @@ module dh_mshr
   // Free list
   // ===========================================================================
   logic     [NumBanks-1:0] offer_taken;
+  logic     [NumBanks-1:0] op_valid_i;
   logic     [NumBanks-1:0] op_credit_i;
   logic     [ NumFree-1:0] free_valid;
   trk_idx_t                free_trk    [NumFree];
@@ -149,6 +150,7 @@ module dh_mshr
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       offer_taken[b] = tag_mshr_alloc_t2[b].valid;
+      op_valid_i[b]  = arb_tag_op_i[b].valid;
       op_credit_i[b] = arb_tag_op_i[b].valid && arb_tag_op_i[b].credit;
       free_valid[b]  = table_replay_free[b].valid;
       free_trk[b]    = table_replay_free[b].trk;
@@ -164,6 +166,7 @@ module dh_mshr
       .clk           (clk),
       .rst_n         (rst_n),
       .offer_taken   (offer_taken),
+      .op_valid_i    (op_valid_i),
       .op_credit_i   (op_credit_i),
       .free_valid    (free_valid),
       .free_trk      (free_trk),

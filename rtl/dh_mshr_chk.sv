@@ -22,6 +22,7 @@ module dh_mshr_chk
     input logic           [  NumTrackers-1:0] trk_live,
     input logic           [    RingWidth-1:0] ring_count,
     input logic           [              1:0] slot_count         [   NumBanks],
+    input logic           [     NumBanks-1:0] spill,
     input logic                               mshr_arb_fill_req  [   NumBanks],
     input logic                               arb_mshr_fill_grant[   NumBanks],
     input logic                               mshr_d2h_req_valid [   NumBanks],
@@ -169,6 +170,14 @@ module dh_mshr_chk
   ) == int'(NumTrackers))
   else $error("dh_mshr: tracker index lost or duplicated");
 
+  // Only an offer that no T2 decision can take goes back to the ring
+  for (genvar b = 0; b < NumBanks; b++) begin : g_spill
+    a_spill_untaken :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     spill[b] |-> !tag_mshr_alloc_t2[b].valid && slot_count[b] != 2'd0)
+    else $error("dh_mshr: offer handed back while a bank allocates it");
+  end
+
   // ===========================================================================
   // Fill lane and host inputs
   // ===========================================================================
@@ -264,6 +273,7 @@ bind dh_mshr dh_mshr_chk #(
     .trk_live           (trk_live),
     .ring_count         (u_freelist.ring_count_q),
     .slot_count         (u_freelist.slot_count_q),
+    .spill              (u_freelist.spill),
     .mshr_arb_fill_req  (mshr_arb_fill_req),
     .arb_mshr_fill_grant(arb_mshr_fill_grant),
     .mshr_d2h_req_valid (mshr_d2h_req_valid),

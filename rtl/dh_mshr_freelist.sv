@@ -11,6 +11,7 @@ module dh_mshr_freelist
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic       [NumBanks-1:0] offer_taken,
+    input  logic       [NumBanks-1:0] op_valid_i,
     input  logic       [NumBanks-1:0] op_credit_i,
     input  logic       [ NumFree-1:0] free_valid,
     input  trk_idx_t                  free_trk      [ NumFree],
@@ -18,8 +19,9 @@ module dh_mshr_freelist
 );
 
   localparam int unsigned PtrWidth = unsigned'($clog2(NumTrackers));
-  localparam int unsigned SumWidth = PtrWidth + 3;
+  localparam int unsigned SumWidth = PtrWidth + 4;
   localparam int unsigned SlotDepth = 2;
+  localparam int unsigned NumPush = NumFree + NumBanks;
 
   // ===========================================================================
   // Ring of free tracker indices
@@ -38,7 +40,9 @@ module dh_mshr_freelist
   trk_idx_t refill_trk[NumBanks];
   logic [SumWidth-1:0] pop_total;
   logic [SumWidth-1:0] push_total;
-  logic [PtrWidth-1:0] push_ptr[NumFree];
+  logic [NumPush-1:0] push_valid;
+  trk_idx_t push_trk[NumPush];
+  logic [PtrWidth-1:0] push_ptr[NumPush];
 
   function automatic logic [PtrWidth-1:0] ptr_add(logic [PtrWidth-1:0] ptr,
                                                   logic [SumWidth-1:0] offset);
@@ -64,6 +68,37 @@ module dh_mshr_freelist
     end
   end
 
+  // An idle tracker in the offer slots of a bank without requests cannot
+  // serve a request of another bank. When the ring is empty and a credited
+  // request found no offer, banks with no operation at T1 or T2 hand their
+  // slot 0 back to the ring, and the hungry bank refills ahead of the rest.
+  logic [NumBanks-1:0] busy_t1_q;
+  logic [NumBanks-1:0] busy_t2_q;
+  logic [NumBanks-1:0] hungry_q;
+  logic [NumBanks-1:0] spill;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      spill[b] = ring_count_q == '0 && (|hungry_q) && !hungry_q[b] &&
+                 slot_count_q[b] != 2'd0 && !busy_t1_q[b] && !busy_t2_q[b];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_t1_q <= '0;
+      busy_t2_q <= '0;
+      hungry_q  <= '0;
+    end else begin
+      busy_t1_q <= op_valid_i;
+      busy_t2_q <= busy_t1_q;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        hungry_q[b] <= !refill_grant[b] &&
+                       (hungry_q[b] || (demand_t1_q[b] && slot_count_q[b] == 2'd0));
+      end
+    end
+  end
+
   // Refill picks use registered slot counts only
   always_comb begin
     pop_total = '0;
@@ -74,7 +109,7 @@ module dh_mshr_freelist
     end
     for (int unsigned pass = 0; pass < 2; pass++) begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (refill_want[b] && (demand_t1_q[b] == (pass == 0))) begin
+        if (refill_want[b] && ((demand_t1_q[b] || hungry_q[b]) == (pass == 0))) begin
           refill_grant[b] = pop_total < SumWidth'(ring_count_q);
           refill_trk[b]   = ring_q[ptr_add(ring_head_q, pop_total)];
           pop_total       = pop_total + SumWidth'(refill_grant[b]);
@@ -84,10 +119,18 @@ module dh_mshr_freelist
   end
 
   always_comb begin
-    push_total = '0;
     for (int unsigned k = 0; k < NumFree; k++) begin
+      push_valid[k] = free_valid[k];
+      push_trk[k]   = free_trk[k];
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      push_valid[NumFree+b] = spill[b];
+      push_trk[NumFree+b]   = slot_q[b][0];
+    end
+    push_total = '0;
+    for (int unsigned k = 0; k < NumPush; k++) begin
       push_ptr[k] = ptr_add(ring_tail_q, push_total);
-      push_total  = push_total + SumWidth'(free_valid[k]);
+      push_total  = push_total + SumWidth'(push_valid[k]);
     end
   end
 
@@ -100,9 +143,9 @@ module dh_mshr_freelist
       ring_tail_q  <= '0;
       ring_count_q <= CountWidth'(NumTrackers);
     end else begin
-      for (int unsigned k = 0; k < NumFree; k++) begin
-        if (free_valid[k]) begin
-          ring_q[push_ptr[k]] <= free_trk[k];
+      for (int unsigned k = 0; k < NumPush; k++) begin
+        if (push_valid[k]) begin
+          ring_q[push_ptr[k]] <= push_trk[k];
         end
       end
       ring_head_q  <= ptr_add(ring_head_q, pop_total);
@@ -124,8 +167,8 @@ module dh_mshr_freelist
     end else begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
         logic [1:0] kept;
-        kept = slot_count_q[b] - 2'(offer_taken[b]);
-        if (offer_taken[b]) begin
+        kept = slot_count_q[b] - 2'(offer_taken[b] || spill[b]);
+        if (offer_taken[b] || spill[b]) begin
           slot_q[b][0] <= slot_q[b][1];
         end
         if (refill_grant[b]) begin

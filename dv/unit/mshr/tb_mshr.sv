@@ -182,7 +182,8 @@ module tb_mshr;
     ModeIdle,
     ModeRandom,
     ModeLoop,
-    ModeStream
+    ModeStream,
+    ModeSkew
   } mode_e;
 
   mode_e  mode;
@@ -367,6 +368,9 @@ module tb_mshr;
   cancel_exp_t  cancel_exp            [$];
   int           pending_replay_release[$];
   longint       loop_max;
+  int           skew_left;
+  longint       skew_last_alloc;
+  longint       first_go_cyc;
   longint       loop_count;
   longint       loop_sum;
 
@@ -555,10 +559,14 @@ module tb_mshr;
       for (int k = 0; k < NumBanks; k++) begin
         int b;
         b = int'((cyc + longint'(k)) % longint'(NumBanks));
-        if (chance(new_percent) && waiting[b] < 6) begin
+        if (chance(new_percent) && waiting[b] < 6 &&
+            (mode != ModeSkew || (b == 0 && skew_left > 0))) begin
           int id;
           id = find_free_req();
           if (id >= 0) begin
+            if (mode == ModeSkew) begin
+              skew_left--;
+            end
             if (mode == ModeRandom) begin
               random_request(id, b);
             end else begin
@@ -609,6 +617,7 @@ module tb_mshr;
         arb_tag_op_i[b].part = r.part;
         arb_tag_op_i[b].replay = r.replay;
         arb_tag_op_i[b].trk = r.trk;
+        arb_tag_op_i[b].credit = mode == ModeSkew && !r.replay && r.pkind == OpRead;
       end
     end
   end
@@ -744,6 +753,7 @@ module tb_mshr;
       tm[t].pkind     = reqs[id].pkind;
       tm[t].part      = reqs[id].part;
       tm[t].alloc_cyc = cyc;
+      skew_last_alloc = cyc;
       tm[t].go        = GoI;
       tm[t].go_plan   = GoI;
       order_queue[b].push_back(int'(t));
@@ -1220,6 +1230,9 @@ module tb_mshr;
   function automatic longint host_delay();
     if (mode == ModeRandom) begin
       return longint'($urandom_range(2, 50));
+    end
+    if (mode == ModeSkew) begin
+      return longint'(4 * HostLoop);
     end
     return longint'(HostLoop);
   endfunction
@@ -1759,6 +1772,24 @@ module tb_mshr;
         real'(window_lines) / 3000.0, loop_max, real'(loop_sum) / real'(loop_count));
     if (NumTrackers == MaxTrackers && real'(window_lines) / 3000.0 < 0.8) begin
       fail("streaming below 0.8 lines per cycle");
+    end
+
+    // Every tracker must be reachable from one bank: with all trackers idle,
+    // as many bank 0 reads as there are trackers are all allocated before
+    // the first GO, although the other banks hold offers they never use
+    mode          = ModeSkew;
+    new_percent   = 100;
+    skew_left     = int'(NumTrackers);
+    first_go_cyc  = -1;
+    generate_new  = 1'b1;
+    while (skew_left > 0 || first_go_cyc < 0) begin
+      @(posedge clk);
+      if (h2drx_mshr_go.valid && first_go_cyc < 0) first_go_cyc = cyc;
+    end
+    drain("skew");
+    if (skew_last_alloc >= first_go_cyc) begin
+      fail($sformatf("bank 0 reads: last allocation at %0d, first GO at %0d", skew_last_alloc,
+                     first_go_cyc));
     end
 
     // Reset in mid-traffic, then traffic from the first cycle after reset
