@@ -151,11 +151,10 @@ The items below are open. Failing tests among them are listed in
   take one. With one bank's data port contended, 4:2:1:1 is about 9% off.
 - Secondary misses are not merged. A second request to a line with a live tracker waits
   for the tracker's release, and the trackers carry no merge list.
-- `merge_writes` seed 2 and `merge_nodata_read` fail on one tracker-full cycle. With
-  the free list empty, a bank's credited request retries once before an idle offer of
-  another bank is handed back to it, and while the retried request's credit is on its
-  way back the last request of the partition finds no credit. All trackers do reach
-  the host before the first GO.
+- `merge_writes` seed 2 and `merge_nodata_read` fail on one tracker-full cycle, although
+  every tracker reaches the host before the first GO. With fewer than four credits left,
+  the arbiter permits a take in one token bank per cycle, and a request waiting in
+  another bank is counted as a tracker-full cycle while credits remain.
 - A RdOwn carrying a write that is answered with GO-I completes the write with SLVERR
   instead of re-issuing it as WrInv or ItoMWr.
 - The snoop data queue in `dh_evict` holds 16 lines and nothing limits snoop issue by
