@@ -100,86 +100,98 @@ but does not fail the run. Every such test is in the known-issues list below.
 
 The figures below were measured by `make test` (the top-level test named in each row,
 seed 1, default build) unless another target is named. Each target is the requirements'
-figure.
+or the specification's figure.
 
 | Figure | Target | Measured | Test or target |
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 9 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 153 cycles | `tracker_loop` |
 | A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.81 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | 27 cycles | `a2_snoop_latency` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | 25 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 25 cycles | `quota_snoops` |
-| A3: partition B slowdown beside partition A | at most 10% | 19.2% (fails) | `a3_isolation` |
-| A4: worst port deviation from its weighted share | at most 5% | 90% at 4:2:1:1 with trackers contended; equal weights within 0.4% (fails) | `a4_fairness` |
+| Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles | `snoop_data_parked` |
+| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 26 to 28 cycles (+7.7%), bandwidth -2.8% | `a3_isolation` |
+| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.46% (misses at 4:2:1:1); equal weights 0.01% | `a4_fairness` |
+| Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.22% | `credit_order` |
+| Write-backs per cycle, 144-cycle host | 0.11 (stated limit) | 0.094 (fails) | `writeback_rate` |
+| Write pulls per cycle, 144-cycle host | 0.22 (stated limit) | 0.209 | `pull_rate` |
 | Message model, one line, exhaustive with liveness | no error | 23,316 states, under 1 s | `make model` |
 | Message model, two lines in one way, depth 21 | no error | 7,228,218 states, 46 s | `make model` |
 | Bank pipeline model, one bank, exhaustive | no error | 3,058,401 states, 94 s | `make model` |
-| One-line RTL faults in `dv/mutants/table.tsv` (deliberate test bugs, run on copies) | every row killed, at most two waived | 30 killed, 2 waived as equivalent, of 32 | `make mutants` |
+| One-line RTL faults in `dv/mutants/table.tsv` (deliberate test bugs, run on copies) | every row killed, at most two waived | 32 killed, 1 waived as equivalent, of 33 | `make mutants` |
+
+The models were last run before the arbiter and eviction storage were rebuilt, and
+`make model` was not repeated since.
 
 Per-unit timing at the slow corner against the 1739 ps period was measured with
 `make unit-timing UNIT=<unit>` (the OpenROAD flow to floorplan with timing repair, 30% of
-the period as input and output delay). The units too large for that flow were timed at
-reduced size, as noted.
+the period as maximum input and output delay). Each row was measured after the unit's
+last change.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
 | `dh_data` (24 macros) | 171,460 | +742 ps |
-| `dh_csr` | 21,850 | +435 ps |
-| `dh_snp` | 20,313 | +368 ps |
-| `dh_h2drx` | 6,248 | +577 ps |
+| `dh_csr` | 21,810 | +485 ps |
+| `dh_snp` | 20,795 | +323 ps |
+| `dh_h2drx` (128 trackers) | 4,479 | +505 ps |
+| `dh_amo` | 11,213 | +457 ps |
 | `dh_d2hreq` | 790 | +237 ps |
-| `dh_mshr` at 32 trackers | 102,031 | +2 ps |
-| `dh_mshr_cam` and `dh_mshr_freelist` alone at 128 trackers | 43,007 and 17,261 | +185 ps and +619 ps |
-| `dh_evict` (with `SYNTH_MEMORY_MAX_BITS=16384`, after synthesis) | 331,940 | -716 ps (fails) |
+| `dh_tag` | 83,995 | -333 ps (fails) |
+| `dh_evict` (36 macros) | 45,098 | -715 ps (fails) |
+| `dh_arb` | 86,183 | -1061 ps (fails) |
+| `dh_mshr` at 32 trackers | 109,232 | -99 ps (fails) |
+`dh_port` has not been timed. H2D Rsp and H2D Data are decoded from the input pins
+without a register stage, because `dh_h2drx` keeps +505 ps through its tracker-status
+multiplexer with the full input delay (+112 ps after placement).
 
-`dh_port`, `dh_arb` and `dh_tag` have not been timed, and `dh_h2drx` and `dh_mshr` were
-timed before their last change.
+`make synth` synthesizes each unit on its own at the default size. The units below were
+synthesized after their last change.
 
-Besides the acceptance tests, `make test` runs eleven unit tests and 35 directed and
-random top-level tests (42 runs with their seeds) in the default build, 27 of them again
-in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and nine in a wide build
-(5 ports, 96 trackers, 256 KiB, 3 partitions). The reference model checks every read value, every D2H message
-and every snoop answer, and the bound checkers hold the AXI, APB and host-channel
-handshakes and credits. `make lint` and `make elab` are clean.
+| Unit | Instances | Cells each | Flops each | Macros each |
+| --- | --- | --- | --- | --- |
+| `dh_port` | 8 | 70,421 | 8,871 | 9 |
+| `dh_tag` | 1 | 69,344 | 11,384 | 24 |
+| `dh_data` | 1 | 143,466 | 24,256 | 24 |
+| `dh_csr` | 1 | 18,080 | 4,432 | 0 |
+| `dh_h2drx` | 1 | 4,142 | 590 | 0 |
+| `dh_d2hreq` | 1 | 475 | 73 | 0 |
+
+Besides the acceptance tests, `make test` runs eleven unit tests and the directed and
+random top-level tests of `dv/tests/list.txt` in the default build, 27 of them again in a
+reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and ten in a wide build
+(5 ports, 96 trackers, 256 KiB, 3 partitions). The reference model checks every read
+value, every D2H message and every snoop answer, and the bound checkers hold the AXI,
+APB and host-channel handshakes and credits. Data errors are injected at the top level
+by flipping stored bits of the data RAM model from the testbench. `make lint` and
+`make elab` are clean.
 
 ## Known issues
 
 The items below are open. Failing tests among them are listed in
 `dv/tests/known_fail.txt`.
 
-- `a3_isolation` fails. Partition B's hit rate drops by 19.2% while partition A streams
-  misses and runs the false-sharing ping-pong (target 10%). Most of B's lost lookup
-  slots go to A's replays, which rank ahead of engine requests, and to A's engine
-  requests that win the per-port round-robin. The figure was 11.5% before the tracker
-  loop was shortened, which made A's misses faster. Two attempts in the arbiter did not
-  reach the target.
-- `a4_fairness` fails. Equal weights hold within 0.4% for misses and hits, but 4:2:1:1
-  weights do not when tracker credits are the contended resource (worst port 90% off its
-  share), because a partition with four or more free credits lets every waiting port
-  take one. With one bank's data port contended, 4:2:1:1 is about 9% off.
-- Secondary misses are not merged. A second request to a line with a live tracker waits
-  for the tracker's release, and the trackers carry no merge list.
-- `merge_writes` seed 2 and `merge_nodata_read` fail on one tracker-full cycle, although
-  every tracker reaches the host before the first GO. With fewer than four credits left,
-  the arbiter permits a take in one token bank per cycle, and a request waiting in
-  another bank is counted as a tracker-full cycle while credits remain.
+- Secondary misses are not merged. A second request to a line with a live tracker parks
+  until the tracker's release and then replays as a hit. A build of merging in the
+  trackers hung `random_mixed` on every seed (a read merged into an RdOwn tracker was
+  never served) and was taken out again. The merge tests pass on the park-and-replay
+  behaviour, which the pins cannot tell from a merge except by the partition credit
+  the replay takes.
 - A RdOwn carrying a write that is answered with GO-I completes the write with SLVERR
-  instead of re-issuing it as WrInv or ItoMWr.
-- The snoop data queue in `dh_evict` holds 16 lines and nothing limits snoop issue by
-  its space. A host that withholds D2H Data credits while sending more than 16 snoops
-  to Modified lines would overflow it (the bound checker flags it in simulation). The
-  testbench's credit starvation has not reached it.
-- Timing at 575 MHz is not shown for the whole design. `make synth` of the full default
-  build did not finish in the time tried, `make pnr` has not been run, and `dh_port`,
-  `dh_arb` and `dh_tag` have not been timed. `dh_evict` misses by 716 ps after two
-  attempts: its quota count for the eviction and pull offers is one cycle of population
-  count, sums and compares, and the next step is to keep per-partition occupancy
-  counters in registers. Its 48 lines of storage are flops, so the flow needs
-  `SYNTH_MEMORY_MAX_BITS` raised for it until they move behind the RAM wrapper. H2D
-  messages are decoded straight from the pins through a tracker-status multiplexer,
-  which is a path to check at the top level.
-- Uncorrectable and correctable data errors cannot be injected at the top-level pins,
-  so they are tested only in the `data` unit test.
-- The coverage and formal targets are not built yet.
-- The specification states two throughput limits: write-backs at 0.11 and write pulls
-  at 0.22 lines per cycle with a 144-cycle host. They are not measured.
+  instead of re-issuing it as WrInv or ItoMWr (`go_i_rdown_write` fails).
+- `writeback_rate` measures 0.094 write-backs per cycle against the stated 0.11. An
+  eviction entry is reused about 21 cycles after its pull data, spent on the release,
+  the offer, the wake of the parked miss, its replay and the D2H Req.
+- Timing at 575 MHz is not met. `dh_tag` misses by 333 ps on paths from the fill-lane
+  input. `dh_evict` misses by 715 ps after two rounds of fixes (its best run was -149 ps
+  on the previous RTL, where timing repair buffered the read index that drives 37 RAM
+  address pins, and this run did not). `dh_arb` misses by 1061 ps on the path from a
+  port's request to its ready, because the I stage ranks, checks credits and interlocks
+  and muxes the operation in one cycle and has not been pipelined. `dh_mshr` at 32
+  trackers misses by 99 ps into the free-list ring, whose writes now take the idle offers
+  that banks hand back as well as the freed trackers.
+- `dh_port` has not been timed, and `dh_mshr` has not been timed or synthesized at 128
+  trackers (synthesis did not end in 70 minutes, because the tracker table has 39 read
+  ports). `dh_arb`, `dh_evict`, `dh_snp` and `dh_mshr` have not been synthesized by
+  `make synth` since their last change. The whole design has not been synthesized in one
+  run, and `make pnr` has not been run.
+- The coverage and formal targets are not built.

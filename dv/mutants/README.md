@@ -7,3 +7,10 @@ a copy of the tree, never to the product, and run against the test named in its 
 survivor needs a new test or a proof of equivalence, and `waived.txt` may name at most
 two survivors, each with its reason. `joined.txt` names the unit tests whose rows run in
 CI.
+
+A row's test is `unit:name`, `top:name` or `params:config:name`, the last for a test of
+a build in `dv/tests/params.txt`. Row 22 runs in the five-port build because Verilator
+reads a bit select past the end of a vector at the index modulo a power-of-two width,
+where the language gives X. In an eight-port build its wrapped round-robin index
+therefore still names the right port, and only a non-power-of-two port count shows the
+fault.
