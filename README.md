@@ -194,4 +194,10 @@ The items below are open. Failing tests among them are listed in
   ports). `dh_arb`, `dh_evict`, `dh_snp` and `dh_mshr` have not been synthesized by
   `make synth` since their last change. The whole design has not been synthesized in one
   run, and `make pnr` has not been run.
+- A port held by the same-line interlock keeps its bandwidth share (`deficit_reload`,
+  -1.6%), but its p99 latency rises from 125 to 171 cycles, which no test bounds.
+- The specification does not give where a line sits in the data RAM, the SECDED word
+  layout, or whether an uncorrectable error in a word that a partial write does not
+  touch aborts the write. The data-error tests take the first two from the data unit
+  bench and always touch the bad word.
 - The coverage and formal targets are not built.
