@@ -456,6 +456,7 @@ package dh_pkg;
     host_id_t   uqid;
     logic       fwd;
     logic       invalidate;
+    logic       shared;
   } evict_snoop_t;
 
   // ===========================================================================
@@ -521,13 +522,15 @@ package dh_pkg;
     logic       has_data;
   } port_cpl_t;
 
-  // Fill lane state update at F2
+  // Fill lane state update at F2. A settled tracker only clears the pending
+  // bit (pending_only) and leaves the state its replays wrote.
   typedef struct packed {
     logic     valid;
     set_idx_t set;
     way_idx_t way;
     mesi_e    state;
     logic     keep;
+    logic     pending_only;
   } fill_state_t;
 
   // Address release broadcast
@@ -598,6 +601,37 @@ package dh_pkg;
     logic     valid;
     trk_idx_t trk;
   } pull_done_t;
+
+  // ===========================================================================
+  // Secondary merges
+  // ===========================================================================
+  // Request of port `port` merged into live tracker trk at T2
+  typedef struct packed {
+    logic      valid;
+    trk_idx_t  trk;
+    port_idx_t port;
+  } trk_merge_t;
+
+  // Replay of the tracker's own primary or merged request, and whether it is
+  // the last one that needs the line kept pending
+  typedef struct packed {
+    logic own;
+    logic last;
+  } trk_member_t;
+
+  // Merged requests of trk sent to the lookup lane, or back to their ports
+  typedef struct packed {
+    logic                valid;
+    trk_idx_t            trk;
+    logic [MaxPorts-1:0] ports;
+    logic                retry;
+  } merge_wake_t;
+
+  // Woken read without a return slot, gone back to its port as a new request
+  typedef struct packed {
+    logic     valid;
+    trk_idx_t trk;
+  } merge_back_t;
 
   // ===========================================================================
   // Errors, events and configuration

@@ -2,10 +2,13 @@ rtl/dh_pkg.sv
 rtl/dh_data_ecc_pkg.sv
 rtl/dh_mshr_pkg.sv
 rtl/dh_port_pkg.sv
+rtl/dh_arb_pkg.sv
 rtl/dh_amo.sv
 rtl/dh_arb.sv
 rtl/dh_arb_bank.sv
 rtl/dh_arb_credit.sv
+rtl/dh_arb_req.sv
+rtl/dh_arb_rotate.sv
 rtl/dh_arb_wrr.sv
 rtl/dh_csr.sv
 rtl/dh_csr_counters.sv

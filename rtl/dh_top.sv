@@ -158,6 +158,12 @@ module dh_top
   pull_done_t     evict_mshr_pull_done;
   pull_done_t     mshr_evict_pull_cancel;
 
+  // secondary merges
+  trk_merge_t     tag_mshr_merge_t2      [NumBanks];
+  trk_member_t    mshr_tag_member_t2     [NumBanks];
+  merge_wake_t    mshr_port_merge_wake;
+  merge_back_t    port_mshr_back         [NumPorts];
+
   // host receive
   trk_go_t        h2drx_mshr_go;
   trk_data_t      h2drx_mshr_data;
@@ -217,6 +223,8 @@ module dh_top
       .mshr_port_cpl_line (mshr_port_cpl_line),
       .port_mshr_cpl_ready(port_mshr_cpl_ready[p]),
       .mshr_port_wake     (mshr_port_wake),
+      .mshr_port_merge_wake(mshr_port_merge_wake),
+      .port_mshr_back     (port_mshr_back[p]),
       .mshr_rel_trk       (mshr_rel_trk),
       .evict_rel          (evict_rel),
       .csr_port_flush_done(csr_port_flush_done),
@@ -269,6 +277,7 @@ module dh_top
     .arb_tag_op_i        (arb_tag_op_i),
     .csr_tag_part_cfg    (csr_part_cfg),
     .mshr_tag_lookup_t2  (mshr_tag_lookup_t2),
+    .mshr_tag_member_t2  (mshr_tag_member_t2),
     .mshr_tag_offer      (mshr_tag_offer),
     .evict_tag_lookup_t2 (evict_tag_lookup_t2),
     .evict_tag_offer     (evict_tag_offer),
@@ -276,6 +285,7 @@ module dh_top
     .mshr_tag_fill_f2    (mshr_tag_fill_f2),
     .tag_data_op_t2      (tag_data_op_t2),
     .tag_mshr_alloc_t2   (tag_mshr_alloc_t2),
+    .tag_mshr_merge_t2   (tag_mshr_merge_t2),
     .tag_evict_alloc_t2  (tag_evict_alloc_t2),
     .tag_evict_snoop_t2  (tag_evict_snoop_t2),
     .tag_outcome_t3      (tag_outcome_t3),
@@ -323,6 +333,10 @@ module dh_top
     .h2drx_mshr_data       (h2drx_mshr_data),
     .h2drx_mshr_data_line  (h2drx_mshr_data_line),
     .mshr_h2drx_status     (mshr_h2drx_status),
+    .tag_mshr_merge_t2     (tag_mshr_merge_t2),
+    .mshr_tag_member_t2    (mshr_tag_member_t2),
+    .mshr_port_merge_wake  (mshr_port_merge_wake),
+    .port_mshr_back        (port_mshr_back),
     .mshr_d2h_req_valid    (mshr_d2h_req_valid),
     .mshr_d2h_req          (mshr_d2h_req),
     .d2h_mshr_req_ready    (d2h_mshr_req_ready),
