@@ -26,6 +26,11 @@ module dh_mshr
     input  trk_data_t      h2drx_mshr_data,
     input  line_data_t     h2drx_mshr_data_line,
     output trk_status_t    mshr_h2drx_status     [NumTrackers],
+    // merges
+    input  trk_merge_t     tag_mshr_merge_t2     [   NumBanks],
+    output trk_member_t    mshr_tag_member_t2    [   NumBanks],
+    output merge_wake_t    mshr_port_merge_wake,
+    input  merge_back_t    port_mshr_back        [   NumPorts],
     // host requests
     output logic           mshr_d2h_req_valid    [   NumBanks],
     output d2h_req_t       mshr_d2h_req          [   NumBanks],
@@ -78,11 +83,19 @@ module dh_mshr
   trk_free_t                        table_replay_free[   NumBanks];
   logic           [NumTrackers-1:0] trk_live;
   trk_f2_result_t                   fill_table_f2;
+  logic           [NumTrackers-1:0] table_merge_open;
+  logic           [NumTrackers-1:0] table_replay;
+  logic           [NumTrackers-1:0] table_woken;
+  logic           [NumTrackers-1:0] table_snoop;
+  logic           [   NumPorts-1:0] table_merged     [NumTrackers];
+  logic           [NumTrackers-1:0] table_has_merged;
+  trk_settle_t                      table_settle     [  NumSettle];
   trk_free_t                        fill_free_f2;
   credit_return_t                   fill_credit_s0;
 
   dh_mshr_table #(
-      .NumTrackers(NumTrackers)
+      .NumTrackers(NumTrackers),
+      .NumPorts   (NumPorts)
   ) u_table (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -91,7 +104,10 @@ module dh_mshr
       .h2drx_mshr_data       (h2drx_mshr_data),
       .evict_mshr_pull_done  (evict_mshr_pull_done),
       .tag_outcome_t3        (tag_outcome_t3),
+      .mshr_tag_lookup_t2    (mshr_tag_lookup_t2),
       .fill_table_f2         (fill_table_f2),
+      .tag_mshr_merge_t2     (tag_mshr_merge_t2),
+      .port_mshr_back        (port_mshr_back),
       .table_entry           (table_entry),
       .table_addr_live       (table_addr_live),
       .table_go_seen         (table_go_seen),
@@ -100,7 +116,15 @@ module dh_mshr
       .table_replay_free     (table_replay_free),
       .mshr_h2drx_status     (mshr_h2drx_status),
       .mshr_csr_trk_live     (trk_live),
-      .mshr_evict_pull_cancel(mshr_evict_pull_cancel)
+      .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
+      .table_merge_open      (table_merge_open),
+      .table_replay          (table_replay),
+      .table_woken           (table_woken),
+      .table_snoop           (table_snoop),
+      .table_merged          (table_merged),
+      .table_has_merged      (table_has_merged),
+      .table_settle          (table_settle),
+      .mshr_port_merge_wake  (mshr_port_merge_wake)
   );
 
   always_comb begin
@@ -110,20 +134,64 @@ module dh_mshr
   end
 
   // ===========================================================================
+  // T4 copies of the replay frees and settles
+  // ===========================================================================
+  // Both are decided from the T3 outcome through a tracker-wide row select,
+  // which leaves no time for the ring and completion queue lane packing, so
+  // they take one more cycle. The replay credit and release follow the free
+  // so that a credit still never arrives ahead of its tracker.
+  trk_free_t   replay_free_t4_q[NumBanks];
+  trk_settle_t settle_t4_q     [NumSettle];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        replay_free_t4_q[b] <= '0;
+      end
+      for (int unsigned k = 0; k < NumSettle; k++) begin
+        settle_t4_q[k] <= '0;
+      end
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        replay_free_t4_q[b].valid <= table_replay_free[b].valid;
+        if (table_replay_free[b].valid) begin
+          replay_free_t4_q[b].trk       <= table_replay_free[b].trk;
+          replay_free_t4_q[b].addr      <= table_replay_free[b].addr;
+          replay_free_t4_q[b].broadcast <= table_replay_free[b].broadcast;
+          replay_free_t4_q[b].credit    <= table_replay_free[b].credit;
+          replay_free_t4_q[b].part      <= table_replay_free[b].part;
+        end
+      end
+      for (int unsigned k = 0; k < NumSettle; k++) begin
+        settle_t4_q[k].valid <= table_settle[k].valid;
+        if (table_settle[k].valid) begin
+          settle_t4_q[k].trk  <= table_settle[k].trk;
+          settle_t4_q[k].bank <= table_settle[k].bank;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Address search
   // ===========================================================================
   line_addr_t table_addr[NumTrackers];
   trk_kind_e  table_kind[NumTrackers];
+  port_idx_t  table_port[NumTrackers];
+  part_idx_t  table_part[NumTrackers];
 
   always_comb begin
     for (int unsigned t = 0; t < NumTrackers; t++) begin
       table_addr[t] = table_entry[t].addr;
       table_kind[t] = table_entry[t].kind;
+      table_port[t] = table_entry[t].port;
+      table_part[t] = table_entry[t].part;
     end
   end
 
   dh_mshr_cam #(
-      .NumTrackers(NumTrackers)
+      .NumTrackers(NumTrackers),
+      .NumPorts   (NumPorts)
   ) u_cam (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -135,7 +203,16 @@ module dh_mshr
       .table_go_seen     (table_go_seen),
       .table_go_state    (table_go_state),
       .h2drx_mshr_go     (h2drx_mshr_go),
-      .mshr_tag_lookup_t2(mshr_tag_lookup_t2)
+      .table_port        (table_port),
+      .table_part        (table_part),
+      .table_merge_open  (table_merge_open),
+      .table_replay      (table_replay),
+      .table_woken       (table_woken),
+      .table_snoop       (table_snoop),
+      .table_merged      (table_merged),
+      .tag_outcome_t3    (tag_outcome_t3),
+      .mshr_tag_lookup_t2(mshr_tag_lookup_t2),
+      .mshr_tag_member_t2(mshr_tag_member_t2)
   );
 
   // ===========================================================================
@@ -149,11 +226,13 @@ module dh_mshr
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      offer_taken[b] = tag_mshr_alloc_t2[b].valid;
+      // A re-issue keeps its own tracker and leaves the offer in place
+      offer_taken[b] = tag_mshr_alloc_t2[b].valid && mshr_tag_offer[b].valid &&
+                       tag_mshr_alloc_t2[b].trk == mshr_tag_offer[b].trk;
       op_valid_i[b]  = arb_tag_op_i[b].valid;
       op_credit_i[b] = arb_tag_op_i[b].valid && arb_tag_op_i[b].credit;
-      free_valid[b]  = table_replay_free[b].valid;
-      free_trk[b]    = table_replay_free[b].trk;
+      free_valid[b]  = replay_free_t4_q[b].valid;
+      free_trk[b]    = replay_free_t4_q[b].trk;
     end
     free_valid[NumBanks] = fill_free_f2.valid;
     free_trk[NumBanks]   = fill_free_f2.trk;
@@ -176,6 +255,16 @@ module dh_mshr
   // ===========================================================================
   // Host request queues, in allocation order
   // ===========================================================================
+  // Each queue sits in a RAM with a registered read, so its head is kept in
+  // a register. An allocation into an empty queue goes straight to the head,
+  // and a pop reads the next entry one cycle ahead.
+  localparam int unsigned RequestWidth = $bits(request_entry_t);
+  localparam logic [RowWidth-1:0] LastRow = RowWidth'(NumTrackers - 1);
+
+  function automatic logic [RowWidth-1:0] row_next(logic [RowWidth-1:0] row);
+    return (row == LastRow) ? '0 : row + 1'b1;
+  endfunction
+
   // The queues are as deep as the tracker count; fullness is for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  NumBanks-1:0] request_full;
@@ -183,34 +272,80 @@ module dh_mshr
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_request
-    trk_idx_t                    head_trk;
-    logic         [RowWidth-1:0] head_row;
-    logic                        empty;
-    cqid_fields_t                cqid;
+    logic           [    RowWidth-1:0] read_ptr_q;
+    logic           [    RowWidth-1:0] write_ptr_q;
+    logic           [  CountWidth-1:0] count_q;
+    logic                              push;
+    logic                              pop;
+    logic                              empty;
+    logic                              read_next;
+    logic                              from_ram_q;
+    request_entry_t                    push_entry;
+    request_entry_t                    head;
+    request_entry_t                    head_q;
+    logic           [RequestWidth-1:0] ram_rdata;
+    cqid_fields_t                      cqid;
 
-    dh_fifo #(
+    assign push            = tag_mshr_alloc_t2[b].valid;
+    assign push_entry.trk  = tag_mshr_alloc_t2[b].trk;
+    assign push_entry.kind = tag_mshr_alloc_t2[b].kind;
+    assign push_entry.addr = tag_mshr_alloc_t2[b].addr;
+    assign empty           = count_q == '0;
+    assign pop             = d2h_mshr_req_ready[b] && !empty;
+    assign read_next       = pop && count_q > CountWidth'(1);
+    assign head            = from_ram_q ? request_entry_t'(ram_rdata) : head_q;
+
+    dh_ram_1r1w #(
         .Depth(NumTrackers),
-        .Width(TrkIdxWidth)
-    ) u_request_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (tag_mshr_alloc_t2[b].valid),
-        .push_data(tag_mshr_alloc_t2[b].trk),
-        .pop      (d2h_mshr_req_ready[b] && !empty),
-        .pop_data (head_trk),
-        .empty    (empty),
-        .full     (request_full[b]),
-        .count    (request_count[b])
+        .Width(RequestWidth)
+    ) u_request_ram (
+        .clk  (clk),
+        .re   (read_next),
+        .raddr(row_next(read_ptr_q)),
+        .rdata(ram_rdata),
+        .we   (push),
+        .waddr(write_ptr_q),
+        .wdata(push_entry),
+        .wmask({RequestWidth{1'b1}})
     );
 
-    assign head_row = head_trk[RowWidth-1:0];
-    assign cqid.kind = CqidTracker;
-    assign cqid.index = (CqidWidth - 1)'(head_trk);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_ptr_q  <= '0;
+        write_ptr_q <= '0;
+        count_q     <= '0;
+        from_ram_q  <= 1'b0;
+      end else begin
+        if (push) begin
+          write_ptr_q <= row_next(write_ptr_q);
+        end
+        if (pop) begin
+          read_ptr_q <= row_next(read_ptr_q);
+        end
+        count_q    <= count_q + CountWidth'(push) - CountWidth'(pop);
+        from_ram_q <= read_next;
+      end
+    end
 
-    assign mshr_d2h_req_valid[b] = !empty;
-    assign mshr_d2h_req[b].opcode = trk_opcode(table_entry[head_row].kind);
-    assign mshr_d2h_req[b].cqid = cqid;
-    assign mshr_d2h_req[b].addr = table_entry[head_row].addr;
+    // Head register
+    always_ff @(posedge clk) begin
+      if (push && (empty || (pop && count_q == CountWidth'(1)))) begin
+        head_q <= push_entry;
+      end else if (!pop) begin
+        head_q <= head;
+      end
+    end
+
+    assign request_full[b]  = count_q == CountWidth'(NumTrackers);
+    assign request_count[b] = count_q;
+
+    assign cqid.kind  = CqidTracker;
+    assign cqid.index = (CqidWidth - 1)'(head.trk);
+
+    assign mshr_d2h_req_valid[b]  = !empty;
+    assign mshr_d2h_req[b].opcode = trk_opcode(head.kind);
+    assign mshr_d2h_req[b].cqid   = cqid;
+    assign mshr_d2h_req[b].addr   = head.addr;
   end
 
   // ===========================================================================
@@ -227,14 +362,16 @@ module dh_mshr
   ) u_fill (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
       .table_done            (table_done),
+      .table_settle          (settle_t4_q),
+      .table_has_merged      (table_has_merged),
       .mshr_arb_fill_req     (mshr_arb_fill_req),
       .mshr_arb_fill_group   (mshr_arb_fill_group),
       .arb_mshr_fill_grant   (arb_mshr_fill_grant),
       .h2drx_mshr_data       (h2drx_mshr_data),
       .h2drx_mshr_data_line  (h2drx_mshr_data_line),
       .fill_f1_row           (fill_f1_row),
-      .fill_f1_entry         (table_entry[fill_f1_row]),
       .fill_f1_go_state      (table_go_state[fill_f1_row]),
       .release_count         (release_count),
       .mshr_data_fill_f2     (mshr_data_fill_f2),
@@ -259,7 +396,7 @@ module dh_mshr
   ) u_release (
       .clk              (clk),
       .rst_n            (rst_n),
-      .table_replay_free(table_replay_free),
+      .table_replay_free(replay_free_t4_q),
       .fill_free_f2     (fill_free_f2),
       .fill_credit_s0   (fill_credit_s0),
       .mshr_rel_trk     (mshr_rel_trk),

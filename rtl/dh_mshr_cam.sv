@@ -3,8 +3,10 @@
 // -----------------------------------------------------------------------------
 module dh_mshr_cam
   import dh_pkg::*;
+  import dh_mshr_pkg::*;
 #(
-    parameter int unsigned NumTrackers = DefaultTrackers
+    parameter int unsigned NumTrackers = DefaultTrackers,
+    parameter int unsigned NumPorts    = DefaultPorts
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -16,8 +18,35 @@ module dh_mshr_cam
     input  logic        [NumTrackers-1:0] table_go_seen,
     input  go_state_e                     table_go_state    [NumTrackers],
     input  trk_go_t                       h2drx_mshr_go,
-    output trk_lookup_t                   mshr_tag_lookup_t2[   NumBanks]
+    input  port_idx_t                     table_port        [NumTrackers],
+    input  part_idx_t                     table_part        [NumTrackers],
+    input  logic        [NumTrackers-1:0] table_merge_open,
+    input  logic        [NumTrackers-1:0] table_replay,
+    input  logic        [NumTrackers-1:0] table_woken,
+    input  logic        [NumTrackers-1:0] table_snoop,
+    input  logic        [   NumPorts-1:0] table_merged      [NumTrackers],
+    input  outcome_t                      tag_outcome_t3    [   NumBanks],
+    output trk_lookup_t                   mshr_tag_lookup_t2[   NumBanks],
+    output trk_member_t                   mshr_tag_member_t2[   NumBanks]
 );
+
+  typedef logic [NumPorts-1:0] port_vec_t;
+
+  typedef struct packed {
+    port_idx_t port;
+    part_idx_t part;
+    logic      read;
+    logic      write;
+  } key_op_t;
+
+  function automatic key_op_t key_op(port_idx_t port, part_idx_t part, op_kind_e kind);
+    key_op_t result;
+    result.port  = port;
+    result.part  = part;
+    result.read  = kind == OpRead;
+    result.write = kind inside {OpWrite, OpAtomic};
+    return result;
+  endfunction
 
   // ===========================================================================
   // Key at I, compare at T1
@@ -26,6 +55,8 @@ module dh_mshr_cam
   line_addr_t                   key_t1_q       [NumBanks];
   logic       [   NumBanks-1:0] key_valid_t2_q;
   line_addr_t                   key_t2_q       [NumBanks];
+  key_op_t                      op_t1_q        [NumBanks];
+  key_op_t                      op_t2_q        [NumBanks];
   logic       [NumTrackers-1:0] match_t1       [NumBanks];
   logic       [NumTrackers-1:0] match_t2_q     [NumBanks];
 
@@ -34,6 +65,7 @@ module dh_mshr_cam
   trk_idx_t                     recent_trk_q   [NumBanks];
   line_addr_t                   recent_addr_q  [NumBanks];
   trk_kind_e                    recent_kind_q  [NumBanks];
+  part_idx_t                    recent_part_q  [NumBanks];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,15 +86,18 @@ module dh_mshr_cam
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (arb_tag_op_i[b].valid) begin
         key_t1_q[b] <= arb_tag_op_i[b].addr;
+        op_t1_q[b]  <= key_op(arb_tag_op_i[b].port, arb_tag_op_i[b].part, arb_tag_op_i[b].kind);
       end
       if (key_valid_t1_q[b]) begin
         key_t2_q[b]   <= key_t1_q[b];
+        op_t2_q[b]    <= op_t1_q[b];
         match_t2_q[b] <= match_t1[b];
       end
       if (tag_mshr_alloc_t2[b].valid) begin
         recent_trk_q[b]  <= tag_mshr_alloc_t2[b].trk;
         recent_addr_q[b] <= tag_mshr_alloc_t2[b].addr;
         recent_kind_q[b] <= tag_mshr_alloc_t2[b].kind;
+        recent_part_q[b] <= tag_mshr_alloc_t2[b].part;
       end
     end
   end
@@ -81,8 +116,18 @@ module dh_mshr_cam
   // Releases decided up to the previous cycle are removed by the live mask; a
   // release decided in this cycle shows from the next one, together with its
   // broadcast, so a park decided now is always followed by a wake.
+  trk_lookup_t lookup_base[NumBanks];
   logic [NumTrackers-1:0] go_now;
   go_state_e go_state_now[NumTrackers];
+  logic [NumTrackers-1:0] hit_vec_t2[NumBanks];
+  logic [NumBanks-1:0] recent_hit_t2;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      hit_vec_t2[b]    = match_t2_q[b] & table_addr_live;
+      recent_hit_t2[b] = recent_valid_q[b] && recent_addr_q[b] == key_t2_q[b];
+    end
+  end
 
   always_comb begin
     for (int unsigned t = 0; t < NumTrackers; t++) begin
@@ -104,8 +149,8 @@ module dh_mshr_cam
       logic     [            2:0] state;
       logic                       go_seen;
 
-      hit_vec    = match_t2_q[b] & table_addr_live;
-      recent_hit = recent_valid_q[b] && recent_addr_q[b] == key_t2_q[b];
+      hit_vec    = hit_vec_t2[b];
+      recent_hit = recent_hit_t2[b];
       trk        = '0;
       kind       = '0;
       state      = '0;
@@ -119,12 +164,76 @@ module dh_mshr_cam
         end
       end
 
-      mshr_tag_lookup_t2[b].hit           = key_valid_t2_q[b] && (recent_hit || |hit_vec);
-      mshr_tag_lookup_t2[b].trk           = recent_hit ? recent_trk_q[b] : trk;
-      mshr_tag_lookup_t2[b].kind          = recent_hit ? recent_kind_q[b] : trk_kind_e'(kind);
-      mshr_tag_lookup_t2[b].go_seen       = recent_hit ? 1'b0 : go_seen;
-      mshr_tag_lookup_t2[b].go_state      = recent_hit ? GoI : go_state_e'(state);
-      mshr_tag_lookup_t2[b].accepts_merge = 1'b0;
+      lookup_base[b].hit           = key_valid_t2_q[b] && (recent_hit || |hit_vec);
+      lookup_base[b].trk           = recent_hit ? recent_trk_q[b] : trk;
+      lookup_base[b].kind          = recent_hit ? recent_kind_q[b] : trk_kind_e'(kind);
+      lookup_base[b].go_seen       = recent_hit ? 1'b0 : go_seen;
+      lookup_base[b].go_state      = recent_hit ? GoI : go_state_e'(state);
+      lookup_base[b].accepts_merge = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Merge and replay view of the tracker found
+  // ===========================================================================
+  // A snoop parked one cycle ahead is not yet in the table, so it is taken
+  // from T3.
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      logic     [NumTrackers-1:0] hit_vec;
+      logic                       recent_hit;
+      logic                       open;
+      logic                       replay;
+      logic                       woken;
+      logic                       snoop;
+      port_vec_t                  merged;
+      port_vec_t                  op_bit;
+      logic     [PortIdxWidth-1:0] primary_port;
+      logic     [PartIdxWidth-1:0] part;
+      trk_idx_t                   trk;
+      trk_kind_e                  kind;
+      logic                       snoop_now;
+      logic                       class_ok;
+      logic                       primary;
+      logic                       member;
+
+      hit_vec      = hit_vec_t2[b];
+      recent_hit   = recent_hit_t2[b];
+      open         = |(hit_vec & table_merge_open);
+      replay       = |(hit_vec & table_replay);
+      woken        = |(hit_vec & table_woken);
+      snoop        = |(hit_vec & table_snoop);
+      merged       = '0;
+      primary_port = '0;
+      part         = '0;
+      for (int unsigned t = 0; t < NumTrackers; t++) begin
+        if (hit_vec[t]) begin
+          merged       = merged | table_merged[t];
+          primary_port = primary_port | table_port[t];
+          part         = part | table_part[t];
+        end
+      end
+      if (recent_hit) begin
+        part = recent_part_q[b];
+      end
+      trk  = lookup_base[b].trk;
+      kind = lookup_base[b].kind;
+
+      snoop_now = snoop || (tag_outcome_t3[b].valid && tag_outcome_t3[b].src == SrcSnoop &&
+                            tag_outcome_t3[b].outcome == OutParkTrk && tag_outcome_t3[b].trk == trk);
+      op_bit    = port_vec_t'(1) << op_t2_q[b].port;
+
+      class_ok = (op_t2_q[b].read && trk_merges_reads(kind)) ||
+                 (op_t2_q[b].write && trk_merges_writes(kind));
+      mshr_tag_lookup_t2[b] = lookup_base[b];
+      mshr_tag_lookup_t2[b].accepts_merge = lookup_base[b].hit && class_ok &&
+          (recent_hit || (open && !snoop_now)) && part == op_t2_q[b].part;
+
+      primary = !recent_hit && replay && primary_port == op_t2_q[b].port;
+      member  = !recent_hit && woken && ((merged & op_bit) != '0);
+      // With merged requests the line stays pending until the tracker settles
+      mshr_tag_member_t2[b].own  = lookup_base[b].hit && (primary || member);
+      mshr_tag_member_t2[b].last = primary && merged == '0;
     end
   end
 

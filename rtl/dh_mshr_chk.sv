@@ -3,6 +3,7 @@
 // -----------------------------------------------------------------------------
 module dh_mshr_chk
   import dh_pkg::*;
+  import dh_mshr_pkg::*;
 #(
     parameter int unsigned NumTrackers   = DefaultTrackers,
     parameter int unsigned NumPorts      = DefaultPorts,
@@ -23,6 +24,7 @@ module dh_mshr_chk
     input logic           [    RingWidth-1:0] ring_count,
     input logic           [              1:0] slot_count         [   NumBanks],
     input logic           [     NumBanks-1:0] spill,
+    input trk_free_t                          replay_free_t4     [   NumBanks],
     input logic                               mshr_arb_fill_req  [   NumBanks],
     input logic                               arb_mshr_fill_grant[   NumBanks],
     input logic                               mshr_d2h_req_valid [   NumBanks],
@@ -42,7 +44,13 @@ module dh_mshr_chk
     input trk_idx_t                           early_trk,
     input logic                               free_f2_valid,
     input trk_idx_t                           free_f2_trk,
-    input logic                               free_f2_credit
+    input logic                               free_f2_credit,
+    input trk_merge_t                         tag_mshr_merge_t2  [   NumBanks],
+    input merge_back_t                        port_mshr_back     [   NumPorts],
+    input logic           [  NumTrackers-1:0] table_has_merged,
+    input logic           [  NumTrackers-1:0] hold,
+    input logic           [NumBanks+1:0]      wake_push,
+    input trk_idx_t                           wake_push_trk      [ NumBanks+2]
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -90,22 +98,44 @@ module dh_mshr_chk
                      mshr_tag_offer[b].valid |-> !trk_live[mshr_tag_offer[b].trk[RowWidth-1:0]])
     else $error("dh_mshr: live tracker offered");
 
+    logic reissue;
+
+    assign reissue = trk_live[tag_mshr_alloc_t2[b].trk[RowWidth-1:0]] &&
+                     table_addr_live[tag_mshr_alloc_t2[b].trk[RowWidth-1:0]] &&
+                     table_addr[tag_mshr_alloc_t2[b].trk[RowWidth-1:0]] ==
+                     tag_mshr_alloc_t2[b].addr;
+
     a_alloc_offered :
     assert property (@(posedge clk) disable iff (!check_q)
-                     tag_mshr_alloc_t2[b].valid |->
+                     tag_mshr_alloc_t2[b].valid && !reissue |->
                      mshr_tag_offer[b].valid && tag_mshr_alloc_t2[b].trk == mshr_tag_offer[b].trk)
     else $error("dh_mshr: allocation of a tracker that was not offered");
 
+    a_reissue_write :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     tag_mshr_alloc_t2[b].valid && reissue |->
+                     tag_mshr_alloc_t2[b].kind inside {TrkWrInv, TrkItoMWr} &&
+                     tag_mshr_alloc_t2[b].pull_valid)
+    else $error("dh_mshr: re-issue of a live tracker as anything but a pulled write");
+
+    a_merge_live :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     tag_mshr_merge_t2[b].valid |->
+                     table_addr_live[tag_mshr_merge_t2[b].trk[RowWidth-1:0]] &&
+                     int'(tag_mshr_merge_t2[b].port) < int'(NumPorts))
+    else $error("dh_mshr: merge into a tracker without an address");
+
+    // The fill lane reads a tracker's fields from the RAM of its line's bank
     a_alloc_bank :
     assert property (@(posedge clk) disable iff (!check_q)
-                     tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].kind != TrkCacheFlush |->
+                     tag_mshr_alloc_t2[b].valid |->
                      tag_mshr_alloc_t2[b].addr[BankWidth-1:0] == BankWidth'(unsigned'(b)))
     else $error("dh_mshr: allocation in the wrong bank");
 
     a_alloc_unique :
     assert property (@(posedge clk) disable iff (!check_q)
-                     tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].kind != TrkCacheFlush |->
-                     !addr_taken)
+                     tag_mshr_alloc_t2[b].valid && tag_mshr_alloc_t2[b].kind != TrkCacheFlush &&
+                     !reissue |-> !addr_taken)
     else $error("dh_mshr: second tracker for a line");
 
     a_lookup_live :
@@ -156,18 +186,21 @@ module dh_mshr_chk
   // Tracker conservation
   // ===========================================================================
   int offered;
+  int freeing;
 
   always_comb begin
     offered = 0;
+    freeing = 0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       offered = offered + int'(slot_count[b]);
+      freeing = freeing + int'(replay_free_t4[b].valid);
     end
   end
 
+  // A replay free spends one cycle between the table and the ring
   a_conserved :
-  assert property (@(posedge clk) disable iff (!check_q) int'(ring_count) + offered + $countones(
-      trk_live
-  ) == int'(NumTrackers))
+  assert property (@(posedge clk) disable iff (!check_q) int'(ring_count) + offered + freeing +
+      $countones(trk_live) == int'(NumTrackers))
   else $error("dh_mshr: tracker index lost or duplicated");
 
   // Only an offer that no T2 decision can take goes back to the ring
@@ -216,6 +249,30 @@ module dh_mshr_chk
   assert property (@(posedge clk) disable iff (!check_q)
                    mshr_port_wake.valid |-> int'(mshr_port_wake.port) < int'(NumPorts))
   else $error("dh_mshr: wake to a missing port");
+
+  // ===========================================================================
+  // Merge lists
+  // ===========================================================================
+  a_free_settled :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   free_f2_valid |-> !table_has_merged[free_f2_trk[RowWidth-1:0]] &&
+                   !hold[free_f2_trk[RowWidth-1:0]])
+  else $error("dh_mshr: tracker freed with merged requests or a wake queued");
+
+  for (genvar k = 0; k < NumBanks + 2; k++) begin : g_wake_push
+    a_wake_once :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     wake_push[k] |-> !hold[wake_push_trk[k][RowWidth-1:0]])
+    else $error("dh_mshr: second merge wake queued for one tracker");
+  end
+
+  for (genvar p = 1; p < NumPorts; p++) begin : g_back
+    a_back_one_tracker :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     port_mshr_back[p].valid && port_mshr_back[0].valid |->
+                     port_mshr_back[p].trk == port_mshr_back[0].trk)
+    else $error("dh_mshr: backs of one cycle name two trackers");
+  end
 
   // ===========================================================================
   // Early credits
@@ -274,6 +331,7 @@ bind dh_mshr dh_mshr_chk #(
     .ring_count         (u_freelist.ring_count_q),
     .slot_count         (u_freelist.slot_count_q),
     .spill              (u_freelist.spill),
+    .replay_free_t4     (replay_free_t4_q),
     .mshr_arb_fill_req  (mshr_arb_fill_req),
     .arb_mshr_fill_grant(arb_mshr_fill_grant),
     .mshr_d2h_req_valid (mshr_d2h_req_valid),
@@ -293,5 +351,11 @@ bind dh_mshr dh_mshr_chk #(
     .early_trk          (u_fill.s0.trk),
     .free_f2_valid      (fill_free_f2.valid),
     .free_f2_trk        (fill_free_f2.trk),
-    .free_f2_credit     (fill_free_f2.credit)
+    .free_f2_credit     (fill_free_f2.credit),
+    .tag_mshr_merge_t2  (tag_mshr_merge_t2),
+    .port_mshr_back     (port_mshr_back),
+    .table_has_merged   (table_has_merged),
+    .hold               (u_table.hold_q),
+    .wake_push          (u_table.wake_push),
+    .wake_push_trk      (u_table.wake_push_trk)
 );

@@ -13,17 +13,16 @@ module dh_mshr_fill
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  trk_alloc_t                         tag_mshr_alloc_t2     [NumBanks],
     input  trk_done_t                          table_done            [       3],
+    input  trk_settle_t                        table_settle          [NumSettle],
+    input  logic           [  NumTrackers-1:0] table_has_merged,
     output logic                               mshr_arb_fill_req     [NumBanks],
     output logic                               mshr_arb_fill_group   [NumBanks],
     input  logic                               arb_mshr_fill_grant   [NumBanks],
     input  trk_data_t                          h2drx_mshr_data,
     input  line_data_t                         h2drx_mshr_data_line,
     output logic           [ RamAddrWidth-1:0] fill_f1_row,
-    // The upgrade and pull fields play no part at F2
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  trk_entry_t                         fill_f1_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  go_state_e                          fill_f1_go_state,
     input  logic           [RelCountWidth-1:0] release_count         [NumBanks],
     output fill_write_t                        mshr_data_fill_f2     [NumBanks],
@@ -42,8 +41,9 @@ module dh_mshr_fill
   localparam int unsigned SetWidth = unsigned'($clog2(sets_per_bank(CapacityKib)));
   localparam int unsigned QueueCount = unsigned'($clog2(NumTrackers + 1));
   localparam int unsigned FillEntryWidth = TrkIdxWidth + 2 + PartIdxWidth;
-  localparam int unsigned MiscEntryWidth = TrkIdxWidth + BankWidth;
-  localparam int unsigned MiscPush = 4;
+  localparam int unsigned MiscEntryWidth = TrkIdxWidth + BankWidth + 1;
+  localparam int unsigned MiscPush = 4 + NumSettle;
+  localparam int unsigned FieldsWidth = $bits(fill_fields_t);
 
   // A bank whose release queue holds more than this is not admitted, which
   // leaves room for the four lane stages and the replay releases.
@@ -59,6 +59,7 @@ module dh_mshr_fill
   typedef struct packed {
     trk_idx_t             trk;
     logic [BankWidth-1:0] bank;
+    logic                 settle;
   } misc_entry_t;
 
   typedef struct packed {
@@ -67,6 +68,7 @@ module dh_mshr_fill
     logic [BankWidth-1:0] bank;
     logic                 early_credit;
     logic                 late_credit;
+    logic                 settle;
   } stage_t;
 
   typedef struct packed {
@@ -75,6 +77,7 @@ module dh_mshr_fill
     logic [BankWidth-1:0] bank;
     logic                 ram_write;
     logic                 tag_update;
+    logic                 pending_only;
     mesi_e                tag_state;
     logic                 replay;
     set_idx_t             set;
@@ -91,6 +94,10 @@ module dh_mshr_fill
     logic                 credit;
     part_idx_t            part;
     line_addr_t           addr;
+    logic                 hold;
+    logic                 served;
+    logic                 wake_merged;
+    logic                 wake_primary;
   } f2_info_t;
 
   // ===========================================================================
@@ -154,16 +161,44 @@ module dh_mshr_fill
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             repush;
 
+  // Completions reach the queue a cycle after GO, data or pull-done, because
+  // the decision reads the tracker row named by the host input.
+  logic        [2:0] misc_done_valid_q;
+  misc_entry_t       misc_done_entry_q[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      misc_done_valid_q <= '0;
+      for (int unsigned k = 0; k < 3; k++) begin
+        misc_done_entry_q[k] <= '0;
+      end
+    end else begin
+      for (int unsigned k = 0; k < 3; k++) begin
+        misc_done_valid_q[k] <= table_done[k].valid && !table_done[k].fill;
+        if (table_done[k].valid && !table_done[k].fill) begin
+          misc_done_entry_q[k].trk    <= table_done[k].trk;
+          misc_done_entry_q[k].bank   <= table_done[k].bank;
+          misc_done_entry_q[k].settle <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned k = 0; k < 3; k++) begin
-      misc_entry_t entry;
-      entry.trk         = table_done[k].trk;
-      entry.bank        = table_done[k].bank;
-      misc_push[k]      = table_done[k].valid && !table_done[k].fill;
-      misc_push_data[k] = entry;
+      misc_push[k]      = misc_done_valid_q[k];
+      misc_push_data[k] = misc_done_entry_q[k];
     end
     misc_push[3]      = repush;
     misc_push_data[3] = repush_entry;
+    for (int unsigned k = 0; k < NumSettle; k++) begin
+      misc_entry_t entry;
+      entry.trk             = table_settle[k].trk;
+      entry.bank            = table_settle[k].bank;
+      entry.settle          = 1'b1;
+      misc_push[4+k]      = table_settle[k].valid;
+      misc_push_data[4+k] = entry;
+    end
   end
 
   dh_mshr_queue #(
@@ -293,8 +328,11 @@ module dh_mshr_fill
     s0.valid             = fill_take || misc_take;
     s0.trk               = fill_take ? fill_head.trk : misc_head.trk;
     s0.bank              = fill_take ? fill_bank_q : misc_head.bank;
-    s0.early_credit      = fill_take && fill_head.early_credit;
+    // A read primary with merged requests keeps its tracker past F2
+    s0.early_credit      = fill_take && fill_head.early_credit &&
+                           !table_has_merged[fill_head.trk[RamAddrWidth-1:0]];
     s0.late_credit       = !fill_take;
+    s0.settle            = !fill_take && misc_head.settle;
 
     fill_credit_s0.valid = s0.early_credit;
     fill_credit_s0.part  = fill_head.part;
@@ -324,7 +362,45 @@ module dh_mshr_fill
       .wmask({LineWidth{1'b1}})
   );
 
-  assign fill_f1_row = f1_q.trk[RamAddrWidth-1:0];
+  // ===========================================================================
+  // Tracker fields, one RAM per bank
+  // ===========================================================================
+  // Only the fill lane reads these fields by index, so they are copied at
+  // allocation into a RAM of the allocating bank and read at S1.
+  logic [FieldsWidth-1:0] fields_rdata[NumBanks];
+  fill_fields_t           fill_f1_entry;
+
+  for (genvar y = 0; y < NumBanks; y++) begin : g_fields
+    localparam logic [BankWidth-1:0] ThisBank = BankWidth'(unsigned'(y));
+
+    fill_fields_t alloc_fields;
+
+    assign alloc_fields.kind         = tag_mshr_alloc_t2[y].kind;
+    assign alloc_fields.addr         = tag_mshr_alloc_t2[y].addr;
+    assign alloc_fields.way          = tag_mshr_alloc_t2[y].way;
+    assign alloc_fields.cacheable    = tag_mshr_alloc_t2[y].cacheable;
+    assign alloc_fields.primary_kind = tag_mshr_alloc_t2[y].primary_kind;
+    assign alloc_fields.port         = tag_mshr_alloc_t2[y].port;
+    assign alloc_fields.slot         = tag_mshr_alloc_t2[y].slot;
+    assign alloc_fields.part         = tag_mshr_alloc_t2[y].part;
+
+    dh_ram_1r1w #(
+        .Depth(NumTrackers),
+        .Width(FieldsWidth)
+    ) u_fields (
+        .clk  (clk),
+        .re   (s1_q.valid && s1_q.bank == ThisBank),
+        .raddr(s1_q.trk[RamAddrWidth-1:0]),
+        .rdata(fields_rdata[y]),
+        .we   (tag_mshr_alloc_t2[y].valid),
+        .waddr(tag_mshr_alloc_t2[y].trk[RamAddrWidth-1:0]),
+        .wdata(alloc_fields),
+        .wmask({FieldsWidth{1'b1}})
+    );
+  end
+
+  assign fill_f1_entry = fill_fields_t'(fields_rdata[f1_q.bank]);
+  assign fill_f1_row   = f1_q.trk[RamAddrWidth-1:0];
 
   f2_info_t   f2_d;
   f2_info_t   f2_q;
@@ -338,26 +414,38 @@ module dh_mshr_fill
     logic      own_failed;
     logic      is_write;
     logic      failed;
+    logic      reissue;
+    logic      members;
+    logic      held_read;
 
     go = fill_f1_go_state;
     cacheable_go = go_is_cacheable(go);
     nc_read      = fill_f1_entry.kind == TrkRdCurr ||
                    (fill_f1_entry.kind inside {TrkRdShared, TrkRdAny} && !cacheable_go);
-    own_failed = fill_f1_entry.kind inside {TrkRdOwn, TrkRdOwnNoData} && !cacheable_go;
+    // GO-I on an RdOwn or RdOwnNoData that carries a write re-issues the write
+    reissue    = fill_f1_entry.kind inside {TrkRdOwn, TrkRdOwnNoData} && go == GoI &&
+                 fill_f1_entry.primary_kind == OpWrite;
+    own_failed = fill_f1_entry.kind inside {TrkRdOwn, TrkRdOwnNoData} && !cacheable_go &&
+                 !reissue;
     is_write = trk_is_write(fill_f1_entry.kind);
     failed = (go == GoErr && fill_f1_entry.kind != TrkRdCurr) || own_failed;
+    members = table_has_merged[f1_q.trk[RamAddrWidth-1:0]];
+    held_read = members && fill_f1_entry.cacheable && cacheable_go &&
+                fill_f1_entry.primary_kind == OpRead;
 
     f2_d.valid = f1_q.valid;
     f2_d.trk = f1_q.trk;
     f2_d.bank = f1_q.bank;
     f2_d.ram_write = trk_fills_ram(fill_f1_entry.kind) && cacheable_go;
     f2_d.tag_update = fill_f1_entry.cacheable;
+    f2_d.pending_only = 1'b0;
     f2_d.tag_state = cacheable_go ? go_to_mesi(go) : MesiI;
-    f2_d.replay         = fill_f1_entry.cacheable && cacheable_go &&
-                          fill_f1_entry.primary_kind inside {OpWrite, OpAtomic};
+    f2_d.replay         = (fill_f1_entry.cacheable && cacheable_go &&
+                           fill_f1_entry.primary_kind inside {OpWrite, OpAtomic}) ||
+                          held_read || reissue;
     f2_d.set = set_idx_t'(fill_f1_entry.addr[BankWidth+:SetWidth]);
     f2_d.way = fill_f1_entry.way;
-    f2_d.wake_fill = fill_f1_entry.cacheable && cacheable_go;
+    f2_d.wake_fill = (fill_f1_entry.cacheable && cacheable_go && !held_read) || reissue;
     f2_d.cpl_valid = nc_read || own_failed || is_write;
     f2_d.resp = failed ? AxiRespSlvErr : AxiRespOkay;
     f2_d.has_data = nc_read || (own_failed && fill_f1_entry.primary_kind == OpAtomic);
@@ -369,6 +457,27 @@ module dh_mshr_fill
     f2_d.credit = op_takes_credit(fill_f1_entry.primary_kind) && !f1_q.early_credit;
     f2_d.part = fill_f1_entry.part;
     f2_d.addr = fill_f1_entry.addr;
+    f2_d.hold = members && (nc_read || own_failed);
+    f2_d.served = members && (nc_read || own_failed);
+    f2_d.wake_merged = members && (nc_read || own_failed || reissue);
+    f2_d.wake_primary = held_read;
+
+    // A settled tracker gives back its address and credit, and clears the
+    // pending bit of a line it installed
+    if (f1_q.settle) begin
+      f2_d.ram_write      = 1'b0;
+      f2_d.tag_update     = fill_f1_entry.cacheable && cacheable_go;
+      f2_d.pending_only   = 1'b1;
+      f2_d.replay         = 1'b0;
+      f2_d.wake_fill      = 1'b0;
+      f2_d.cpl_valid      = 1'b0;
+      f2_d.repush_on_nack = 1'b0;
+      f2_d.flush          = 1'b0;
+      f2_d.hold           = 1'b0;
+      f2_d.served         = 1'b0;
+      f2_d.wake_merged    = 1'b0;
+      f2_d.wake_primary   = 1'b0;
+    end
 
     // GO-Err data is replaced by all ones whatever the host sent
     f2_line_d = f1_line;
@@ -409,16 +518,20 @@ module dh_mshr_fill
 
   assign nack = f2_q.valid && f2_q.cpl_valid && !port_ready;
   assign repush = nack && f2_q.repush_on_nack;
-  assign free = f2_q.valid && !f2_q.replay && !repush;
+  assign free = f2_q.valid && !f2_q.replay && !repush && !f2_q.hold;
 
   assign repush_entry.trk = f2_q.trk;
   assign repush_entry.bank = f2_q.bank;
+  assign repush_entry.settle = 1'b0;
 
   always_comb begin
     fill_table_f2.valid    = f2_q.valid;
     fill_table_f2.trk      = f2_q.trk;
     fill_table_f2.free     = free;
-    fill_table_f2.replay   = f2_q.replay;
+    fill_table_f2.replay   = f2_q.replay || f2_q.hold;
+    fill_table_f2.served   = f2_q.served;
+    fill_table_f2.wake     = f2_q.wake_merged || f2_q.wake_primary;
+    fill_table_f2.wake_primary = f2_q.wake_primary;
 
     fill_free_f2.valid     = free;
     fill_free_f2.trk       = f2_q.trk;
@@ -435,15 +548,16 @@ module dh_mshr_fill
     mshr_port_cpl_line     = f2_line_q;
 
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      mshr_data_fill_f2[b].valid = f2_q.valid && f2_q.ram_write && f2_q.bank == BankWidth'(b);
-      mshr_data_fill_f2[b].set   = f2_q.set;
-      mshr_data_fill_f2[b].way   = f2_q.way;
-      mshr_data_fill_line_f2[b]  = f2_line_q;
-      mshr_tag_fill_f2[b].valid  = f2_q.valid && f2_q.tag_update && f2_q.bank == BankWidth'(b);
-      mshr_tag_fill_f2[b].set    = f2_q.set;
-      mshr_tag_fill_f2[b].way    = f2_q.way;
-      mshr_tag_fill_f2[b].state  = f2_q.tag_state;
-      mshr_tag_fill_f2[b].keep   = f2_q.replay;
+      mshr_data_fill_f2[b].valid       = f2_q.valid && f2_q.ram_write && f2_q.bank == BankWidth'(b);
+      mshr_data_fill_f2[b].set         = f2_q.set;
+      mshr_data_fill_f2[b].way         = f2_q.way;
+      mshr_data_fill_line_f2[b]        = f2_line_q;
+      mshr_tag_fill_f2[b].valid        = f2_q.valid && f2_q.tag_update && f2_q.bank == BankWidth'(b);
+      mshr_tag_fill_f2[b].set          = f2_q.set;
+      mshr_tag_fill_f2[b].way          = f2_q.way;
+      mshr_tag_fill_f2[b].state        = f2_q.tag_state;
+      mshr_tag_fill_f2[b].keep         = f2_q.replay && f2_q.tag_state != MesiI;
+      mshr_tag_fill_f2[b].pending_only = f2_q.pending_only;
     end
   end
 

@@ -42,7 +42,8 @@ module dh_mshr_freelist
   logic [SumWidth-1:0] push_total;
   logic [NumPush-1:0] push_valid;
   trk_idx_t push_trk[NumPush];
-  logic [PtrWidth-1:0] push_ptr[NumPush];
+  trk_idx_t lane_trk[NumPush];
+  logic [PtrWidth-1:0] lane_ptr[NumPush];
 
   function automatic logic [PtrWidth-1:0] ptr_add(logic [PtrWidth-1:0] ptr,
                                                   logic [SumWidth-1:0] offset);
@@ -127,10 +128,23 @@ module dh_mshr_freelist
       push_valid[NumFree+b] = spill[b];
       push_trk[NumFree+b]   = slot_q[b][0];
     end
+  end
+
+  // Pushes are packed into lanes, and lane k writes the entry k places past
+  // the tail, so the entry decode depends on registers only.
+  always_comb begin
     push_total = '0;
+    for (int unsigned j = 0; j < NumPush; j++) begin
+      lane_trk[j] = '0;
+      lane_ptr[j] = ptr_add(ring_tail_q, SumWidth'(j));
+    end
     for (int unsigned k = 0; k < NumPush; k++) begin
-      push_ptr[k] = ptr_add(ring_tail_q, push_total);
-      push_total  = push_total + SumWidth'(push_valid[k]);
+      for (int unsigned j = 0; j <= k; j++) begin
+        if (push_valid[k] && push_total == SumWidth'(j)) begin
+          lane_trk[j] = lane_trk[j] | push_trk[k];
+        end
+      end
+      push_total = push_total + SumWidth'(push_valid[k]);
     end
   end
 
@@ -143,9 +157,9 @@ module dh_mshr_freelist
       ring_tail_q  <= '0;
       ring_count_q <= CountWidth'(NumTrackers);
     end else begin
-      for (int unsigned k = 0; k < NumPush; k++) begin
-        if (push_valid[k]) begin
-          ring_q[push_ptr[k]] <= push_trk[k];
+      for (int unsigned j = 0; j < NumPush; j++) begin
+        if (push_total > SumWidth'(j)) begin
+          ring_q[lane_ptr[j]] <= lane_trk[j];
         end
       end
       ring_head_q  <= ptr_add(ring_head_q, pop_total);
@@ -157,6 +171,14 @@ module dh_mshr_freelist
   // ===========================================================================
   // Bank offer slots
   // ===========================================================================
+  logic [1:0] slot_kept[NumBanks];
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      slot_kept[b] = slot_count_q[b] - 2'(offer_taken[b] || spill[b]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -166,19 +188,17 @@ module dh_mshr_freelist
       end
     end else begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        logic [1:0] kept;
-        kept = slot_count_q[b] - 2'(offer_taken[b] || spill[b]);
         if (offer_taken[b] || spill[b]) begin
           slot_q[b][0] <= slot_q[b][1];
         end
         if (refill_grant[b]) begin
-          if (kept == 2'd0) begin
+          if (slot_kept[b] == 2'd0) begin
             slot_q[b][0] <= refill_trk[b];
           end else begin
             slot_q[b][1] <= refill_trk[b];
           end
         end
-        slot_count_q[b] <= kept + 2'(refill_grant[b]);
+        slot_count_q[b] <= slot_kept[b] + 2'(refill_grant[b]);
       end
     end
   end

@@ -15,20 +15,36 @@ package dh_mshr_pkg;
     TrkReplay = 2'd3
   } trk_state_e;
 
-  // Fields written once at allocation
+  // Fields written once at allocation and read by the lookup lanes
+  typedef struct packed {
+    trk_kind_e  kind;
+    line_addr_t addr;
+    logic       group;
+    op_kind_e   primary_kind;
+    port_idx_t  port;
+    port_slot_t slot;
+    part_idx_t  part;
+    logic       pull_valid;
+  } trk_entry_t;
+
+  // Fields the fill lane reads at F1
   typedef struct packed {
     trk_kind_e  kind;
     line_addr_t addr;
     way_idx_t   way;
     logic       cacheable;
-    logic       upgrade;
     op_kind_e   primary_kind;
     port_idx_t  port;
     port_slot_t slot;
     part_idx_t  part;
-    pull_idx_t  pull;
-    logic       pull_valid;
-  } trk_entry_t;
+  } fill_fields_t;
+
+  // Host request waiting in its bank queue
+  typedef struct packed {
+    trk_idx_t   trk;
+    trk_kind_e  kind;
+    line_addr_t addr;
+  } request_entry_t;
 
   // Tracker that has all it waits for, on its way to a queue
   typedef struct packed {
@@ -51,13 +67,36 @@ package dh_mshr_pkg;
     part_idx_t  part;
   } trk_free_t;
 
-  // Fill lane verdict on a tracker at F2
+  // Fill lane verdict on a tracker at F2. A tracker with merged requests is
+  // kept (replay) and may queue a merge wake: the primary read's own wake, or
+  // the merged requests sent back after a failed or re-issued primary.
   typedef struct packed {
     logic     valid;
     trk_idx_t trk;
     logic     free;
     logic     replay;
+    logic     served;
+    logic     wake;
+    logic     wake_primary;
   } trk_f2_result_t;
+
+  // Merge wake waiting for the port broadcast
+  typedef struct packed {
+    trk_idx_t            trk;
+    logic [MaxPorts-1:0] ports;
+    logic                retry;
+    logic                primary;
+  } merge_wake_entry_t;
+
+  // Tracker whose merged requests are settled, on its way to the release:
+  // one per bank from T3, one from the reads sent back, one from a merge wake
+  localparam int unsigned NumSettle = NumBanks + 2;
+
+  typedef struct packed {
+    logic                 valid;
+    trk_idx_t             trk;
+    logic [BankWidth-1:0] bank;
+  } trk_settle_t;
 
   // ===========================================================================
   // Request classes
@@ -146,8 +185,17 @@ package dh_mshr_pkg;
     return kind inside {OpRead, OpWrite, OpAtomic};
   endfunction
 
-  // A fill for a read primary always frees its tracker at F2, three cycles
-  // after the grant, so its credit goes back at the grant.
+  // Trackers that take merged requests
+  function automatic logic trk_merges_reads(trk_kind_e kind);
+    return kind inside {TrkRdShared, TrkRdAny, TrkRdOwn, TrkRdOwnNoData};
+  endfunction
+
+  function automatic logic trk_merges_writes(trk_kind_e kind);
+    return kind inside {TrkRdOwn, TrkRdOwnNoData};
+  endfunction
+
+  // A fill for a read primary without merged requests frees its tracker at
+  // F2, three cycles after the grant, so its credit goes back at the grant.
   function automatic logic fill_credit_early(op_kind_e primary_kind);
     return primary_kind == OpRead;
   endfunction

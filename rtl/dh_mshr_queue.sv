@@ -27,8 +27,9 @@ module dh_mshr_queue #(
   logic [PtrWidth-1:0] write_ptr_q;
   logic [CountWidth-1:0] count_q;
   logic pop_en;
-  logic [PtrWidth-1:0] push_ptr[NumPush];
   logic [SumWidth-1:0] push_total;
+  logic [Width-1:0] packed_data[NumPush];
+  logic [PtrWidth-1:0] lane_ptr[NumPush];
 
   function automatic logic [PtrWidth-1:0] ptr_add(logic [PtrWidth-1:0] ptr,
                                                   logic [SumWidth-1:0] offset);
@@ -43,20 +44,35 @@ module dh_mshr_queue #(
   assign pop_en = pop && (count_q != '0);
 
   // ===========================================================================
-  // Push placement
+  // Push packing
   // ===========================================================================
+  // Pushes are packed into lanes, and lane k writes the entry k places past
+  // the write pointer, so the entry decode depends on registers only.
   always_comb begin
     push_total = '0;
+    for (int unsigned j = 0; j < NumPush; j++) begin
+      packed_data[j] = '0;
+    end
     for (int unsigned k = 0; k < NumPush; k++) begin
-      push_ptr[k] = ptr_add(write_ptr_q, push_total);
-      push_total  = push_total + SumWidth'(push[k]);
+      for (int unsigned j = 0; j <= k; j++) begin
+        if (push[k] && push_total == SumWidth'(j)) begin
+          packed_data[j] = packed_data[j] | push_data[k];
+        end
+      end
+      push_total = push_total + SumWidth'(push[k]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumPush; j++) begin
+      lane_ptr[j] = ptr_add(write_ptr_q, SumWidth'(j));
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < NumPush; k++) begin
-      if (push[k]) begin
-        mem_q[push_ptr[k]] <= push_data[k];
+    for (int unsigned j = 0; j < NumPush; j++) begin
+      if (push_total > SumWidth'(j)) begin
+        mem_q[lane_ptr[j]] <= packed_data[j];
       end
     end
   end

@@ -78,6 +78,10 @@ module tb_mshr;
   pull_done_t     mshr_evict_pull_cancel;
   logic           mshr_csr_trk_live      [    NumTrackers];
   logic           mshr_csr_flush_done;
+  trk_merge_t     tag_mshr_merge_t2      [       NumBanks];
+  trk_member_t    mshr_tag_member_t2     [       NumBanks];
+  merge_wake_t    mshr_port_merge_wake;
+  merge_back_t    port_mshr_back         [       NumPorts];
 
   logic           h2d_rsp_valid;
   h2d_rsp_t       h2d_rsp;
@@ -113,6 +117,10 @@ module tb_mshr;
       .h2drx_mshr_data       (h2drx_mshr_data),
       .h2drx_mshr_data_line  (h2drx_mshr_data_line),
       .mshr_h2drx_status     (mshr_h2drx_status),
+      .tag_mshr_merge_t2     (tag_mshr_merge_t2),
+      .mshr_tag_member_t2    (mshr_tag_member_t2),
+      .mshr_port_merge_wake  (mshr_port_merge_wake),
+      .port_mshr_back        (port_mshr_back),
       .mshr_d2h_req_valid    (mshr_d2h_req_valid),
       .mshr_d2h_req          (mshr_d2h_req),
       .d2h_mshr_req_ready    (d2h_mshr_req_ready),
@@ -210,6 +218,15 @@ module tb_mshr;
     CovNonCacheable,
     CovRdCurr,
     CovReleaseQueued,
+    CovReissue,
+    CovMerge,
+    CovMergeHeldRead,
+    CovMergeReplay,
+    CovMergeBack,
+    CovMergeRetry,
+    CovSnoopWait,
+    CovSnoopSendBack,
+    CovSettleClear,
     NumCov
   } cov_e;
 
@@ -227,6 +244,7 @@ module tb_mshr;
     ReqParked,
     ReqOwned,
     ReqReplayWait,
+    ReqMerged,
     ReqDone
   } req_state_e;
 
@@ -288,6 +306,13 @@ module tb_mshr;
     bit         f2_done;
     bit         replay_wait;
     bit         credit_early;
+    bit   [7:0] merged;
+    int         merged_req   [8];
+    bit         woken;
+    bit         served;
+    bit         snoop;
+    longint     snoop_cyc;
+    bit         settling;
   } trk_model_t;
 
   trk_model_t tm[NumTrackers];
@@ -321,6 +346,13 @@ module tb_mshr;
     m.f2_done      = 1'b0;
     m.replay_wait  = 1'b0;
     m.credit_early = 1'b0;
+    m.merged       = '0;
+    for (int p = 0; p < 8; p++) m.merged_req[p] = -1;
+    m.woken        = 1'b0;
+    m.served       = 1'b0;
+    m.snoop        = 1'b0;
+    m.snoop_cyc    = 0;
+    m.settling     = 1'b0;
     return m;
   endfunction
   int     order_queue [     NumBanks] [$];
@@ -361,6 +393,17 @@ module tb_mshr;
     trk_idx_t trk;
   } cancel_exp_t;
 
+  // Merge wakes the trackers owe, in any order between trackers
+  typedef struct {
+    longint   cyc;
+    trk_idx_t trk;
+    bit [7:0] ports;
+    bit       retry;
+    bit       primary;
+  } mwake_exp_t;
+
+  mwake_exp_t   mwake_exp             [$];
+  merge_back_t  back_next             [NumPorts];
   credit_exp_t  credit_exp            [$];
   wake_exp_t    wake_exp              [$];
   release_exp_t release_exp           [$];
@@ -476,6 +519,52 @@ module tb_mshr;
     endcase
   endfunction
 
+  // GO-I on an RdOwn or RdOwnNoData that carries a write re-issues the write
+  function automatic bit reissues(int t);
+    return (tm[t].kind == TrkRdOwn || tm[t].kind == TrkRdOwnNoData) && tm[t].pkind == OpWrite &&
+           tm[t].go == GoI;
+  endfunction
+
+  // Merge table, written out from the specification
+  function automatic bit expect_accepts(int id, int t);
+    bit class_ok;
+    class_ok = (reqs[id].pkind == OpRead &&
+                tm[t].kind inside {TrkRdShared, TrkRdAny, TrkRdOwn, TrkRdOwnNoData}) ||
+               (reqs[id].pkind inside {OpWrite, OpAtomic} &&
+                tm[t].kind inside {TrkRdOwn, TrkRdOwnNoData});
+    return tm[t].live && tm[t].addr_live && !tm[t].complete && !tm[t].snoop &&
+           tm[t].part == reqs[id].part && class_ok;
+  endfunction
+
+  // The port of a merged request keeps nothing else of that line in flight
+  function automatic bit merge_wanted(int id, int b, int t);
+    return !reqs[id].replay && !reqs[id].hit_op && mshr_tag_lookup_t2[b].accepts_merge &&
+           reqs[id].tkind inside {TrkRdShared, TrkRdAny, TrkRdOwn, TrkRdOwnNoData} &&
+           reqs[id].pkind inside {OpRead, OpWrite, OpAtomic} && tm[t].live && tm[t].req >= 0 &&
+           reqs[tm[t].req].port != reqs[id].port && !tm[t].merged[reqs[id].port] &&
+           !port_line_busy(id) && ((reqs[id].slot + int'(cyc % 4)) % 4 != 0);
+  endfunction
+
+  function automatic bit port_line_busy(int id);
+    for (int k = 0; k < SlotsPerPort; k++) begin
+      int other;
+      other = reqs[id].port * SlotsPerPort + k;
+      if (other != id && reqs[other].state != ReqFree && reqs[other].addr == reqs[id].addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Replay of a tracker's own primary or merged request
+  function automatic bit own_replay(int id);
+    int t;
+    t = int'(reqs[id].trk);
+    if (!reqs[id].replay || !tm[t].live || tm[t].addr != reqs[id].addr) return 1'b0;
+    return (tm[t].replay_wait && tm[t].req == id) ||
+           (tm[t].woken && tm[t].merged[reqs[id].port] && tm[t].merged_req[reqs[id].port] == id);
+  endfunction
+
   function automatic set_idx_t addr_set(line_addr_t addr);
     return set_idx_t'(addr[BankWidth+:SetWidth]);
   endfunction
@@ -506,7 +595,8 @@ module tb_mshr;
     reqs[id].addr     = line_addr[bank][reqs[id].line];
     reqs[id].port     = id / SlotsPerPort;
     reqs[id].slot     = id % SlotsPerPort;
-    reqs[id].part     = part_idx_t'(reqs[id].port % NumPartitions);
+    // Two ports share each partition, so that their requests can merge
+    reqs[id].part     = part_idx_t'(reqs[id].port % ((NumPartitions + 1) / 2));
     reqs[id].tkind    = kind;
     reqs[id].pkind    = pkind;
     reqs[id].hit_op   = hit_op;
@@ -646,6 +736,33 @@ module tb_mshr;
           tag_mshr_alloc_t2[b].part         = r.part;
           tag_mshr_alloc_t2[b].pull         = pull_idx_t'(r.slot);
           tag_mshr_alloc_t2[b].pull_valid   = kind_write(r.tkind);
+        end else if (r.replay && r.pkind == OpWrite && tm[int'(r.trk)].live &&
+                     tm[int'(r.trk)].replay_wait && reissues(int'(r.trk))) begin
+          tag_mshr_alloc_t2[b].valid        = 1'b1;
+          tag_mshr_alloc_t2[b].trk          = r.trk;
+          tag_mshr_alloc_t2[b].kind         = r.tkind == TrkRdOwnNoData ? TrkItoMWr : TrkWrInv;
+          tag_mshr_alloc_t2[b].addr         = r.addr;
+          tag_mshr_alloc_t2[b].way          = way_idx_t'(r.line % NumWays);
+          tag_mshr_alloc_t2[b].primary_kind = OpWrite;
+          tag_mshr_alloc_t2[b].port         = port_idx_t'(r.port);
+          tag_mshr_alloc_t2[b].slot         = port_slot_t'(r.slot);
+          tag_mshr_alloc_t2[b].part         = r.part;
+          tag_mshr_alloc_t2[b].pull         = pull_idx_t'(r.slot);
+          tag_mshr_alloc_t2[b].pull_valid   = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Tag stand-in: merge at T2
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      tag_mshr_merge_t2[b] = '0;
+      if (t2_req[b] >= 0 && mshr_tag_lookup_t2[b].hit) begin
+        if (merge_wanted(t2_req[b], b, int'(mshr_tag_lookup_t2[b].trk))) begin
+          tag_mshr_merge_t2[b].valid = 1'b1;
+          tag_mshr_merge_t2[b].trk   = mshr_tag_lookup_t2[b].trk;
+          tag_mshr_merge_t2[b].port  = port_idx_t'(reqs[t2_req[b]].port);
         end
       end
     end
@@ -720,17 +837,75 @@ module tb_mshr;
       end
     end
 
+    if (look.hit && look.accepts_merge != expect_accepts(id, live_trk)) begin
+      fail($sformatf("tracker %0d accepts merge %0b for request %0d, model %0b", live_trk,
+                     look.accepts_merge, id, expect_accepts(id, live_trk)));
+    end
+
     if (reqs[id].replay && !kind_cacheable(reqs[id].tkind)) begin
       fail("replay of a non-cacheable request");
     end
+    if (reqs[id].replay && reqs[id].pkind != OpRead && !own_replay(id)) begin
+      fail("replayed write or atomic lost its tracker");
+    end
 
-    if (reqs[id].replay && reqs[id].pkind != OpRead) begin
-      // Woken write or atomic: its own tracker must still hold the line
-      if (!look.hit || look.trk != reqs[id].trk) fail("replayed primary lost its tracker");
-      if (chance(75)) begin
+    if (own_replay(id)) begin
+      // Woken primary or merged request: its own tracker must still hold the line
+      int  t;
+      bit  primary;
+      bit  last;
+      t       = int'(reqs[id].trk);
+      primary = tm[t].req == id;
+      last    = primary && tm[t].merged == 0;
+      if (!look.hit || look.trk != reqs[id].trk) fail("replayed request lost its tracker");
+      if (!mshr_tag_member_t2[b].own || mshr_tag_member_t2[b].last != last) begin
+        fail($sformatf("replay of %0d on tracker %0d: own %0b last %0b, model last %0b", id, t,
+                       mshr_tag_member_t2[b].own, mshr_tag_member_t2[b].last, last));
+      end
+      if (tag_mshr_alloc_t2[b].valid) begin
+        // GO-I: the same tracker goes out again as a pulled write
+        tm[t].kind        = tag_mshr_alloc_t2[b].kind;
+        tm[t].cacheable   = 1'b0;
+        tm[t].replay_wait = 1'b0;
+        tm[t].f2_done     = 1'b0;
+        tm[t].sent        = 1'b0;
+        tm[t].go_seen     = 1'b0;
+        tm[t].go          = GoI;
+        tm[t].go_plan     = GoI;
+        tm[t].data_seen   = 1'b0;
+        tm[t].pull_done   = 1'b0;
+        tm[t].complete    = 1'b0;
+        tm[t].fill_route  = 1'b0;
+        order_queue[b].push_back(t);
+        reqs[id].state = ReqOwned;
+        drive_outcome(b, OutOwned, id, trk_idx_t'(t));
+        cov[CovReissue]++;
+      end else if (chance(75)) begin
         drive_outcome(b, OutDone, id, reqs[id].trk);
-        pending_replay_release.push_back(int'(reqs[id].trk));
+        if (primary && tm[t].merged == 0) begin
+          pending_replay_release.push_back(t);
+        end else if (primary) begin
+          // Merged requests are woken only now, or sent back at the release
+          // when a snoop waits
+          tm[t].served = 1'b1;
+          if (tm[t].snoop) begin
+            settle_send_back(t);
+          end else begin
+            mwake_exp.push_back('{cyc: cyc, trk: trk_idx_t'(t), ports: tm[t].merged,
+                                retry: 1'b0, primary: 1'b0});
+          end
+        end else begin
+          tm[t].merged[reqs[id].port]     = 1'b0;
+          tm[t].merged_req[reqs[id].port] = -1;
+          cov[CovMergeReplay]++;
+          if (tm[t].merged == 0) tm[t].settling = 1'b1;
+        end
         finish_request(id);
+      end else if (reqs[id].pkind == OpRead || !primary) begin
+        drive_outcome(b, OutRetry, id, reqs[id].trk);
+        tag_outcome_t3[b].retry_both_groups <= 1'b1;
+        reqs[id].state    = ReqReplayWait;
+        reqs[id].ready_at = cyc + 2 + longint'($urandom_range(6));
       end else begin
         drive_outcome(b, chance(50) ? OutParkSet : OutRetry, id, reqs[id].trk);
         cov[CovReplayParked]++;
@@ -763,6 +938,15 @@ module tb_mshr;
       reqs[id].trk   = trk_idx_t'(t);
       reqs[id].state = ReqOwned;
       drive_outcome(b, OutOwned, id, trk_idx_t'(t));
+    end else if (tag_mshr_merge_t2[b].valid) begin
+      int t;
+      t = int'(look.trk);
+      tm[t].merged[reqs[id].port]     = 1'b1;
+      tm[t].merged_req[reqs[id].port] = id;
+      reqs[id].trk                    = look.trk;
+      reqs[id].state                  = ReqMerged;
+      drive_outcome(b, OutOwned, id, look.trk);
+      cov[CovMerge]++;
     end else if (look.hit && !reqs[id].hit_op) begin
       cov[CovParkTrk]++;
       if (tm[int'(look.trk)].alloc_cyc == cyc - 1) cov[CovParkRecent]++;
@@ -781,7 +965,13 @@ module tb_mshr;
       int stray;
       stray = int'($urandom_range(NumTrackers - 1));
       for (int t = 0; t < NumTrackers; t++) begin
-        if (tm[t].live && tm[t].replay_wait && tm[t].addr == reqs[id].addr) stray = t;
+        if (tm[t].live && tm[t].replay_wait && tm[t].addr == reqs[id].addr &&
+            !tm[t].merged[reqs[id].port]) begin
+          stray = t;
+        end
+      end
+      if (tm[stray].live && tm[stray].addr == reqs[id].addr && tm[stray].merged[reqs[id].port]) begin
+        stray = (stray + 1) % NumTrackers;
       end
       drive_outcome(b, OutDone, id, trk_idx_t'(stray));
       finish_request(id);
@@ -889,7 +1079,8 @@ module tb_mshr;
       int t;
       t = list[i];
       if (!tm[t].live || !tm[t].replay_wait) fail("replay release of a tracker not waiting for it");
-      free_tracker(t, cyc, tm[t].bank);
+      // The replay free reaches the ring, release and credit a cycle after T3
+      free_tracker(t, cyc + 1, tm[t].bank);
     end
   endtask
 
@@ -932,7 +1123,7 @@ module tb_mshr;
         begin
           int t;
           t = fill_queue[b][pick];
-          if (tm[t].pkind == OpRead) begin
+          if (tm[t].pkind == OpRead && tm[t].merged == 0) begin
             tm[t].credit_early = 1'b1;
             credit_list.push_back('{cyc: cyc + 1, lane: NumBanks, part: int'(tm[t].part),
                                   trk: trk_idx_t'(t), alloc_cyc: tm[t].alloc_cyc});
@@ -990,19 +1181,33 @@ module tb_mshr;
         if (mshr_data_fill_line_f2[b] != tm[t].line) fail("fill line differs from host data");
         if (!mshr_tag_fill_f2[b].valid || mshr_tag_fill_f2[b].state != state_mesi(
                 tm[t].go
-            ) || mshr_tag_fill_f2[b].keep != writer || mshr_tag_fill_f2[b].way != tm[t].way ||
+            ) || mshr_tag_fill_f2[b].keep != (writer || tm[t].merged != 0) ||
+                mshr_tag_fill_f2[b].pending_only ||
+                mshr_tag_fill_f2[b].way != tm[t].way ||
                 mshr_tag_fill_f2[b].set != addr_set(
                 tm[t].addr
             )) begin
           fail("fill state update wrong");
         end
         checks++;
-        expect_wake(t, cyc + 1, 1'b0);
         if (writer) begin
+          expect_wake(t, cyc + 1, 1'b0);
           tm[t].replay_wait = 1'b1;
           tm[t].f2_done     = 1'b1;
+        end else if (tm[t].merged != 0) begin
+          // The read primary keeps its tracker and is woken by the merge wake
+          tm[t].replay_wait = 1'b1;
+          tm[t].f2_done     = 1'b1;
+          mwake_exp.push_back('{cyc: cyc, trk: trk_idx_t'(t),
+                              ports: 8'(1) << reqs[tm[t].req].port, retry: 1'b0, primary: 1'b1});
+          cov[CovMergeHeldRead]++;
         end else begin
+          expect_wake(t, cyc + 1, 1'b0);
           free_tracker(t, cyc, NumBanks);
+        end
+      end else if (mshr_tag_fill_f2[b].valid && mshr_tag_fill_f2[b].pending_only) begin
+        if (!u_mshr.fill_free_f2.valid || !tm[int'(u_mshr.fill_free_f2.trk)].settling) begin
+          fail("pending clear without a settled tracker");
         end
       end else if (mshr_tag_fill_f2[b].valid) begin
         int t;
@@ -1025,11 +1230,27 @@ module tb_mshr;
           tm[t].replay_wait = 1'b1;
           tm[t].f2_done     = 1'b1;
           expect_wake(t, cyc + 1, 1'b0);
+        end else if (reissues(t)) begin
+          if (mshr_tag_fill_f2[b].state != MesiI || mshr_tag_fill_f2[b].keep) begin
+            fail("GO-I before a re-issue must invalidate the pending way");
+          end
+          if (mshr_port_cpl.valid) fail("completion for a write that is re-issued");
+          tm[t].replay_wait = 1'b1;
+          tm[t].f2_done     = 1'b1;
+          expect_wake(t, cyc + 1, 1'b0);
+          if (tm[t].merged != 0) begin
+            mwake_exp.push_back('{cyc: cyc, trk: trk_idx_t'(t), ports: tm[t].merged, retry: 1'b1,
+                                primary: 1'b0});
+          end
         end else begin
           if (mshr_tag_fill_f2[b].state != MesiI || mshr_tag_fill_f2[b].keep) begin
             fail("failed GO must invalidate the pending way");
           end
           cov[CovFailedInvalidate]++;
+          if (tm[t].merged != 0) begin
+            mwake_exp.push_back('{cyc: cyc, trk: trk_idx_t'(t), ports: tm[t].merged, retry: 1'b1,
+                                primary: 1'b0});
+          end
           if (!mshr_port_cpl.valid || mshr_port_cpl.port != port_idx_t'(reqs[tm[t].req].port) ||
               mshr_port_cpl.slot != port_slot_t'(reqs[tm[t].req].slot)) begin
             fail("invalidation without its completion");
@@ -1044,6 +1265,26 @@ module tb_mshr;
   // ===========================================================================
   // Completions to ports
   // ===========================================================================
+  // A snoop waits: the tracker settles and its merged requests go back to
+  // their ports at the release
+  task automatic settle_send_back(int t);
+    tm[t].merged   = '0;
+    tm[t].settling = 1'b1;
+    for (int p = 0; p < 8; p++) tm[t].merged_req[p] = -1;
+    cov[CovSnoopSendBack]++;
+  endtask
+
+  // A tracker with merged requests stays until its send-back wake has left
+  task automatic settle_or_free(int t);
+    if (tm[t].merged != 0) begin
+      tm[t].served      = 1'b1;
+      tm[t].replay_wait = 1'b1;
+      tm[t].f2_done     = 1'b1;
+    end else begin
+      free_tracker(t, cyc, NumBanks);
+    end
+  endtask
+
   task automatic monitor_cpl();
     int        id;
     int        t;
@@ -1065,7 +1306,7 @@ module tb_mshr;
                  ((tm[t].kind == TrkRdShared || tm[t].kind == TrkRdAny) && !state_cacheable(
         tm[t].go));
     own_failed = (tm[t].kind == TrkRdOwn || tm[t].kind == TrkRdOwnNoData) &&
-        !state_cacheable(tm[t].go);
+        !state_cacheable(tm[t].go) && !reissues(t);
     is_write = kind_write(tm[t].kind);
     if (!nc_read && !own_failed && !is_write) fail("completion for a tracker that has none");
     failed   = own_failed || (tm[t].kind != TrkRdCurr && tm[t].go == GoErr);
@@ -1092,13 +1333,13 @@ module tb_mshr;
     checks++;
     ready = port_mshr_cpl_ready[int'(mshr_port_cpl.port)];
     if (ready) begin
-      free_tracker(t, cyc, NumBanks);
+      settle_or_free(t);
       finish_request(id);
     end else if (is_write && !failed) begin
       // Write response held by the tracker and offered again
       cov[CovWriteHeld]++;
     end else begin
-      free_tracker(t, cyc, NumBanks);
+      settle_or_free(t);
       expect_wake(t, cyc + 1, 1'b1);
       cov[CovRetryWake]++;
     end
@@ -1130,6 +1371,131 @@ module tb_mshr;
     end
     foreach (wake_exp[i]) begin
       if (wake_exp[i].cyc < cyc) fail("expected wake missing");
+    end
+  endtask
+
+  // Merge wakes: the ports named, replay or send back, and reads without a slot
+  task automatic monitor_merge_wake();
+    for (int p = 0; p < NumPorts; p++) begin
+      back_next[p] = '0;
+    end
+    if (mshr_port_merge_wake.valid) begin
+      int pick;
+      int t;
+      pick = -1;
+      t    = int'(mshr_port_merge_wake.trk);
+      foreach (mwake_exp[i]) begin
+        if (pick < 0 && mwake_exp[i].trk == mshr_port_merge_wake.trk) pick = i;
+      end
+      if (pick < 0) fail($sformatf("unexpected merge wake for tracker %0d", t));
+      if (mshr_port_merge_wake.ports[NumPorts-1:0] != mwake_exp[pick].ports[NumPorts-1:0] ||
+          mshr_port_merge_wake.retry != mwake_exp[pick].retry) begin
+        fail($sformatf("merge wake for %0d: ports %b retry %0b, model %b %0b", t,
+                       mshr_port_merge_wake.ports, mshr_port_merge_wake.retry,
+                       mwake_exp[pick].ports, mwake_exp[pick].retry));
+      end
+      if (mwake_exp[pick].primary) begin
+        int id;
+        id = tm[t].req;
+        if (chance(25)) begin
+          // No return slot: the primary read goes back and the merged ones follow
+          back_next[reqs[id].port] = '{valid: 1'b1, trk: trk_idx_t'(t)};
+          reqs[id].state    = ReqWaitIssue;
+          reqs[id].replay   = 1'b0;
+          reqs[id].ready_at = cyc + 2;
+          tm[t].served      = 1'b1;
+          // The back reaches the tracker next cycle and sees snoops parked before this one
+          if (tm[t].snoop && tm[t].snoop_cyc < cyc) begin
+            settle_send_back(t);
+          end else begin
+            mwake_exp.push_back('{cyc: cyc, trk: trk_idx_t'(t), ports: tm[t].merged,
+                                retry: 1'b0, primary: 1'b0});
+          end
+          cov[CovMergeBack]++;
+        end else begin
+          reqs[id].state    = ReqReplayWait;
+          reqs[id].ready_at = cyc + 1 + longint'($urandom_range(6));
+        end
+      end else begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (mwake_exp[pick].ports[p]) begin
+            int id;
+            id = tm[t].merged_req[p];
+            if (id < 0 || reqs[id].state != ReqMerged) fail("merge wake for a port not merged");
+            if (mwake_exp[pick].retry || (reqs[id].pkind == OpRead && chance(20))) begin
+              if (!mwake_exp[pick].retry) begin
+                back_next[p] = '{valid: 1'b1, trk: trk_idx_t'(t)};
+                cov[CovMergeBack]++;
+              end else begin
+                cov[CovMergeRetry]++;
+              end
+              reqs[id].state        = ReqWaitIssue;
+              reqs[id].replay       = 1'b0;
+              reqs[id].ready_at     = cyc + 2;
+              tm[t].merged[p]       = 1'b0;
+              tm[t].merged_req[p]   = -1;
+            end else begin
+              reqs[id].state    = ReqReplayWait;
+              reqs[id].replay   = 1'b1;
+              reqs[id].ready_at = cyc + 1 + longint'($urandom_range(6));
+            end
+          end
+        end
+        if (!mwake_exp[pick].retry) tm[t].woken = 1'b1;
+        if (tm[t].merged == 0 && tm[t].served) tm[t].settling = 1'b1;
+      end
+      mwake_exp.delete(pick);
+      checks++;
+    end
+    foreach (mwake_exp[i]) begin
+      if (mwake_exp[i].cyc + 64 < cyc) fail($sformatf("merge wake for %0d missing", mwake_exp[i].trk));
+    end
+  endtask
+
+  // A settled tracker leaves through the fill lane's completion queue
+  task automatic monitor_settle();
+    if (u_mshr.fill_free_f2.valid && tm[int'(u_mshr.fill_free_f2.trk)].settling) begin
+      int t;
+      bit installed;
+      t = int'(u_mshr.fill_free_f2.trk);
+      // A line installed by the tracker loses its pending bit, and nothing else
+      installed = tm[t].cacheable && state_cacheable(tm[t].go);
+      if (mshr_tag_fill_f2[tm[t].bank].valid != installed) begin
+        fail($sformatf("settle of tracker %0d: pending clear %0b, model %0b", t,
+                       mshr_tag_fill_f2[tm[t].bank].valid, installed));
+      end
+      if (installed && (!mshr_tag_fill_f2[tm[t].bank].pending_only ||
+                        mshr_tag_fill_f2[tm[t].bank].keep ||
+                        mshr_tag_fill_f2[tm[t].bank].way != tm[t].way ||
+                        mshr_tag_fill_f2[tm[t].bank].set != addr_set(tm[t].addr))) begin
+        fail($sformatf("settle of tracker %0d: pending clear names the wrong way", t));
+      end
+      if (installed) cov[CovSettleClear]++;
+      tm[t].settling = 1'b0;
+      free_tracker(t, cyc, NumBanks);
+    end
+  endtask
+
+  // A snoop parks on a tracker with a cacheable GO in a bank with a free T3
+  task automatic inject_snoop();
+    if (mode != ModeRandom || !chance(3)) return;
+    for (int k = 0; k < 16; k++) begin
+      int t;
+      t = int'($urandom_range(NumTrackers - 1));
+      if (tm[t].live && tm[t].addr_live && tm[t].go_seen && state_cacheable(tm[t].go) &&
+          !tm[t].snoop && t2_req[tm[t].bank] < 0) begin
+        tag_outcome_t3[tm[t].bank]         <= '0;
+        tag_outcome_t3[tm[t].bank].valid   <= 1'b1;
+        tag_outcome_t3[tm[t].bank].src     <= SrcSnoop;
+        tag_outcome_t3[tm[t].bank].kind    <= OpSnoop;
+        tag_outcome_t3[tm[t].bank].outcome <= OutParkTrk;
+        tag_outcome_t3[tm[t].bank].addr    <= tm[t].addr;
+        tag_outcome_t3[tm[t].bank].trk     <= trk_idx_t'(t);
+        tm[t].snoop     = 1'b1;
+        tm[t].snoop_cyc = cyc;
+        cov[CovSnoopWait]++;
+        return;
+      end
     end
   endtask
 
@@ -1180,8 +1546,10 @@ module tb_mshr;
         if (release_exp[pick].cyc < cyc) cov[CovReleaseQueued]++;
         release_exp.delete(pick);
         for (int id = 0; id < NumReqs; id++) begin
-          if (reqs[id].state == ReqParked && reqs[id].trk == mshr_rel_trk[b].trk &&
-              reqs[id].park_cyc < cyc) begin
+          if ((reqs[id].state == ReqParked && reqs[id].trk == mshr_rel_trk[b].trk &&
+               reqs[id].park_cyc < cyc) ||
+              (reqs[id].state == ReqMerged && reqs[id].trk == mshr_rel_trk[b].trk)) begin
+            reqs[id].replay   = 1'b0;
             reqs[id].state    = ReqWaitIssue;
             reqs[id].ready_at = cyc + 1 + longint'($urandom_range(mode == ModeRandom ? 6 : 0));
           end
@@ -1564,6 +1932,7 @@ module tb_mshr;
       evict_d2h_req_valid   <= 1'b0;
       for (int p = 0; p < NumPorts; p++) begin
         port_mshr_cpl_ready[p] <= 1'b0;
+        port_mshr_back[p]      <= '0;
       end
     end else begin
       replay_release_now = pending_replay_release;
@@ -1577,6 +1946,7 @@ module tb_mshr;
       for (int b = 0; b < NumBanks; b++) begin
         check_t2(b);
       end
+      inject_snoop();
 
       // Events decided in this cycle
       apply_replay_releases(replay_release_now);
@@ -1584,7 +1954,9 @@ module tb_mshr;
       monitor_receive();
       monitor_f2();
       monitor_cpl();
+      monitor_settle();
       monitor_wake();
+      monitor_merge_wake();
       monitor_credit();
       monitor_release();
       monitor_cancel();
@@ -1603,6 +1975,9 @@ module tb_mshr;
         port_mshr_cpl_ready[p] <= chance(ready_percent);
       end
       grant_roll <= chance(grant_percent);
+      for (int p = 0; p < NumPorts; p++) begin
+        port_mshr_back[p] <= back_next[p];
+      end
     end
   end
 
@@ -1627,6 +2002,7 @@ module tb_mshr;
     end
     return rsp_list.size() == 0 && data_list.size() == 0 && credit_list.size() == 0 &&
            release_exp.size() == 0 && wake_exp.size() == 0 && proto_exp.size() == 0 &&
+           mwake_exp.size() == 0 &&
            pull_queue.size() == 0 && !evict_d2h_req_valid;
   endfunction
 
@@ -1651,6 +2027,7 @@ module tb_mshr;
     release_exp.delete();
     grant_exp.delete();
     cancel_exp.delete();
+    mwake_exp.delete();
     pending_replay_release.delete();
     rsp_list.delete();
     data_list.delete();
