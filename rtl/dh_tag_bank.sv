@@ -13,6 +13,7 @@ module dh_tag_bank
     input  pipe_op_t      arb_tag_op_i,
     input  part_cfg_t     csr_tag_part_cfg    [NumPartitions],
     input  trk_lookup_t   mshr_tag_lookup_t2,
+    input  trk_member_t   mshr_tag_member_t2,
     input  trk_offer_t    mshr_tag_offer,
     input  evict_lookup_t evict_tag_lookup_t2,
     input  evict_offer_t  evict_tag_offer,
@@ -20,6 +21,7 @@ module dh_tag_bank
     input  fill_state_t   mshr_tag_fill_f2,
     output data_op_t      tag_data_op_t2,
     output trk_alloc_t    tag_mshr_alloc_t2,
+    output trk_merge_t    tag_mshr_merge_t2,
     output evict_alloc_t  tag_evict_alloc_t2,
     output evict_snoop_t  tag_evict_snoop_t2,
     output outcome_t      tag_outcome_t3,
@@ -44,16 +46,13 @@ module dh_tag_bank
     logic [6:0]          plru;
   } row_t;
 
-  // T2 write of the op ahead, forwarded to the ops behind it
+  // Tag write of an op past T2, patched into the RAM reads that missed it
   typedef struct packed {
     set_t      set;
-    row_t      row;
     logic      tag_we;
     way_idx_t  tag_way;
     tag_t      tag;
     part_idx_t part;
-    logic      rmw_busy;
-    way_idx_t  rmw_way;
   } ahead_t;
 
   typedef struct packed {
@@ -64,15 +63,27 @@ module dh_tag_bank
   // ===========================================================================
   // I stage
   // ===========================================================================
+  logic                ahead_valid_q;
+  ahead_t              ahead_q;
+  way_mask_t           ahead_way_hot_q;
   logic [RowWidth-1:0] ram_rdata;
   logic                ram_we;
   logic [RowWidth-1:0] ram_wdata;
   logic [RowWidth-1:0] ram_wmask;
-  set_t                t2_set_q;
   set_t                i_set;
 
   assign i_set = (arb_tag_op_i.kind == OpFlushWay) ? set_t'(arb_tag_op_i.flush_set) :
                  arb_tag_op_i.addr[BankWidth+:SetWidth];
+
+  // The tag write of T2 is applied one cycle later from the ahead record, so
+  // the write mask comes from its own flops and never from the T2 decision.
+  always_comb begin
+    ram_we    = ahead_valid_q && ahead_q.tag_we;
+    ram_wdata = {NumWays{ahead_q.part, ahead_q.tag}};
+    for (int w = 0; w < NumWays; w++) begin
+      ram_wmask[w*EntryWidth+:EntryWidth] = {EntryWidth{ahead_way_hot_q[w]}};
+    end
+  end
 
   dh_ram_1r1w #(
       .Depth(SetsPerBank),
@@ -83,7 +94,7 @@ module dh_tag_bank
       .raddr(i_set),
       .rdata(ram_rdata),
       .we   (ram_we),
-      .waddr(t2_set_q),
+      .waddr(ahead_q.set),
       .wdata(ram_wdata),
       .wmask(ram_wmask)
   );
@@ -108,15 +119,42 @@ module dh_tag_bank
   end
 
   // ===========================================================================
+  // Fill lane register
+  // ===========================================================================
+  // The F2 state update takes effect one cycle after F2. The tracker keeps the
+  // address in its search through F2, so an op on that line parks on it.
+  // Set and way are decoded here to start the state-row enables from flops.
+  fill_state_t            fill_q;
+  logic [SetsPerBank-1:0] fill_set_hot_q;
+  way_mask_t              fill_way_hot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q         <= '0;
+      fill_set_hot_q <= '0;
+      fill_way_hot_q <= '0;
+    end else begin
+      fill_q <= mshr_tag_fill_f2;
+      for (int s = 0; s < SetsPerBank; s++) begin
+        fill_set_hot_q[s] <= mshr_tag_fill_f2.valid && (set_t'(mshr_tag_fill_f2.set) == set_t'(s));
+      end
+      for (int w = 0; w < NumWays; w++) begin
+        fill_way_hot_q[w] <= (mshr_tag_fill_f2.way == way_idx_t'(w));
+      end
+    end
+  end
+
+  // ===========================================================================
   // T1 stage
   // ===========================================================================
   row_t      row_q              [SetsPerBank];
-  logic      ahead_valid_q;
-  ahead_t    ahead_q;
+  logic      second_valid_q;
+  ahead_t    second_q;
   logic      busy_valid_q       [  BusyDepth];
   busy_t     busy_q             [  BusyDepth];
   logic      t2_valid_q;
   pipe_op_t  t2_op_q;
+  set_t      t2_set_q;
 
   tag_t      t1_tag             [    NumWays];
   part_idx_t t1_owner           [    NumWays];
@@ -124,15 +162,22 @@ module dh_tag_bank
   way_mask_t t1_busy;
   logic      t1_same_set_ahead;
   logic      t1_same_line_ahead;
-  logic      t1_fill_match;
+  logic      t1_fill_next;
+  row_t      t1_row;
   part_cfg_t t1_cfg;
 
-  // The RAM read at I missed the tag written by the op then at T2; patch it
-  // from the ahead record, which still holds that write during T1.
+  // The RAM read at I missed the tag writes of the ops then at T2 and T3. The
+  // op that was at T3 is patched here from the second record, the one that
+  // was at T2 from the ahead record, younger last.
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
       t1_tag[w]   = ram_rdata[w*EntryWidth+:TagWidth];
       t1_owner[w] = ram_rdata[w*EntryWidth+TagWidth+:PartIdxWidth];
+      if (second_valid_q && second_q.tag_we && second_q.set == t1_set_q &&
+          second_q.tag_way == way_idx_t'(w)) begin
+        t1_tag[w]   = second_q.tag;
+        t1_owner[w] = second_q.part;
+      end
       if (ahead_valid_q && ahead_q.tag_we && ahead_q.set == t1_set_q &&
           ahead_q.tag_way == way_idx_t'(w)) begin
         t1_tag[w]   = ahead_q.tag;
@@ -147,93 +192,58 @@ module dh_tag_bank
     end
     t1_same_set_ahead  = t2_valid_q && (t2_set_q == t1_set_q);
     t1_same_line_ahead = (t2_op_q.addr == t1_op_q.addr);
-    t1_fill_match      = mshr_tag_fill_f2.valid && (set_t'(mshr_tag_fill_f2.set) == t1_set_q);
+    t1_fill_next       = mshr_tag_fill_f2.valid && (set_t'(mshr_tag_fill_f2.set) == t1_set_q);
     t1_cfg             = csr_tag_part_cfg[PartSelWidth'(t1_op_q.part)];
     if (int'(t1_op_q.part) >= NumPartitions) begin
       t1_cfg = csr_tag_part_cfg[0];
     end
   end
 
-  // ===========================================================================
-  // T1 to T2 registers
-  // ===========================================================================
-  row_t      t2_row_q;
-  tag_t      t2_tag_q             [NumWays];
-  part_idx_t t2_owner_q           [NumWays];
-  way_mask_t t2_match_q;
-  way_mask_t t2_busy_q;
-  logic      t2_same_set_ahead_q;
-  logic      t2_same_line_ahead_q;
-  logic      t2_fill_match_q;
-  way_idx_t  t2_fill_way_q;
-  mesi_e     t2_fill_state_q;
-  logic      t2_fill_keep_q;
-  part_cfg_t t2_cfg_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t2_valid_q <= 1'b0;
-    end else begin
-      t2_valid_q <= t1_valid_q;
+  // Row read, with the fill written this cycle
+  always_comb begin
+    t1_row = row_q[t1_set_q];
+    if (fill_q.valid && (set_t'(fill_q.set) == t1_set_q)) begin
+      if (!fill_q.pending_only) begin
+        t1_row.state[fill_q.way] = fill_q.state;
+      end
+      t1_row.pend[fill_q.way] = fill_q.keep;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (t1_valid_q) begin
-      t2_op_q              <= t1_op_q;
-      t2_set_q             <= t1_set_q;
-      t2_row_q             <= row_q[t1_set_q];
-      t2_tag_q             <= t1_tag;
-      t2_owner_q           <= t1_owner;
-      t2_match_q           <= t1_match;
-      t2_busy_q            <= t1_busy;
-      t2_same_set_ahead_q  <= t1_same_set_ahead;
-      t2_same_line_ahead_q <= t1_same_line_ahead;
-      t2_fill_match_q      <= t1_fill_match;
-      t2_cfg_q             <= t1_cfg;
-    end
-    t2_fill_way_q   <= mshr_tag_fill_f2.way;
-    t2_fill_state_q <= mshr_tag_fill_f2.state;
-    t2_fill_keep_q  <= mshr_tag_fill_f2.keep;
   end
 
   // ===========================================================================
   // T2 forwarding
   // ===========================================================================
-  // Order: the fill seen during T1, then the whole row written by the op
-  // ahead (which already includes that fill), then this cycle's fill.
+  // The row, match and busy ways of the op ahead were forwarded at T1. Its tag
+  // is forwarded here from the ahead record, which keeps the decoded tag way
+  // of the T2 decision off the wide T1 tag registers.
+  row_t       t2_row_q;
+  tag_t       t2_tag_q            [NumWays];
+  part_idx_t  t2_owner_q          [NumWays];
+  way_mask_t  t2_match_q;
+  way_mask_t  t2_busy_q;
+  logic       t2_same_set_ahead_q;
+  logic       t2_fill_match_q;
+  part_cfg_t  t2_cfg_q;
+
   row_t       row_fwd;
-  tag_t       tag_fwd   [NumWays];
-  part_idx_t  owner_fwd [NumWays];
-  way_mask_t  match_fwd;
-  way_mask_t  busy_fwd;
-  mesi_e      state_fwd [NumWays];
-  line_addr_t addr_fwd  [NumWays];
+  tag_t       tag_fwd             [NumWays];
+  part_idx_t  owner_fwd           [NumWays];
+  mesi_e      state_fwd           [NumWays];
+  line_addr_t addr_fwd            [NumWays];
 
   always_comb begin
     row_fwd   = t2_row_q;
     tag_fwd   = t2_tag_q;
     owner_fwd = t2_owner_q;
-    match_fwd = t2_match_q;
-    busy_fwd  = t2_busy_q;
     if (t2_fill_match_q) begin
-      row_fwd.state[t2_fill_way_q] = t2_fill_state_q;
-      row_fwd.pend[t2_fill_way_q]  = t2_fill_keep_q;
-    end
-    if (t2_same_set_ahead_q) begin
-      row_fwd = ahead_q.row;
-      if (ahead_q.tag_we) begin
-        match_fwd[ahead_q.tag_way] = t2_same_line_ahead_q;
-        tag_fwd[ahead_q.tag_way]   = ahead_q.tag;
-        owner_fwd[ahead_q.tag_way] = ahead_q.part;
+      if (!fill_q.pending_only) begin
+        row_fwd.state[fill_q.way] = fill_q.state;
       end
-      if (ahead_q.rmw_busy) begin
-        busy_fwd[ahead_q.rmw_way] = 1'b1;
-      end
+      row_fwd.pend[fill_q.way] = fill_q.keep;
     end
-    if (mshr_tag_fill_f2.valid && set_t'(mshr_tag_fill_f2.set) == t2_set_q) begin
-      row_fwd.state[mshr_tag_fill_f2.way] = mshr_tag_fill_f2.state;
-      row_fwd.pend[mshr_tag_fill_f2.way]  = mshr_tag_fill_f2.keep;
+    if (t2_same_set_ahead_q && ahead_q.tag_we) begin
+      tag_fwd[ahead_q.tag_way]   = ahead_q.tag;
+      owner_fwd[ahead_q.tag_way] = ahead_q.part;
     end
     for (int w = 0; w < NumWays; w++) begin
       state_fwd[w] = row_fwd.state[w];
@@ -249,6 +259,7 @@ module dh_tag_bank
   perf_event_t        perf;
   data_op_t           data_op;
   trk_alloc_t         trk_alloc;
+  trk_merge_t         trk_merge;
   evict_alloc_t       evict_alloc;
   evict_snoop_t       evict_snoop;
   mesi_e              state_new   [NumWays];
@@ -272,12 +283,13 @@ module dh_tag_bank
       .set         (set_idx_t'(t2_set_q)),
       .way_state   (state_fwd),
       .way_pend    (row_fwd.pend),
-      .way_match   (match_fwd),
-      .way_busy    (busy_fwd),
+      .way_match   (t2_match_q),
+      .way_busy    (t2_busy_q),
       .way_owner   (owner_fwd),
       .way_addr    (addr_fwd),
       .plru        (row_fwd.plru),
       .trk_lookup  (mshr_tag_lookup_t2),
+      .trk_member  (mshr_tag_member_t2),
       .trk_offer   (mshr_tag_offer),
       .evict_lookup(evict_tag_lookup_t2),
       .evict_offer (evict_tag_offer),
@@ -286,6 +298,7 @@ module dh_tag_bank
       .perf        (perf),
       .data_op     (data_op),
       .trk_alloc   (trk_alloc),
+      .trk_merge   (trk_merge),
       .evict_alloc (evict_alloc),
       .evict_snoop (evict_snoop),
       .state_new   (state_new),
@@ -300,6 +313,7 @@ module dh_tag_bank
 
   assign tag_data_op_t2     = data_op;
   assign tag_mshr_alloc_t2  = trk_alloc;
+  assign tag_mshr_merge_t2  = trk_merge;
   assign tag_evict_alloc_t2 = evict_alloc;
   assign tag_evict_snoop_t2 = evict_snoop;
 
@@ -312,29 +326,72 @@ module dh_tag_bank
   end
 
   // ===========================================================================
-  // Tag RAM write
+  // T1 forwarding and T1 to T2 registers
   // ===========================================================================
+  // The write of the op now at T2 is forwarded into the T1 row, match and
+  // busy ways before the register, which keeps those muxes off the T2 decision.
+  row_t      t1_row_fwd;
+  way_mask_t t1_match_fwd;
+  way_mask_t t1_busy_fwd;
+
   always_comb begin
-    ram_we = t2_valid_q && tag_we;
-    ram_wdata = {NumWays{t2_op_q.part, t2_op_q.addr[LineAddrWidth-1:BankWidth+SetWidth]}};
-    ram_wmask = '0;
-    ram_wmask[tag_way*EntryWidth+:EntryWidth] = '1;
+    t1_row_fwd   = t1_row;
+    t1_match_fwd = t1_match;
+    t1_busy_fwd  = t1_busy;
+    if (t1_same_set_ahead) begin
+      t1_row_fwd = row_new;
+      if (tag_we) begin
+        t1_match_fwd[tag_way] = t1_same_line_ahead;
+      end
+      if (rmw_busy) begin
+        t1_busy_fwd[rmw_way] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t2_valid_q <= 1'b0;
+    end else begin
+      t2_valid_q <= t1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t1_valid_q) begin
+      t2_op_q             <= t1_op_q;
+      t2_set_q            <= t1_set_q;
+      t2_row_q            <= t1_row_fwd;
+      t2_tag_q            <= t1_tag;
+      t2_owner_q          <= t1_owner;
+      t2_match_q          <= t1_match_fwd;
+      t2_busy_q           <= t1_busy_fwd;
+      t2_same_set_ahead_q <= t1_same_set_ahead;
+      t2_fill_match_q     <= t1_fill_next;
+      t2_cfg_q            <= t1_cfg;
+    end
   end
 
   // ===========================================================================
   // State flops
   // ===========================================================================
   // A fill to the set that T2 rewrites this cycle is already folded into the
-  // T2 row, so the T2 write alone is kept.
+  // T2 row, so the T2 write, which comes last, replaces it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < SetsPerBank; s++) begin
         row_q[s] <= '0;
       end
     end else begin
-      if (mshr_tag_fill_f2.valid && !(t2_valid_q && set_t'(mshr_tag_fill_f2.set) == t2_set_q)) begin
-        row_q[set_t'(mshr_tag_fill_f2.set)].state[mshr_tag_fill_f2.way] <= mshr_tag_fill_f2.state;
-        row_q[set_t'(mshr_tag_fill_f2.set)].pend[mshr_tag_fill_f2.way]  <= mshr_tag_fill_f2.keep;
+      for (int s = 0; s < SetsPerBank; s++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          if (fill_set_hot_q[s] && fill_way_hot_q[w]) begin
+            if (!fill_q.pending_only) begin
+              row_q[s].state[w] <= fill_q.state;
+            end
+            row_q[s].pend[w] <= fill_q.keep;
+          end
+        end
       end
       if (t2_valid_q) begin
         row_q[t2_set_q] <= row_new;
@@ -343,16 +400,18 @@ module dh_tag_bank
   end
 
   // ===========================================================================
-  // Ahead record and read-modify-write window
+  // Ahead records and read-modify-write window
   // ===========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ahead_valid_q <= 1'b0;
+      ahead_valid_q  <= 1'b0;
+      second_valid_q <= 1'b0;
       for (int k = 0; k < BusyDepth; k++) begin
         busy_valid_q[k] <= 1'b0;
       end
     end else begin
       ahead_valid_q   <= t2_valid_q;
+      second_valid_q  <= ahead_valid_q;
       busy_valid_q[0] <= t2_valid_q && rmw_busy;
       for (int k = 1; k < BusyDepth; k++) begin
         busy_valid_q[k] <= busy_valid_q[k-1];
@@ -361,16 +420,17 @@ module dh_tag_bank
   end
 
   always_ff @(posedge clk) begin
-    ahead_q.set      <= t2_set_q;
-    ahead_q.row      <= row_new;
-    ahead_q.tag_we   <= tag_we;
-    ahead_q.tag_way  <= tag_way;
-    ahead_q.tag      <= t2_op_q.addr[LineAddrWidth-1:BankWidth+SetWidth];
-    ahead_q.part     <= t2_op_q.part;
-    ahead_q.rmw_busy <= rmw_busy;
-    ahead_q.rmw_way  <= rmw_way;
-    busy_q[0].set    <= t2_set_q;
-    busy_q[0].way    <= rmw_way;
+    ahead_q.set     <= t2_set_q;
+    ahead_q.tag_we  <= tag_we;
+    ahead_q.tag_way <= tag_way;
+    ahead_q.tag     <= t2_op_q.addr[LineAddrWidth-1:BankWidth+SetWidth];
+    ahead_q.part    <= t2_op_q.part;
+    second_q        <= ahead_q;
+    for (int w = 0; w < NumWays; w++) begin
+      ahead_way_hot_q[w] <= (tag_way == way_idx_t'(w));
+    end
+    busy_q[0].set <= t2_set_q;
+    busy_q[0].way <= rmw_way;
     for (int k = 1; k < BusyDepth; k++) begin
       busy_q[k] <= busy_q[k-1];
     end

@@ -13,6 +13,7 @@ module dh_tag_chk
     input outcome_t     tag_outcome_t3,
     input data_op_t     tag_data_op_t2,
     input trk_alloc_t   tag_mshr_alloc_t2,
+    input trk_merge_t   tag_mshr_merge_t2,
     input evict_alloc_t tag_evict_alloc_t2,
     input evict_snoop_t tag_evict_snoop_t2,
     input trk_offer_t   mshr_tag_offer,
@@ -37,20 +38,31 @@ module dh_tag_chk
 
   a_owned_allocates :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (t2_valid_q && outcome.outcome == OutOwned) |-> tag_mshr_alloc_t2.valid);
+    (t2_valid_q && outcome.outcome == OutOwned) |->
+      tag_mshr_alloc_t2.valid != tag_mshr_merge_t2.valid);
+
+  a_merge_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tag_mshr_merge_t2.valid |-> t2_valid_q && outcome.outcome == OutOwned &&
+                                !t2_op_q.replay && t2_op_q.src == SrcPort &&
+                                tag_mshr_merge_t2.port == t2_op_q.port);
 
   // ===========================================================================
   // Allocations use offered resources
   // ===========================================================================
+  // A write re-issued after GO-I keeps the tracker named by its replay
   a_alloc_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tag_mshr_alloc_t2.valid |-> t2_valid_q && mshr_tag_offer.valid &&
-                                 tag_mshr_alloc_t2.trk == mshr_tag_offer.trk);
+    tag_mshr_alloc_t2.valid |-> t2_valid_q &&
+      ((mshr_tag_offer.valid && tag_mshr_alloc_t2.trk == mshr_tag_offer.trk) ||
+       (t2_op_q.replay && tag_mshr_alloc_t2.trk == t2_op_q.trk &&
+        tag_mshr_alloc_t2.kind inside {TrkWrInv, TrkItoMWr})));
 
   a_evict_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
     tag_evict_alloc_t2.valid |-> t2_valid_q && evict_tag_offer.valid &&
-                                  tag_evict_alloc_t2.evict == evict_tag_offer.evict);
+                                  tag_evict_alloc_t2.evict == evict_tag_offer.evict &&
+                                  evict_tag_offer.part_ok[tag_evict_alloc_t2.part]);
 
   a_pull_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,6 +103,7 @@ bind dh_tag_bank dh_tag_chk u_chk (
     .tag_outcome_t3      (tag_outcome_t3),
     .tag_data_op_t2      (tag_data_op_t2),
     .tag_mshr_alloc_t2   (tag_mshr_alloc_t2),
+    .tag_mshr_merge_t2   (tag_mshr_merge_t2),
     .tag_evict_alloc_t2  (tag_evict_alloc_t2),
     .tag_evict_snoop_t2  (tag_evict_snoop_t2),
     .mshr_tag_offer      (mshr_tag_offer),
@@ -99,6 +112,6 @@ bind dh_tag_bank dh_tag_chk u_chk (
     .tag_we              (tag_we),
     .tag_way             (tag_way),
     .pend_fwd            (row_fwd.pend),
-    .busy_fwd            (busy_fwd),
+    .busy_fwd            (t2_busy_q),
     .outcome             (outcome)
 );

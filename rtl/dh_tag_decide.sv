@@ -18,6 +18,7 @@ module dh_tag_decide
     input  logic          [6:0] plru,
     input  trk_lookup_t         trk_lookup,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  trk_member_t         trk_member,
     input  trk_offer_t          trk_offer,
     input  evict_lookup_t       evict_lookup,
     input  evict_offer_t        evict_offer,
@@ -27,6 +28,7 @@ module dh_tag_decide
     output perf_event_t         perf,
     output data_op_t            data_op,
     output trk_alloc_t          trk_alloc,
+    output trk_merge_t          trk_merge,
     output evict_alloc_t        evict_alloc,
     output evict_snoop_t        evict_snoop,
     // row writes
@@ -83,6 +85,8 @@ module dh_tag_decide
   mesi_e     hit_state;
   logic      hit_in_groups;
   logic      own_replay;
+  logic      reissue;
+  logic      merge_ok;
   logic      other_trk;
   logic      allocating;
   logic      victim_found;
@@ -94,6 +98,7 @@ module dh_tag_decide
   logic      evict_ok;
   logic      pull_ok;
   logic      go_cacheable;
+  logic      go_lost;
   way_idx_t  flush_way;
   mesi_e     prior;
   mesi_e     final_state;
@@ -107,20 +112,24 @@ module dh_tag_decide
     hit_way = first_way(way_match & (way_valid | way_pend));
     hit_state = way_state[hit_way];
     hit_in_groups = op.groups[hit_way[WayWidth-1]];
-    // A read replay never owns its tracker (released at F2), so a read that
-    // finds its old index reused by another request parks like any other op.
-    own_replay    = op.replay && (op.kind != OpRead) && trk_lookup.hit &&
-                    (trk_lookup.trk == op.trk) &&
+    // A read primary freed at F2 finds its old index reused by another
+    // request only as a stranger, because the tracker names its own replays.
+    own_replay    = op.replay && trk_lookup.hit && (trk_lookup.trk == op.trk) && trk_member.own;
+    reissue       = own_replay && (op.kind == OpWrite) && trk_lookup.go_seen &&
+                    (trk_lookup.go_state == GoI) &&
                     ((trk_lookup.kind == TrkRdOwn) || (trk_lookup.kind == TrkRdOwnNoData));
     other_trk = trk_lookup.hit && !own_replay;
     allocating = (op.kind == OpAtomic) || (op.alloc && !cfg.no_alloc && (cfg.way_mask != '0));
+    merge_ok   = trk_lookup.accepts_merge && !op.replay && (op.src == SrcPort) &&
+                 ((op.kind == OpAtomic) ? !cfg.no_alloc : allocating);
     trk_ok = trk_offer.valid && op.credit;
-    evict_ok = evict_offer.valid && evict_offer.part_ok[op.part];
     pull_ok = pull_offer.valid && pull_offer.part_ok[op.part];
     flush_way = (op.kind == OpFlushWay) ? op.flush_way : hit_way;
     go_cacheable  = trk_lookup.go_seen &&
                     ((trk_lookup.go_state == GoS) || (trk_lookup.go_state == GoE) ||
                      (trk_lookup.go_state == GoM));
+    go_lost       = trk_lookup.hit && trk_lookup.go_seen &&
+                    ((trk_lookup.go_state == GoI) || (trk_lookup.go_state == GoErr));
   end
 
   dh_tag_plru u_plru (
@@ -134,6 +143,10 @@ module dh_tag_decide
   assign victim_state     = way_state[victim_way];
   assign victim_dirty     = (victim_state == MesiE) || (victim_state == MesiM);
   assign victim_in_groups = op.groups[victim_way[WayWidth-1]];
+
+  // The eviction entry is charged to the victim's owner, which may be another
+  // partition sharing the way, so its headroom is the one to check.
+  assign evict_ok         = evict_offer.valid && evict_offer.part_ok[way_owner[victim_way]];
 
   // ===========================================================================
   // Decision
@@ -170,6 +183,9 @@ module dh_tag_decide
     trk_alloc.slot         = op.slot;
     trk_alloc.part         = op.part;
     trk_alloc.pull         = pull_offer.pull;
+    trk_merge              = '0;
+    trk_merge.trk          = trk_lookup.trk;
+    trk_merge.port         = op.port;
     evict_alloc            = '0;
     evict_snoop            = '0;
     state_new              = way_state;
@@ -190,7 +206,22 @@ module dh_tag_decide
         // Engine read, write, atomic
         // ---------------------------------------------------------------------
         OpRead, OpWrite, OpAtomic: begin
-          if (own_replay) begin
+          if (reissue) begin
+            // GO-I took the line away, so the write goes out uncached on the same tracker
+            if (!pull_ok) begin
+              outcome.outcome = OutParkEvict;
+            end else begin
+              outcome.outcome      = OutOwned;
+              outcome.trk          = op.trk;
+              trk_alloc.valid      = 1'b1;
+              trk_alloc.trk        = op.trk;
+              trk_alloc.kind       = op.full ? TrkItoMWr : TrkWrInv;
+              trk_alloc.pull_valid = 1'b1;
+              data_op.valid        = 1'b1;
+              data_op.kind         = DataPull;
+              data_op.pull         = pull_offer.pull;
+            end
+          end else if (own_replay) begin
             if (!(|pend_vec) || ((op.kind != OpRead) &&
                                  (hit_state != MesiE) && (hit_state != MesiM))) begin
               outcome.outcome = OutError;
@@ -199,7 +230,7 @@ module dh_tag_decide
             end else begin
               outcome.outcome   = OutDone;
               plru_we           = 1'b1;
-              pend_new[hit_way] = 1'b0;
+              pend_new[hit_way] = !trk_member.last;
               if (op.kind != OpRead) begin
                 state_new[hit_way] = MesiM;
               end
@@ -212,6 +243,12 @@ module dh_tag_decide
               endcase
               rmw_busy = (op.kind == OpAtomic) || ((op.kind == OpWrite) && !op.full);
             end
+          end else if (other_trk && merge_ok) begin
+            outcome.outcome = OutOwned;
+            outcome.trk     = trk_lookup.trk;
+            outcome.miss    = 1'b1;
+            perf.miss       = 1'b1;
+            trk_merge.valid = 1'b1;
           end else if (other_trk) begin
             outcome.outcome = OutParkTrk;
             outcome.trk     = trk_lookup.trk;
@@ -341,6 +378,14 @@ module dh_tag_decide
           if (trk_lookup.hit && go_cacheable) begin
             outcome.outcome = OutParkTrk;
             outcome.trk     = trk_lookup.trk;
+          end else if (go_lost) begin
+            // Answered as I, with the S copy of an upgrade dropped now rather
+            // than at the fill, because the host counts the line gone after
+            // GO-I or GO-Err
+            outcome.outcome = OutSnoopDone;
+            if (|pend_vec) begin
+              state_new[hit_way] = MesiI;
+            end
           end else if (evict_lookup.hit) begin
             outcome.outcome = OutSnoopDone;
             if (!evict_lookup.go_seen) begin
@@ -352,6 +397,7 @@ module dh_tag_decide
               evict_snoop.uqid       = op.uqid;
               evict_snoop.fwd        = outcome.fwd_data;
               evict_snoop.invalidate = (final_state == MesiI);
+              evict_snoop.shared     = (final_state == MesiS);
             end
           end else begin
             outcome.outcome = OutSnoopDone;

@@ -1,6 +1,9 @@
 rtl/dh_pkg.sv
+rtl/dh_arb_pkg.sv
 rtl/dh_ram_1r1w.sv
 rtl/dh_arb_credit.sv
+rtl/dh_arb_req.sv
+rtl/dh_arb_rotate.sv
 rtl/dh_arb_wrr.sv
 rtl/dh_arb_bank.sv
 rtl/dh_arb.sv

@@ -52,6 +52,8 @@ module tb_pipe;
   part_cfg_t            part_cfg            [NumPartitions];
   logic                 arb_csr_trk_full    [NumPartitions];
   trk_lookup_t          mshr_tag_lookup_t2  [     NumBanks];
+  trk_member_t          mshr_tag_member_t2  [     NumBanks];
+  trk_merge_t           tag_mshr_merge_t2   [     NumBanks];
   trk_offer_t           mshr_tag_offer      [     NumBanks];
   evict_lookup_t        evict_tag_lookup_t2 [     NumBanks];
   evict_offer_t         evict_tag_offer     [     NumBanks];
@@ -102,6 +104,7 @@ module tb_pipe;
       .arb_tag_op_i        (arb_tag_op_i),
       .csr_tag_part_cfg    (part_cfg),
       .mshr_tag_lookup_t2  (mshr_tag_lookup_t2),
+      .mshr_tag_member_t2  (mshr_tag_member_t2),
       .mshr_tag_offer      (mshr_tag_offer),
       .evict_tag_lookup_t2 (evict_tag_lookup_t2),
       .evict_tag_offer     (evict_tag_offer),
@@ -109,6 +112,7 @@ module tb_pipe;
       .mshr_tag_fill_f2    (mshr_tag_fill_f2),
       .tag_data_op_t2      (tag_data_op_t2),
       .tag_mshr_alloc_t2   (tag_mshr_alloc_t2),
+      .tag_mshr_merge_t2   (tag_mshr_merge_t2),
       .tag_evict_alloc_t2  (tag_evict_alloc_t2),
       .tag_evict_snoop_t2  (tag_evict_snoop_t2),
       .tag_outcome_t3      (tag_outcome_t3),
@@ -225,6 +229,8 @@ module tb_pipe;
     int         f2_time;
     bit         pull_valid;
     int         pull;
+    bit   [7:0] merged;
+    bit         woken;
   } trk_model_t;
 
   typedef struct packed {
@@ -243,12 +249,23 @@ module tb_pipe;
   int             fill_queue         [       NumBanks] [$];
   int             fill_f2_trk        [       NumBanks] [$];
   int             fill_f2_time       [       NumBanks] [$];
+  int             settle_trk         [       NumBanks] [$];
+  int             settle_time        [       NumBanks] [$];
+  fill_state_t    f2_done_fill       [       NumBanks];
+  int             f2_done_trk        [       NumBanks];
   credit_return_t credit_queue       [              $];
   bit             inject_errors;
+  bit             go_force_valid;
+  line_addr_t     go_force_addr;
+  go_state_e      go_force_state;
   int             offer_withhold_pct;
   bit             evict_blocked;
   int             go_latency_min;
   int             go_latency_max;
+
+  // partitions the eviction offers allow
+  logic [MaxPartitions-1:0] evict_part_ok;
+  bit                       evict_part_random;
 
   // trk events seen this cycle, for parked requesters
   bit             trk_released       [    NumTrackers];
@@ -297,6 +314,7 @@ module tb_pipe;
   int          port_park_until[NumPorts];
   int          port_last_done [NumPorts];
   bit          port_random;
+  int          random_tags = 4;
   int          port_done_count[NumPorts];
 
   // outcome log for directed checks
@@ -311,8 +329,9 @@ module tb_pipe;
     logic     replay;
     trk_idx_t trk;
   } port_log_t;
-  port_log_t port_log     [       $];
-  int        port_pick_cyc[NumPorts];
+  port_log_t port_log       [       $];
+  int        port_accept_cyc[NumPorts];
+  bit        port_unpicked  [NumPorts];
 
   // share counters for the arbitration tests
   int        credit_take_count[NumPorts];
@@ -367,6 +386,8 @@ module tb_pipe;
     bit         a_cacheable;
     bit         a_upgrade;
     bit         a_pull_valid;
+    bit         a_reissue;
+    bit         m_valid;
     bit         e_valid;
     line_addr_t e_addr;
     mesi_e      e_state;
@@ -413,6 +434,10 @@ module tb_pipe;
   int          count_park_set;
   int          count_retry_groups;
   int          count_flush;
+  int          count_merges;
+  int          count_merge_backs;
+  int          count_settles;
+  int          count_reissues;
   int          count_alloc_by_addr[  line_addr_t];
 
   // ===========================================================================
@@ -478,18 +503,32 @@ module tb_pipe;
       pend_vec[w] = match[w] && ref_pend[b][set][w];
       if (match[w] && hw < 0) hw = w;
     end
-    own = op.replay && op.kind != OpRead && trk_hit >= 0 && trk_hit == int'(op.trk) &&
-          trk_m[trk_hit].kind inside {TrkRdOwn, TrkRdOwnNoData};
+    own = op.replay && trk_hit >= 0 && trk_hit == int'(op.trk) && mshr_tag_member_t2[b].own;
     alloc_mode = (op.kind == OpAtomic) || (op.alloc && !cfg.no_alloc && cfg.way_mask != 0);
     trk_ok = mshr_tag_offer[b].valid && op.credit;
-    evict_ok = evict_tag_offer[b].valid && evict_tag_offer[b].part_ok[op.part];
     pull_ok = evict_tag_pull_offer[b].valid && evict_tag_pull_offer[b].part_ok[op.part];
     go_cacheable = trk_hit >= 0 && trk_m[trk_hit].go_seen &&
                    trk_m[trk_hit].go_state inside {GoS, GoE, GoM};
 
     case (op.kind)
       OpRead, OpWrite, OpAtomic: begin
-        if (own) begin
+        if (own && op.kind == OpWrite && trk_m[trk_hit].go_seen && trk_m[trk_hit].go_state == GoI &&
+            trk_m[trk_hit].kind inside {TrkRdOwn, TrkRdOwnNoData}) begin
+          // GO-I: the write goes out again uncached on its own tracker
+          if (!pull_ok) begin
+            x.outcome = OutParkEvict;
+          end else begin
+            x.outcome = OutOwned;
+            x.trk = int'(op.trk);
+            x.a_valid = 1;
+            x.a_reissue = 1;
+            x.a_kind = op.full ? TrkItoMWr : TrkWrInv;
+            x.a_pull_valid = 1;
+            x.d_valid = 1;
+            x.d_kind = DataPull;
+            x.d_pull = int'(evict_tag_pull_offer[b].pull);
+          end
+        end else if (own) begin
           if (hw < 0 || !pend_vec[hw] ||
               (op.kind != OpRead && !(ref_state[b][set][hw] inside {MesiE, MesiM}))) begin
             x.outcome = OutError;
@@ -501,10 +540,16 @@ module tb_pipe;
             x.d_way = hw;
             x.d_kind = (op.kind == OpRead) ? DataReadPort : (op.kind == OpAtomic) ? DataAtomic :
                        op.full ? DataWriteFull : DataWriteRmw;
-            ref_pend[b][set][hw] = 0;
+            ref_pend[b][set][hw] = !mshr_tag_member_t2[b].last;
             if (op.kind != OpRead) ref_state[b][set][hw] = MesiM;
             ref_plru[b][set] = plru_touch(ref_plru[b][set], hw);
           end
+        end else if (trk_hit >= 0 && mshr_tag_lookup_t2[b].accepts_merge && !op.replay &&
+                     op.src == SrcPort && ((op.kind == OpAtomic) ? !cfg.no_alloc : alloc_mode)) begin
+          x.outcome = OutOwned;
+          x.trk = trk_hit;
+          x.miss = 1;
+          x.m_valid = 1;
         end else if (trk_hit >= 0) begin
           x.outcome = OutParkTrk;
           x.trk = trk_hit;
@@ -553,6 +598,8 @@ module tb_pipe;
             x.outcome = OutParkSet;
           end else begin
             vstate = ref_state[b][set][vw];
+            evict_ok = evict_tag_offer[b].valid &&
+                       evict_tag_offer[b].part_ok[ref_owner[b][set][vw]];
             if (!op.groups[vw/4]) begin
               x.retry_both = 1;
             end else if (vstate inside {MesiE, MesiM} && !evict_ok) begin
@@ -614,6 +661,13 @@ module tb_pipe;
         if (trk_hit >= 0 && go_cacheable) begin
           x.outcome = OutParkTrk;
           x.trk = trk_hit;
+        end else if (trk_hit >= 0 && trk_m[trk_hit].go_seen &&
+                     trk_m[trk_hit].go_state inside {GoI, GoErr}) begin
+          // line counted gone by the host
+          x.outcome = OutSnoopDone;
+          x.prior = MesiI;
+          x.final_state = MesiI;
+          if (pend_vec != 0) ref_state[b][set][hw] = MesiI;
         end else if (ev_hit >= 0) begin
           x.outcome = OutSnoopDone;
           x.prior = MesiI;
@@ -737,9 +791,15 @@ module tb_pipe;
         fail($sformatf("%s: alloc flags", who));
       if (x.a_cacheable && int'(a.way) != x.a_way)
         fail($sformatf("%s: alloc way %0d exp %0d", who, a.way, x.a_way));
-      if (a.trk !== mshr_tag_offer[b].trk) fail($sformatf("%s: alloc trk", who));
+      if (a.trk !== (x.a_reissue ? op.trk : mshr_tag_offer[b].trk))
+        fail($sformatf("%s: alloc trk", who));
       if (a.addr !== op.addr) fail($sformatf("%s: alloc addr", who));
     end
+    if (tag_mshr_merge_t2[b].valid !== x.m_valid)
+      fail($sformatf("%s: merge valid %0b exp %0b", who, tag_mshr_merge_t2[b].valid, x.m_valid));
+    if (x.m_valid && (int'(tag_mshr_merge_t2[b].trk) != x.trk || tag_mshr_merge_t2[b].port !== op.port))
+      fail($sformatf("%s: merge names tracker %0d port %0d", who, tag_mshr_merge_t2[b].trk,
+                     tag_mshr_merge_t2[b].port));
     if (e.valid !== x.e_valid)
       fail($sformatf("%s: evict alloc valid %0b exp %0b", who, e.valid, x.e_valid));
     if (x.e_valid) begin
@@ -792,7 +852,24 @@ module tb_pipe;
   task automatic apply_t2(int b, pipe_op_t op, expect_t x);
     int t;
     int e;
-    if (x.a_valid) begin
+    if (x.m_valid) begin
+      trk_m[x.trk].merged[int'(op.port)] = 1'b1;
+      count_merges++;
+    end
+    if (x.a_valid && x.a_reissue) begin
+      t = int'(op.trk);
+      trk_m[t].kind = x.a_kind;
+      trk_m[t].cacheable = 0;
+      trk_m[t].go_seen = 0;
+      trk_m[t].go_state = GoI;
+      trk_m[t].phase = 0;
+      trk_m[t].go_time = cycle + go_latency_min;
+      trk_m[t].pull_valid = 1;
+      trk_m[t].pull = int'(evict_tag_pull_offer[b].pull);
+      if (pull_busy[trk_m[t].pull]) fail("offered pull slot busy");
+      pull_busy[trk_m[t].pull] = 1;
+      count_reissues++;
+    end else if (x.a_valid) begin
       t = int'(mshr_tag_offer[b].trk);
       if (trk_m[t].live) fail($sformatf("offered tracker %0d is live", t));
       trk_m[t] = '0;
@@ -866,6 +943,28 @@ module tb_pipe;
     end
   endtask
 
+  // Merged request of port q woken to replay, or sent back as a new request
+  task automatic wake_merged(int t, int q, bit back);
+    if (port_phase[q] != PortWaitWake) fail($sformatf("merge wake for port %0d not waiting", q));
+    port_cur[q].req.replay = !back;
+    port_cur[q].req.trk = back ? '0 : trk_idx_t'(t);
+    port_phase[q] = PortPresent;
+    if (back) trk_m[t].merged[q] = 0;
+  endtask
+
+  // Tracker with merged requests, all served or gone back: its line stays
+  // pending until the settle reaches F2 a few cycles later
+  task automatic settle(int t);
+    int b;
+    int at;
+    b  = trk_m[t].bank;
+    at = cycle + 2 + int'($urandom_range(3));
+    if (settle_time[b].size() != 0 && settle_time[b][$] > at) at = settle_time[b][$];
+    trk_m[t].phase = 7;
+    settle_trk[b].push_back(t);
+    settle_time[b].push_back(at);
+  endtask
+
   task automatic mshr_step();
     go_state_e go;
     int        t;
@@ -880,6 +979,7 @@ module tb_pipe;
         if (inject_errors && trk_m[i].cacheable && $urandom_range(99) < 6) begin
           go = ($urandom_range(1) != 0) ? GoErr : GoI;
         end
+        if (go_force_valid && trk_m[i].addr == go_force_addr) go = go_force_state;
         trk_m[i].go_seen  = 1;
         trk_m[i].go_state = go;
         if (trk_m[i].cacheable) begin
@@ -900,6 +1000,38 @@ module tb_pipe;
       end
     end
 
+    // Last cycle's F2, applied by the tag pipeline from this cycle on, and the
+    // release of its tracker, which the tracker search shows from this cycle too
+    for (int b = 0; b < NumBanks; b++) begin
+      if (f2_done_fill[b].valid) begin
+        t = f2_done_trk[b];
+        if (!f2_done_fill[b].pending_only) begin
+          ref_state[b][trk_m[t].set][trk_m[t].way] = f2_done_fill[b].state;
+        end
+        ref_pend[b][trk_m[t].set][trk_m[t].way] = f2_done_fill[b].keep;
+        if (f2_done_fill[b].pending_only) begin
+          release_trk(t);
+        end else if (f2_done_fill[b].keep) begin
+          trk_m[t].phase = 3;
+          wake_port(t, 0);
+        end else if (trk_m[t].go_state == GoI && trk_m[t].primary == OpWrite &&
+                     trk_m[t].kind inside {TrkRdOwn, TrkRdOwnNoData}) begin
+          // re-issue of the write on the same tracker; merged requests go back
+          trk_m[t].phase = 5;
+          for (int q = 0; q < NumPorts; q++) begin
+            if (trk_m[t].merged[q]) wake_merged(t, q, 1);
+          end
+          wake_port(t, 0);
+        end else begin
+          for (int q = 0; q < NumPorts; q++) begin
+            if (trk_m[t].merged[q]) wake_merged(t, q, 1);
+          end
+          release_trk(t);
+          wake_port(t, !(trk_m[t].go_state inside {GoS, GoE, GoM}));
+        end
+      end
+    end
+
     // fill F2 for grants three cycles ago
     for (int b = 0; b < NumBanks; b++) begin
       mshr_tag_fill_f2[b] = '0;
@@ -913,21 +1045,27 @@ module tb_pipe;
         if (trk_m[t].go_state inside {GoS, GoE, GoM}) begin
           mshr_tag_fill_f2[b].state = (trk_m[t].go_state == GoS) ? MesiS :
                                       (trk_m[t].go_state == GoE) ? MesiE : MesiM;
-          mshr_tag_fill_f2[b].keep = (trk_m[t].primary != OpRead);
+          mshr_tag_fill_f2[b].keep = (trk_m[t].primary != OpRead) || (trk_m[t].merged != 0);
         end else begin
           mshr_tag_fill_f2[b].state = MesiI;
           mshr_tag_fill_f2[b].keep  = 0;
         end
-        ref_state[b][trk_m[t].set][trk_m[t].way] = mshr_tag_fill_f2[b].state;
-        ref_pend[b][trk_m[t].set][trk_m[t].way]  = mshr_tag_fill_f2[b].keep;
-        if (mshr_tag_fill_f2[b].keep) begin
-          trk_m[t].phase = 3;
-          wake_port(t, 0);
-        end else begin
-          release_trk(t);
-          wake_port(t, !(trk_m[t].go_state inside {GoS, GoE, GoM}));
-        end
+        f2_done_trk[b] = t;
       end
+      // The settle clears only the pending bit; the state sent is noise
+      if (!mshr_tag_fill_f2[b].valid && settle_time[b].size() != 0 && settle_time[b][0] <= cycle) begin
+        void'(settle_time[b].pop_front());
+        t = settle_trk[b].pop_front();
+        mshr_tag_fill_f2[b].valid        = 1;
+        mshr_tag_fill_f2[b].set          = set_idx_t'(trk_m[t].set);
+        mshr_tag_fill_f2[b].way          = way_idx_t'(trk_m[t].way);
+        mshr_tag_fill_f2[b].state        = mesi_e'($urandom_range(3));
+        mshr_tag_fill_f2[b].keep         = 0;
+        mshr_tag_fill_f2[b].pending_only = 1;
+        count_settles++;
+        f2_done_trk[b] = t;
+      end
+      f2_done_fill[b] = mshr_tag_fill_f2[b];
       mshr_arb_fill_req[b] = fill_queue[b].size() != 0;
       mshr_arb_fill_group[b] = (fill_queue[b].size() != 0) ? (trk_m[fill_queue[b][0]].way >= 4) : 1'b0;
     end
@@ -981,7 +1119,9 @@ module tb_pipe;
           if (!found && !evict_m[e].live && !used_ev[e]) begin
             evict_tag_offer[b].valid = 1;
             evict_tag_offer[b].evict = evict_idx_t'(e);
-            evict_tag_offer[b].part_ok = '1;
+            evict_tag_offer[b].part_ok = evict_part_ok;
+            if (evict_part_random && $urandom_range(9) == 0)
+              evict_tag_offer[b].part_ok &= MaxPartitions'($urandom);
             used_ev[e] = 1;
             found = 1;
           end
@@ -1011,8 +1151,8 @@ module tb_pipe;
     item = '0;
     roll = int'($urandom_range(99));
     item.req.kind = (roll < 50) ? OpRead : (roll < 85) ? OpWrite : OpAtomic;
-    item.req.addr =
-        make_line(int'($urandom_range(3)), int'($urandom_range(3)), int'($urandom_range(3)));
+    item.req.addr = make_line(int'($urandom_range(random_tags - 1)), int'($urandom_range(3)),
+                              int'($urandom_range(3)));
     item.req.alloc = ($urandom_range(9) != 0);
     item.req.full = (item.req.kind == OpWrite) && ($urandom_range(2) == 0);
     item.req.slot = port_slot_t'($urandom);
@@ -1035,9 +1175,30 @@ module tb_pipe;
         port_done_count[p]++;
         port_last_done[p] = cycle;
         if (port_cur[p].req.replay && trk_m[int'(port_cur[p].req.trk)].live &&
-            trk_m[int'(port_cur[p].req.trk)].phase == 3 &&
             trk_m[int'(port_cur[p].req.trk)].addr == port_cur[p].req.addr) begin
-          release_trk(int'(port_cur[p].req.trk));
+          int t;
+          t = int'(port_cur[p].req.trk);
+          if (trk_m[t].phase == 3 && trk_m[t].merged == 0) begin
+            release_trk(t);
+          end else if (trk_m[t].phase == 3) begin
+            // primary done: merged requests replay, and a fifth of the merged
+            // reads find no return slot and go back; the line stays pending
+            // until the tracker settles
+            trk_m[t].phase = 6;
+            trk_m[t].woken = 1;
+            for (int q = 0; q < NumPorts; q++) begin
+              if (trk_m[t].merged[q]) begin
+                bit back;
+                back = port_cur[q].req.kind == OpRead && $urandom_range(4) == 0;
+                if (back) count_merge_backs++;
+                wake_merged(t, q, back);
+              end
+            end
+            if (trk_m[t].merged == 0) settle(t);
+          end else if (trk_m[t].phase == 6 && trk_m[t].merged[p]) begin
+            trk_m[t].merged[p] = 0;
+            if (trk_m[t].merged == 0) settle(t);
+          end
         end
       end
       OutOwned: port_phase[p] = PortWaitWake;
@@ -1267,6 +1428,18 @@ module tb_pipe;
       if (arb_tag_op_i[b].valid) begin
         count_ops++;
         if (arb_tag_op_i[b].credit) held[int'(arb_tag_op_i[b].part)]++;
+        if (arb_tag_op_i[b].src == SrcPort) port_unpicked[int'(arb_tag_op_i[b].port)] = 0;
+      end
+    end
+
+    // a flush picked over a port request that was already waiting in its bank
+    for (int b = 0; b < NumBanks; b++) begin
+      if (arb_tag_op_i[b].valid && arb_tag_op_i[b].src == SrcFlush) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (port_unpicked[p] && port_accept_cyc[p] < cycle - 1 &&
+              line_bank(port_cur[p].req.addr) == b)
+            flush_over_port++;
+        end
       end
     end
 
@@ -1283,12 +1456,28 @@ module tb_pipe;
       if (pipe_t2[b].valid) begin
         t = trk_cam(pipe_t2[b].addr);
         e = evict_cam(pipe_t2[b].addr);
+        mshr_tag_member_t2[b] = '0;
         if (t >= 0) begin
+          bit primary;
+          bit member;
           mshr_tag_lookup_t2[b].hit = 1;
           mshr_tag_lookup_t2[b].trk = trk_idx_t'(t);
           mshr_tag_lookup_t2[b].kind = trk_m[t].kind;
           mshr_tag_lookup_t2[b].go_seen = trk_m[t].go_seen;
           mshr_tag_lookup_t2[b].go_state = trk_m[t].go_state;
+          // Merge table of the tracker stand-in: reads into the four reads for
+          // ownership or sharing, writes and atomics into RdOwn and RdOwnNoData,
+          // same partition, before the fill
+          mshr_tag_lookup_t2[b].accepts_merge =
+              trk_m[t].phase == 0 && trk_m[t].from_port && trk_m[t].part == int'(pipe_t2[b].part) &&
+              ((pipe_t2[b].kind == OpRead &&
+                trk_m[t].kind inside {TrkRdShared, TrkRdAny, TrkRdOwn, TrkRdOwnNoData}) ||
+               (pipe_t2[b].kind inside {OpWrite, OpAtomic} &&
+                trk_m[t].kind inside {TrkRdOwn, TrkRdOwnNoData}));
+          primary = trk_m[t].phase inside {3, 5} && trk_m[t].port == int'(pipe_t2[b].port);
+          member = trk_m[t].phase == 6 && trk_m[t].merged[int'(pipe_t2[b].port)];
+          mshr_tag_member_t2[b].own = primary || member;
+          mshr_tag_member_t2[b].last = primary && trk_m[t].merged == 0;
         end
         if (e >= 0) begin
           evict_tag_lookup_t2[b].hit = 1;
@@ -1340,19 +1529,12 @@ module tb_pipe;
     expect_t x;
     // handshakes
     for (int p = 0; p < NumPorts; p++) begin
-      if (arb_port_req_ready[p]) begin
-        if (!port_arb_req_valid[p]) fail("ready without valid");
+      if (arb_port_req_ready[p] && port_arb_req_valid[p]) begin
         port_phase[p] = PortWaitOutcome;
-        port_pick_cyc[p] = cycle;
+        port_accept_cyc[p] = cycle;
+        port_unpicked[p] = 1;
         if (!port_arb_req[p].replay && port_arb_req[p].kind inside {OpRead, OpWrite, OpAtomic})
           credit_take_count[p]++;
-      end
-    end
-    if (arb_csr_flush_ready) begin
-      for (int p = 0; p < NumPorts; p++) begin
-        if (port_arb_req_valid[p] &&
-            line_bank(port_arb_req[p].addr) == line_bank(csr_arb_flush_op.addr))
-          flush_over_port++;
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
@@ -1367,10 +1549,7 @@ module tb_pipe;
         fill_f2_time[b].push_back(cycle + 3);
       end
     end
-    if (arb_csr_flush_ready) begin
-      if (!csr_arb_flush_op.valid) fail("flush ready without valid");
-      flush_phase = 2;
-    end
+    if (arb_csr_flush_ready && csr_arb_flush_op.valid) flush_phase = 2;
 
     // T2 decisions
     for (int b = 0; b < NumBanks; b++) begin
@@ -1551,6 +1730,16 @@ module tb_pipe;
     end
   endfunction
 
+  // first outcome other than a retry
+  function automatic port_log_t first_decision(int tagid);
+    port_log_t entry;
+    for (int n = 0; n < 16; n++) begin
+      entry = find_log(tagid, n);
+      if (entry.outcome != OutRetry) return entry;
+    end
+    return entry;
+  endfunction
+
   task automatic make_resident(int p, line_addr_t addr, bit dirty);
     int id;
     push_req(p, dirty ? OpWrite : OpRead, addr, 1, 0, id);
@@ -1584,6 +1773,7 @@ module tb_pipe;
       port_cur[p] = '0;
       port_queue[p].delete();
       port_last_done[p] = cycle;
+      port_unpicked[p] = 0;
     end
     for (int b = 0; b < NumBanks; b++) begin
       snp_arb_op[b] = '0;
@@ -1592,6 +1782,7 @@ module tb_pipe;
       mshr_arb_fill_req[b] = 0;
       mshr_arb_fill_group[b] = 0;
       mshr_tag_lookup_t2[b] = '0;
+      mshr_tag_member_t2[b] = '0;
       mshr_tag_offer[b] = '0;
       evict_tag_lookup_t2[b] = '0;
       evict_tag_offer[b] = '0;
@@ -1600,6 +1791,10 @@ module tb_pipe;
       fill_queue[b].delete();
       fill_f2_trk[b].delete();
       fill_f2_time[b].delete();
+      settle_trk[b].delete();
+      settle_time[b].delete();
+      f2_done_fill[b] = '0;
+      f2_done_trk[b]  = 0;
       pipe_i[b]  = '0;
       pipe_t1[b] = '0;
       pipe_t2[b] = '0;
@@ -1664,9 +1859,10 @@ module tb_pipe;
     for (int p = 0; p < NumPorts; p++) begin
       r = find_log(ids[p], 0);
       if (r.tagid != ids[p]) fail($sformatf("%s: port %0d first access has no outcome", what, p));
-      // The credit limits are registered from the partition registers, so the
-      // arbiter holds a request presented in the first cycle for one cycle.
-      if (r.pick_cyc > reset_end + 2)
+      // The credit limits are registered from the partition registers and the
+      // permits from the limits, so a request presented in the first cycle
+      // waits two cycles in the arbiter.
+      if (r.pick_cyc > reset_end + 3)
         fail($sformatf(
              "%s: port %0d first access picked at %0d, reset ended after %0d",
              what,
@@ -1755,7 +1951,7 @@ module tb_pipe;
     // snoop behind a partial write hit waits for D5
     start = cycle;
     push_req(0, OpWrite, line, 0, start + 2, write_id);
-    push_snoop(0, SnpInv, line, start + 3);
+    push_snoop(0, SnpInv, line, start + 4);
     wait_quiet("DR-01 snoop");
     $display("[%0d] DR-01 atomics picked %0d cycles apart", cycle, c.pick_cyc - a.pick_cyc);
     a = find_log(write_id, 0);
@@ -1786,7 +1982,7 @@ module tb_pipe;
     if (find_way(y) != 5) fail("DR-03 setup way");
     start = cycle;
     push_req(2, OpRead, x, 0, start + 2, read_id);
-    push_snoop(1, SnpInv, y, start + 3);
+    push_snoop(1, SnpInv, y, start + 4);
     wait_quiet("DR-03 victim");
     r = find_log(read_id, 0);
     if (r.outcome != OutOwned) fail("DR-03 read did not allocate");
@@ -1804,7 +2000,9 @@ module tb_pipe;
     wait_quiet("DR-03 reads");
     allocs = count_alloc_by_addr.exists(z) ? count_alloc_by_addr[z] : 0;
     if (allocs != 1) fail($sformatf("DR-03 %0d trackers for one line", allocs));
-    if (find_log(id1, 0).outcome != OutParkTrk) fail("DR-03 second read did not park");
+    // The second read sees the first one's tracker and merges into it
+    if (find_log(id1, 0).outcome != OutOwned || find_log(id1, 0).trk != find_log(id0, 0).trk)
+      fail("DR-03 second read did not merge into the first read's tracker");
     $display("[%0d] DR-03 passed", cycle);
   endtask
 
@@ -1860,6 +2058,33 @@ module tb_pipe;
     if (r.outcome != OutOwned) fail("RMW case retry did not allocate");
     csr_arb_port_part[3] = 0;
     $display("[%0d] RMW victim case passed", cycle);
+  endtask
+
+  // Partition 0 takes way 5, owned by partition 2, as a dirty victim. The
+  // eviction entry is charged to partition 2, so only its headroom counts.
+  task automatic test_victim_owner();
+    line_addr_t owned;
+    line_addr_t miss;
+    int         id;
+    port_log_t  r;
+    set_defaults();
+    owned = make_line(12, 9, 1);
+    miss = make_line(13, 9, 1);
+    make_resident(2, owned, 1);
+    if (find_way(owned) != 5 || ref_state[1][9][5] != MesiM) fail("victim owner setup");
+    part_cfg[0].way_mask = 8'h20;
+    evict_part_ok = MaxPartitions'(1);
+    push_req(0, OpRead, miss, 0, 0, id);
+    repeat (40) @(posedge clk);
+    r = find_log(id, 0);
+    if (r.outcome != OutParkEvict)
+      fail($sformatf("victim owner: refused owner got %s", r.outcome.name()));
+    evict_part_ok = MaxPartitions'(4);
+    wait_quiet("victim owner");
+    if (find_way(miss) != 5 || find_way(owned) >= 0) fail("victim owner: no allocation");
+    evict_part_ok = '1;
+    set_defaults();
+    $display("[%0d] victim owner eviction headroom passed", cycle);
   endtask
 
   task automatic test_way_group();
@@ -2008,6 +2233,81 @@ module tb_pipe;
     $display("[%0d] flush rank passed", cycle);
   endtask
 
+  function automatic bit snoop_at(pipe_op_t op, line_addr_t line);
+    return op.valid && op.src == SrcSnoop && op.addr == line;
+  endfunction
+
+  // Upgrade of an S line ended by GO-I or GO-Err, with a snoop at T2 in the
+  // GO's own cycle or one cycle after it, before the fill
+  task automatic test_upgrade_go_lost(go_state_e go, bit same_cycle, int tag);
+    line_addr_t line;
+    int         b;
+    int         set;
+    int         way;
+    int         t;
+    int         write_id;
+    int         read_id;
+    int         start;
+    string      name;
+    if (same_cycle) name = $sformatf("upgrade %s, snoop with GO", go.name());
+    else name = $sformatf("upgrade %s, snoop after GO", go.name());
+    line = make_line(tag, 6, 2);
+    b = line_bank(line);
+    set = line_set(line);
+    make_resident(0, line, 0);
+    way = find_way(line);
+    if (way < 0 || ref_state[b][set][way] != MesiS) fail($sformatf("%s: setup not S", name));
+
+    // upgrade tracker held before its GO
+    go_force_valid = 1;
+    go_force_addr  = line;
+    go_force_state = go;
+    go_latency_min = 200;
+    go_latency_max = 200;
+    push_req(0, OpWrite, line, 0, cycle + 2, write_id);
+    start = cycle;
+    t = -1;
+    while (t < 0) begin
+      @(posedge clk);
+      t = trk_cam(line);
+      if (cycle - start > 100) fail($sformatf("%s: no upgrade tracker", name));
+    end
+    if (trk_m[t].kind != TrkRdOwn || trk_m[t].go_seen) fail($sformatf("%s: tracker", name));
+    trk_m[t].go_time = cycle + 1000;
+
+    // GO timed against the snoop
+    push_snoop(b, SnpCur, line, 0);
+    start = cycle;
+    while (!snoop_at(same_cycle ? pipe_t1[b] : pipe_i[b], line)) begin
+      @(posedge clk);
+      if (cycle - start > 100) fail($sformatf("%s: snoop not picked", name));
+    end
+    trk_m[t].go_time = cycle + 1;
+    while (!snoop_at(pipe_t2[b], line)) begin
+      @(posedge clk);
+      if (cycle - start > 100) fail($sformatf("%s: snoop not at T2", name));
+    end
+    if (!trk_m[t].go_seen || !ref_pend[b][set][way])
+      fail($sformatf("%s: snoop not between GO and fill", name));
+    go_force_valid = 0;
+    go_latency_min = 4;
+    go_latency_max = 30;
+    wait_quiet(name);
+
+    if (snoop_log[$].outcome != OutSnoopDone || snoop_log[$].prior_state != MesiI ||
+        snoop_log[$].final_state != MesiI || snoop_log[$].fwd_data)
+      fail($sformatf("%s: snoop answer %s %s", name, snoop_log[$].prior_state.name(),
+                     snoop_log[$].final_state.name()));
+    if (first_decision(write_id).outcome != OutOwned) fail($sformatf("%s: write outcome", name));
+
+    // the S copy is gone, so a read misses
+    push_req(0, OpRead, line, 0, 0, read_id);
+    wait_quiet(name);
+    if (first_decision(read_id).outcome != OutOwned || first_decision(read_id).hit)
+      fail($sformatf("%s: read after the GO hit the old S copy", name));
+    $display("[%0d] %s passed", cycle, name);
+  endtask
+
   task automatic test_random();
     int start;
     csr_arb_port_part[3] = 3;
@@ -2016,6 +2316,7 @@ module tb_pipe;
     flush_random = 1;
     inject_errors = 1;
     offer_withhold_pct = 5;
+    evict_part_random = 1;
     start = cycle;
     while (cycle - start < RandomCycles) begin
       @(posedge clk);
@@ -2029,6 +2330,7 @@ module tb_pipe;
     port_random  = 0;
     snoop_random = 0;
     flush_random = 0;
+    evict_part_random = 0;
     wait_quiet("random");
     for (int n = 0; n < NumPartitions; n++) begin
       if (held[n] != 0) fail($sformatf("partition %0d still holds %0d credits", n, held[n]));
@@ -2039,6 +2341,41 @@ module tb_pipe;
         count_park_set, count_retry_groups);
     for (int p = 0; p < NumPorts; p++)
       $display("  port %0d completions %0d", p, port_done_count[p]);
+    $display("  merges %0d, writes re-issued after GO-I %0d", count_merges, count_reissues);
+    $display("  merged reads sent back %0d, settles %0d", count_merge_backs, count_settles);
+    if (count_reissues == 0) fail("no write re-issued in the random mix");
+  endtask
+
+  // Ports 0 and 3 share partition 0, so their misses to one line merge
+  task automatic test_merge_random();
+    int start;
+    int merges_before;
+    set_defaults();
+
+    // one partition and a slower host, so requests of several ports meet a live tracker
+    for (int p = 0; p < NumPorts; p++) csr_arb_port_part[p] = 0;
+    go_latency_min = 30;
+    go_latency_max = 60;
+    merges_before = count_merges;
+    random_tags = 12;
+    port_random = 1;
+    inject_errors = 1;
+    start = cycle;
+
+    // run on past the half length until a merged read has gone back and a tracker settled
+    while ((cycle - start < RandomCycles / 2) ||
+           ((count_merge_backs == 0 || count_settles == 0) && (cycle - start < 2 * RandomCycles)))
+      @(posedge clk);
+    port_random = 0;
+    wait_quiet("merge random");
+    $display("[%0d] merge mix passed: %0d merges", cycle, count_merges - merges_before);
+    if (count_merges - merges_before == 0) fail("no merge in the merge mix");
+    if (count_merge_backs == 0 || count_settles == 0) fail("no merged read sent back or settled");
+    inject_errors = 0;
+    random_tags = 4;
+    set_defaults();
+    go_latency_min = 4;
+    go_latency_max = 30;
   endtask
 
   task automatic test_reset_first_access();
@@ -2124,7 +2461,10 @@ module tb_pipe;
     reset_bench();
     flush_busy = 0;
     evict_blocked = 0;
+    evict_part_ok = '1;
+    evict_part_random = 0;
     inject_errors = 0;
+    go_force_valid = 0;
     csr_arb_flush_op = '0;
     go_latency_min = 4;
     go_latency_max = 30;
@@ -2154,11 +2494,17 @@ module tb_pipe;
     test_dr03();
     test_dr05();
     test_rmw_victim();
+    test_victim_owner();
     test_way_group();
     test_credits();
     test_credit_order();
     test_flush_rank();
     test_random();
+    test_merge_random();
+    test_upgrade_go_lost(GoI, 1, 44);
+    test_upgrade_go_lost(GoI, 0, 45);
+    test_upgrade_go_lost(GoErr, 1, 46);
+    test_upgrade_go_lost(GoErr, 0, 47);
     test_reset_first_access();
     $display("TEST PASSED pipe");
     $finish;
