@@ -3,6 +3,7 @@
 // -----------------------------------------------------------------------------
 module dh_arb
   import dh_pkg::*;
+  import dh_arb_pkg::*;
 #(
     parameter int unsigned NumPorts      = DefaultPorts,
     parameter int unsigned NumPartitions = DefaultPartitions,
@@ -45,36 +46,130 @@ module dh_arb
   localparam int unsigned PartSelWidth = (NumPartitions > 1) ? $clog2(NumPartitions) : 1;
 
   // ===========================================================================
+  // Request stages
+  // ===========================================================================
+  logic                      req_valid         [NumPorts];
+  port_req_t                 req               [NumPorts];
+  line_data_t                req_wdata         [NumPorts];
+  line_strb_t                req_wstrb         [NumPorts];
+  logic       [NumPorts-1:0] port_accept;
+  logic       [NumPorts-1:0] port_permit;
+  logic       [NumPorts-1:0] port_needs_credit;
+  logic                      flush_valid;
+  pipe_op_t                  flush_q;
+  logic                      flush_take;
+  pipe_op_t                  flush_op;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_req
+    port_entry_t port_entry;
+    port_entry_t head_entry;
+    logic        port_credit;
+
+    assign port_entry = '{
+            req: port_arb_req[p],
+            wdata: port_arb_req_wdata[p],
+            wstrb: port_arb_req_wstrb[p]
+        };
+    assign port_credit = needs_credit(port_arb_req[p].kind, port_arb_req[p].replay);
+
+    dh_arb_req #(
+        .entry_t(port_entry_t)
+    ) u_req (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (port_arb_req_valid[p]),
+        .in_entry   (port_entry),
+        .in_credit  (port_credit),
+        .in_ready   (arb_port_req_ready[p]),
+        .head_valid (req_valid[p]),
+        .head_entry (head_entry),
+        .head_credit(port_needs_credit[p]),
+        .head_permit(port_permit[p]),
+        .head_take  (port_accept[p])
+    );
+
+    assign req[p]       = head_entry.req;
+    assign req_wdata[p] = head_entry.wdata;
+    assign req_wstrb[p] = head_entry.wstrb;
+  end
+
+  dh_arb_req #(
+      .entry_t(pipe_op_t)
+  ) u_flush (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (csr_arb_flush_op.valid),
+      .in_entry   (csr_arb_flush_op),
+      .in_credit  (1'b0),
+      .in_ready   (arb_csr_flush_ready),
+      .head_valid (flush_valid),
+      .head_entry (flush_q),
+      // flush operations never take a credit
+      /* verilator lint_off PINCONNECTEMPTY */
+      .head_credit(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .head_permit(1'b0),
+      .head_take  (flush_take)
+  );
+
+  always_comb begin
+    flush_op       = flush_q;
+    flush_op.valid = flush_valid;
+  end
+
+  // ===========================================================================
+  // Partition settings
+  // ===========================================================================
+  // The partition map and way masks are CSRs, so they are registered here to
+  // keep the configuration inputs out of the pick.
+  part_idx_t                    port_part_q  [     NumPorts];
+  logic      [NumWayGroups-1:0] part_groups_q[NumPartitions];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        port_part_q[p] <= '0;
+      end
+      for (int n = 0; n < NumPartitions; n++) begin
+        part_groups_q[n] <= '1;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        port_part_q[p] <= (int'(csr_arb_port_part[p]) < NumPartitions) ? csr_arb_port_part[p] : '0;
+      end
+      for (int n = 0; n < NumPartitions; n++) begin
+        part_groups_q[n] <= {
+          |csr_arb_part_cfg[n].way_mask[NumWays-1:WaysPerGroup],
+          |csr_arb_part_cfg[n].way_mask[WaysPerGroup-1:0]
+        };
+        if (csr_arb_part_cfg[n].way_mask == '0) begin
+          part_groups_q[n] <= '1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Per-port request decode
   // ===========================================================================
-  logic       [   BankWidth-1:0] port_bank         [NumPorts];
-  part_idx_t                     port_part         [NumPorts];
-  logic       [NumWayGroups-1:0] port_groups       [NumPorts];
-  logic       [    NumPorts-1:0] port_needs_credit;
+  logic       [   BankWidth-1:0] port_bank        [NumPorts];
+  part_idx_t                     port_part        [NumPorts];
+  logic       [NumWayGroups-1:0] port_groups      [NumPorts];
   logic       [    NumPorts-1:0] port_interlock;
   logic       [    NumPorts-1:0] port_has_deficit;
-  logic                          hist_valid        [NumBanks] [InterlockDepth];
-  line_addr_t                    hist_addr         [NumBanks] [InterlockDepth];
-  way_mask_t                     part_mask;
+  logic                          hist_valid       [NumBanks] [InterlockDepth];
+  line_addr_t                    hist_addr        [NumBanks] [InterlockDepth];
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_bank[p] = port_arb_req[p].addr[BankWidth-1:0];
-      port_part[p] = (int'(csr_arb_port_part[p]) < NumPartitions) ? csr_arb_port_part[p] : '0;
-      part_mask    = csr_arb_part_cfg[PartSelWidth'(port_part[p])].way_mask;
-      port_groups[p] = {|part_mask[NumWays-1:WaysPerGroup], |part_mask[WaysPerGroup-1:0]};
-      if (port_arb_req[p].both_groups || (part_mask == '0)) begin
-        port_groups[p] = '1;
-      end
-      port_needs_credit[p] = !port_arb_req[p].replay &&
-                             ((port_arb_req[p].kind == OpRead) ||
-                              (port_arb_req[p].kind == OpWrite) ||
-                              (port_arb_req[p].kind == OpAtomic));
+      port_bank[p]      = req[p].addr[BankWidth-1:0];
+      port_part[p]      = port_part_q[p];
+      port_groups[p]    = req[p].both_groups ? '1 : part_groups_q[PartSelWidth'(port_part[p])];
       port_interlock[p] = 1'b0;
       for (int k = 0; k < InterlockDepth; k++) begin
         port_interlock[p] = port_interlock[p] |
                             (hist_valid[port_bank[p]][k] &&
-                             hist_addr[port_bank[p]][k] == port_arb_req[p].addr);
+                             hist_addr[port_bank[p]][k] == req[p].addr);
       end
     end
   end
@@ -84,17 +179,15 @@ module dh_arb
   // ===========================================================================
   logic [NumPorts-1:0] port_wait;
   logic [NumPorts-1:0] port_take;
-  logic [NumPorts-1:0] port_permit;
   logic [NumPorts-1:0] port_credit_ok;
   logic [NumPorts-1:0] port_hold;
-  logic [NumPorts-1:0] port_accept;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_wait[p]      = port_arb_req_valid[p] && port_needs_credit[p];
+      port_wait[p]      = req_valid[p] && port_needs_credit[p];
       port_take[p]      = port_accept[p] && port_needs_credit[p];
       port_credit_ok[p] = !port_needs_credit[p] || port_permit[p];
-      port_hold[p]      = port_arb_req_valid[p] && port_credit_ok[p];
+      port_hold[p]      = req_valid[p] && port_credit_ok[p];
     end
   end
 
@@ -143,13 +236,11 @@ module dh_arb
 
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
-        port_present[p] = port_arb_req_valid[p] && !port_interlock[p] &&
-                          port_bank[p] == BankWidth'(b);
+        port_present[p] = req_valid[p] && !port_interlock[p] && port_bank[p] == BankWidth'(b);
       end
     end
 
-    assign flush_present = csr_arb_flush_op.valid &&
-                           csr_arb_flush_op.addr[BankWidth-1:0] == BankWidth'(b);
+    assign flush_present = flush_valid && flush_q.addr[BankWidth-1:0] == BankWidth'(b);
 
     dh_arb_bank #(
         .NumPorts      (NumPorts),
@@ -157,9 +248,9 @@ module dh_arb
     ) u_bank (
         .clk              (clk),
         .rst_n            (rst_n),
-        .port_req         (port_arb_req),
-        .port_wdata       (port_arb_req_wdata),
-        .port_wstrb       (port_arb_req_wstrb),
+        .port_req         (req),
+        .port_wdata       (req_wdata),
+        .port_wstrb       (req_wstrb),
         .port_present     (port_present),
         .port_groups      (port_groups),
         .port_part        (port_part),
@@ -169,7 +260,7 @@ module dh_arb
         .port_accept      (port_accept_bank[b]),
         .snp_op           (snp_arb_op[b]),
         .snp_ready        (arb_snp_ready[b]),
-        .flush_op         (csr_arb_flush_op),
+        .flush_op         (flush_op),
         .flush_present    (flush_present),
         .flush_ready      (flush_ready_bank[b]),
         .fill_req         (mshr_arb_fill_req[b]),
@@ -184,16 +275,11 @@ module dh_arb
   end
 
   always_comb begin
-    arb_csr_flush_ready = 1'b0;
-    for (int b = 0; b < NumBanks; b++) begin
-      arb_csr_flush_ready = arb_csr_flush_ready | flush_ready_bank[b];
-    end
+    flush_take  = 1'b0;
     port_accept = '0;
     for (int b = 0; b < NumBanks; b++) begin
+      flush_take  = flush_take | flush_ready_bank[b];
       port_accept = port_accept | port_accept_bank[b];
-    end
-    for (int p = 0; p < NumPorts; p++) begin
-      arb_port_req_ready[p] = port_accept[p];
     end
   end
 

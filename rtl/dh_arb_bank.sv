@@ -51,24 +51,6 @@ module dh_arb_bank
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  function automatic logic [NumPorts-1:0] rotate_pick(logic [NumPorts-1:0] request,
-                                                      port_idx_t start);
-    logic        [NumPorts-1:0] grant;
-    int unsigned                index;
-    grant = '0;
-    for (int k = NumPorts - 1; k >= 0; k--) begin
-      index = int'(start) + k;
-      if (index >= NumPorts) begin
-        index = index - NumPorts;
-      end
-      if (request[index]) begin
-        grant        = '0;
-        grant[index] = 1'b1;
-      end
-    end
-    return grant;
-  endfunction
-
   function automatic logic writes_line(op_kind_e kind);
     return (kind == OpWrite) || (kind == OpAtomic);
   endfunction
@@ -88,10 +70,8 @@ module dh_arb_bank
   // ===========================================================================
   // Bit 0 is the cycle three ahead, when an op picked now uses the data port;
   // a partial write or atomic picked now takes bit 4 again at D5.
-  logic [   ResvDepth-1:0] resv_q      [NumWayGroups];
+  logic [   ResvDepth-1:0] resv_q [NumWayGroups];
   logic [NumWayGroups-1:0] rmw_now;
-  logic [NumWayGroups-1:0] groups_free;
-  logic [    NumPorts-1:0] port_fit;
 
   always_comb begin
     for (int g = 0; g < NumWayGroups; g++) begin
@@ -100,67 +80,111 @@ module dh_arb_bank
   end
 
   // ===========================================================================
-  // Fill grant and candidates
+  // Fill grant
   // ===========================================================================
-  logic                snoop_go;
-  logic                flush_go;
-  logic [NumPorts-1:0] port_ready;
-  logic [NumPorts-1:0] port_owed;
+  logic snoop_go;
+  logic fill_want;
+  logic flush_clear;
 
   assign snoop_go = snp_op.valid && !line_interlocked(
       snp_op.addr, hist_valid, hist_addr
   ) && (rmw_now == '0);
-  assign fill_grant = fill_req && !rmw_now[fill_group] && !snoop_go;
+  assign fill_want = fill_req && !rmw_now[fill_group];
+  assign fill_grant = fill_want && !snoop_go;
 
-  always_comb begin
-    groups_free = ~rmw_now;
-    if (fill_grant) begin
-      groups_free[fill_group] = 1'b0;
-    end
-    for (int p = 0; p < NumPorts; p++) begin
-      port_fit[p]   = (port_groups[p] & ~groups_free) == '0;
-      port_ready[p] = port_present[p] && port_fit[p] && port_credit_ok[p];
-    end
-    port_owed = port_ready & port_has_deficit;
-  end
-
-  assign flush_go = flush_present && (groups_free == '1) &&
-                    ((flush_op.kind == OpFlushWay) || (flush_op.kind == OpCacheFlush) ||
-                     !line_interlocked(
+  assign flush_clear = (flush_op.kind == OpFlushWay) || (flush_op.kind == OpCacheFlush) ||
+                       !line_interlocked(
       flush_op.addr, hist_valid, hist_addr
-  ));
+  );
 
   // ===========================================================================
-  // Pick
+  // Pick for each fill case
   // ===========================================================================
+  // The fill lane's request arrives late in the cycle, so the pick is formed
+  // for every group the fill may take and for no fill, and the fill request
+  // only selects among them. The free groups of a case assume its fill is
+  // granted. A snoop that takes the fill's turn also takes the slot, so no
+  // port or flush is picked on them then, and the snoop's interlock compare
+  // stays off the port pick.
+  //
   // Every class of a port's operations competes in the port's own turn.
   // Flush operations sit between ports that are owed a slot and ports that
   // are not, so a flush never takes an owed slot yet always progresses.
-  port_idx_t                rr_q;
-  pick_e                    pick;
-  logic      [NumPorts-1:0] port_pick;
-  port_idx_t                pick_index;
+  localparam int unsigned NumCases = NumWayGroups + 1;
+  localparam int unsigned CaseWidth = $clog2(NumCases);
 
-  always_comb begin
-    pick      = PickNone;
-    port_pick = '0;
-    if (snoop_go) begin
-      pick = PickSnoop;
-    end else if (|port_owed) begin
-      pick      = PickPort;
-      port_pick = rotate_pick(port_owed, rr_q);
-    end else if (flush_go) begin
-      pick = PickFlush;
-    end else if (|port_ready) begin
-      pick      = PickPort;
-      port_pick = rotate_pick(port_ready, rr_q);
+  logic      [PortSelWidth-1:0] rr_q;
+  logic      [   CaseWidth-1:0] fill_case;
+  pick_e                        case_pick      [NumCases];
+  logic      [    NumPorts-1:0] case_port_pick [NumCases];
+  port_idx_t                    case_pick_index[NumCases];
+  pick_e                        pick;
+  logic      [    NumPorts-1:0] port_pick;
+  port_idx_t                    pick_index;
+
+  for (genvar c = 0; c < NumCases; c++) begin : g_case
+    logic [NumWayGroups-1:0] groups_free;
+    logic [    NumPorts-1:0] port_fit;
+    logic [    NumPorts-1:0] port_ready;
+    logic [    NumPorts-1:0] port_owed;
+    logic [    NumPorts-1:0] owed_pick;
+    logic [    NumPorts-1:0] ready_pick;
+    logic                    flush_go;
+
+    always_comb begin
+      groups_free = ~rmw_now & ~NumWayGroups'(1 << c);
+      for (int p = 0; p < NumPorts; p++) begin
+        port_fit[p]   = (port_groups[p] & ~groups_free) == '0;
+        port_ready[p] = port_present[p] && port_fit[p] && port_credit_ok[p];
+      end
+      port_owed = port_ready & port_has_deficit;
+      flush_go  = flush_present && (groups_free == '1) && flush_clear;
     end
-    pick_index = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      if (port_pick[p]) begin
-        pick_index = port_idx_t'(p);
+
+    dh_arb_rotate #(
+        .Width(NumPorts)
+    ) u_owed_rotate (
+        .request(port_owed),
+        .start  (rr_q),
+        .grant  (owed_pick)
+    );
+
+    dh_arb_rotate #(
+        .Width(NumPorts)
+    ) u_ready_rotate (
+        .request(port_ready),
+        .start  (rr_q),
+        .grant  (ready_pick)
+    );
+
+    always_comb begin
+      case_pick[c]      = PickNone;
+      case_port_pick[c] = '0;
+      if (snoop_go) begin
+        case_pick[c] = PickSnoop;
+      end else if (|port_owed) begin
+        case_pick[c]      = PickPort;
+        case_port_pick[c] = owed_pick;
+      end else if (flush_go) begin
+        case_pick[c] = PickFlush;
+      end else if (|port_ready) begin
+        case_pick[c]      = PickPort;
+        case_port_pick[c] = ready_pick;
+      end
+      case_pick_index[c] = '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (case_port_pick[c][p]) begin
+          case_pick_index[c] = port_idx_t'(p);
+        end
       end
     end
+  end
+
+  always_comb begin
+    fill_case  = fill_want ? CaseWidth'(fill_group) : CaseWidth'(NumWayGroups);
+    pick       = case_pick[fill_case];
+    port_pick  = case_port_pick[fill_case];
+    pick_index = case_pick_index[fill_case];
   end
 
   assign port_accept = port_pick;
@@ -232,7 +256,7 @@ module dh_arb_bank
       op_valid_q <= 1'b0;
     end else begin
       if (pick == PickPort) begin
-        rr_q <= (pick_index == port_idx_t'(NumPorts - 1)) ? '0 : pick_index + port_idx_t'(1);
+        rr_q <= (pick_index == port_idx_t'(NumPorts - 1)) ? '0 : PortSelWidth'(pick_index + 1'b1);
       end
       for (int g = 0; g < NumWayGroups; g++) begin
         resv_q[g] <= {rmw_pick && op_pick.groups[g], resv_q[g][ResvDepth-1:1]};

@@ -3,39 +3,81 @@
 // -----------------------------------------------------------------------------
 module dh_arb_chk
   import dh_pkg::*;
+  import dh_arb_pkg::*;
 #(
     parameter int unsigned NumPorts = DefaultPorts
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    port_arb_req_valid [NumPorts],
-    input logic                    arb_port_req_ready [NumPorts],
-    input pipe_op_t                snp_arb_op         [NumBanks],
-    input logic                    arb_snp_ready      [NumBanks],
-    // only the valid bit and the bank of the flush op are checked
-    /* verilator lint_off UNUSEDSIGNAL */
-    input pipe_op_t                csr_arb_flush_op,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    arb_csr_flush_ready,
-    input logic                    mshr_arb_fill_req  [NumBanks],
-    input logic                    mshr_arb_fill_group[NumBanks],
-    input logic                    arb_mshr_fill_grant[NumBanks],
-    input pipe_op_t                arb_tag_op_i       [NumBanks],
-    input logic     [NumPorts-1:0] port_accept_bank   [NumBanks]
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     port_arb_req_valid [NumPorts],
+    input port_req_t                port_arb_req       [NumPorts],
+    input logic                     arb_port_req_ready [NumPorts],
+    input logic                     req_valid          [NumPorts],
+    input port_req_t                req                [NumPorts],
+    input logic      [NumPorts-1:0] port_accept,
+    input logic      [NumPorts-1:0] port_permit,
+    input pipe_op_t                 snp_arb_op         [NumBanks],
+    input logic                     arb_snp_ready      [NumBanks],
+    input logic                     flush_valid,
+    input logic                     flush_take,
+    input logic                     flush_ready_bank   [NumBanks],
+    input logic                     mshr_arb_fill_req  [NumBanks],
+    input logic                     mshr_arb_fill_group[NumBanks],
+    input logic                     arb_mshr_fill_grant[NumBanks],
+    input pipe_op_t                 arb_tag_op_i       [NumBanks],
+    input logic      [NumPorts-1:0] port_accept_bank   [NumBanks]
 );
 
   // ===========================================================================
-  // Handshakes
+  // Request stage
   // ===========================================================================
+  // Each accepted request leaves the stage exactly once, by a pick that holds
+  // a credit permit when it needs one, so no credit is taken twice. The stage
+  // count below follows accepts and picks independently of the stage flops.
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    a_ready_needs_valid :
+    logic       accept;
+    logic       take;
+    logic       head_valid;
+    logic       head_credit;
+    logic       permit;
+    logic       incoming_credit;
+    logic [1:0] held_q;
+
+    assign accept          = port_arb_req_valid[p] && arb_port_req_ready[p];
+    assign take            = port_accept[p];
+    assign head_valid      = req_valid[p];
+    assign head_credit     = req_valid[p] && needs_credit(req[p].kind, req[p].replay);
+    assign permit          = port_permit[p];
+    assign incoming_credit = needs_credit(port_arb_req[p].kind, port_arb_req[p].replay);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q <= '0;
+      end else begin
+        held_q <= held_q + 2'(accept) - 2'(take);
+      end
+    end
+
+    a_take_needs_request :
+    assert property (@(posedge clk) disable iff (!rst_n) take |-> head_valid);
+
+    a_take_needs_permit :
+    assert property (@(posedge clk) disable iff (!rst_n) take && head_credit |-> permit);
+
+    a_stage_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-      arb_port_req_ready[p] |-> port_arb_req_valid[p]);
+      (held_q <= 2'd2) && ((held_q != 2'd0) == head_valid));
+
+    a_accept_has_room :
+    assert property (@(posedge clk) disable iff (!rst_n) accept |-> (held_q < 2'd2) || take);
+
+    a_credit_behind_permit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      accept && head_credit && incoming_credit |-> permit);
   end
 
-  a_flush_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arb_csr_flush_ready |-> csr_arb_flush_op.valid);
+  a_flush_take_needs_op :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_take |-> flush_valid);
 
   // ===========================================================================
   // One pick per bank, fill port kept free
@@ -59,8 +101,7 @@ module dh_arb_chk
     assign fill_req = mshr_arb_fill_req[b];
     assign fill_grant = arb_mshr_fill_grant[b];
     assign fill_group = mshr_arb_fill_group[b];
-    assign flush_here  = arb_csr_flush_ready &&
-                         csr_arb_flush_op.addr[BankWidth-1:0] == BankWidth'(b);
+    assign flush_here = flush_ready_bank[b];
     assign accept = port_accept_bank[b];
     assign op_valid = arb_tag_op_i[b].valid;
     assign op_groups = arb_tag_op_i[b].groups;
@@ -114,11 +155,17 @@ bind dh_arb dh_arb_chk #(
     .clk                (clk),
     .rst_n              (rst_n),
     .port_arb_req_valid (port_arb_req_valid),
+    .port_arb_req       (port_arb_req),
     .arb_port_req_ready (arb_port_req_ready),
+    .req_valid          (req_valid),
+    .req                (req),
+    .port_accept        (port_accept),
+    .port_permit        (port_permit),
     .snp_arb_op         (snp_arb_op),
     .arb_snp_ready      (arb_snp_ready),
-    .csr_arb_flush_op   (csr_arb_flush_op),
-    .arb_csr_flush_ready(arb_csr_flush_ready),
+    .flush_valid        (flush_valid),
+    .flush_take         (flush_take),
+    .flush_ready_bank   (flush_ready_bank),
     .mshr_arb_fill_req  (mshr_arb_fill_req),
     .mshr_arb_fill_group(mshr_arb_fill_group),
     .arb_mshr_fill_grant(arb_mshr_fill_grant),

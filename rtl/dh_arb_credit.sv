@@ -3,23 +3,24 @@
 // -----------------------------------------------------------------------------
 module dh_arb_credit
   import dh_pkg::*;
+  import dh_arb_pkg::*;
 #(
     parameter int unsigned NumPorts      = DefaultPorts,
     parameter int unsigned NumPartitions = DefaultPartitions,
     parameter int unsigned NumTrackers   = DefaultTrackers
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic           [     NumPorts-1:0] port_wait,
-    input  part_idx_t                          port_part       [     NumPorts],
-    input  logic           [              7:0] csr_arb_port_weight[NumPorts],
-    input  logic           [     NumPorts-1:0] port_take,
-    output logic           [     NumPorts-1:0] port_permit,
-    input  pipe_op_t                           arb_tag_op_i    [     NumBanks],
-    input  outcome_t                           tag_outcome_t3  [     NumBanks],
-    input  credit_return_t                     mshr_arb_credit [   NumBanks+1],
-    input  part_cfg_t                          csr_arb_part_cfg[NumPartitions],
-    output logic                               arb_csr_trk_full[NumPartitions]
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic           [NumPorts-1:0] port_wait,
+    input  part_idx_t                     port_part          [     NumPorts],
+    input  logic           [         7:0] csr_arb_port_weight[     NumPorts],
+    input  logic           [NumPorts-1:0] port_take,
+    output logic           [NumPorts-1:0] port_permit,
+    input  pipe_op_t                      arb_tag_op_i       [     NumBanks],
+    input  outcome_t                      tag_outcome_t3     [     NumBanks],
+    input  credit_return_t                mshr_arb_credit    [   NumBanks+1],
+    input  part_cfg_t                     csr_arb_part_cfg   [NumPartitions],
+    output logic                          arb_csr_trk_full   [NumPartitions]
 );
 
   localparam int unsigned NumReturns = 2 * NumBanks + 1;
@@ -69,12 +70,11 @@ module dh_arb_credit
   // Takes are counted from the registered I-stage ops and returns straight
   // from the registered outputs of dh_tag and dh_mshr, so every counter update
   // starts from flops and a returned credit is usable in the next cycle.
-  logic            return_valid  [   NumReturns];
-  part_idx_t       return_part   [   NumReturns];
-  logic      [2:0] take_count    [NumPartitions];
-  logic      [3:0] return_count  [NumPartitions];
+  logic            return_valid[   NumReturns];
+  part_idx_t       return_part [   NumReturns];
+  logic      [2:0] take_count  [NumPartitions];
+  logic      [3:0] return_count[NumPartitions];
   logic      [2:0] take_total;
-  logic      [2:0] take_total_q;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -112,29 +112,39 @@ module dh_arb_credit
   // ===========================================================================
   // Held counts and pool use
   // ===========================================================================
-  logic [CountWidth-1:0] held_q      [NumPartitions];
-  logic [CountWidth-1:0] pool_used_q;
-  logic [CountWidth-1:0] pool_used;
+  // The pool use is registered as two half sums over the partitions, with the
+  // takes of the cycle added to the first, so the sum over every partition
+  // never sits in one cycle with the free-credit sums that read it.
+  localparam int unsigned HalfPartitions = (NumPartitions + 1) / 2;
+
+  logic [CountWidth-1:0] held_q     [NumPartitions];
+  logic [CountWidth-1:0] pool_excess[NumPartitions];
+  logic [CountWidth-1:0] pool_half  [            2];
+  logic [CountWidth-1:0] pool_half_q[            2];
 
   always_comb begin
-    pool_used = '0;
+    pool_half[0] = CountWidth'(take_total);
+    pool_half[1] = '0;
     for (int n = 0; n < NumPartitions; n++) begin
-      if (held_q[n] > reserve_q[n]) begin
-        pool_used = pool_used + (held_q[n] - reserve_q[n]);
+      pool_excess[n] = (held_q[n] > reserve_q[n]) ? held_q[n] - reserve_q[n] : '0;
+      if (n < HalfPartitions) begin
+        pool_half[0] = pool_half[0] + pool_excess[n];
+      end else begin
+        pool_half[1] = pool_half[1] + pool_excess[n];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_used_q  <= '0;
-      take_total_q <= '0;
+      pool_half_q[0] <= '0;
+      pool_half_q[1] <= '0;
       for (int n = 0; n < NumPartitions; n++) begin
         held_q[n] <= '0;
       end
     end else begin
-      pool_used_q  <= pool_used;
-      take_total_q <= take_total;
+      pool_half_q[0] <= pool_half[0];
+      pool_half_q[1] <= pool_half[1];
       for (int n = 0; n < NumPartitions; n++) begin
         held_q[n] <= held_q[n] + CountWidth'(take_count[n]) - CountWidth'(return_count[n]);
       end
@@ -144,24 +154,21 @@ module dh_arb_credit
   // ===========================================================================
   // Free credits
   // ===========================================================================
-  // held_q lags takes by one cycle and pool_used_q by two, so the rooms below
-  // subtract the takes not yet counted. Returns lag too, which only delays a
-  // credit. At most one take per bank is made in a cycle, so a pool room of
-  // NumBanks covers every partition at once.
+  // held_q lags takes by one cycle and the pool half sums by two, so the rooms
+  // below subtract the takes not yet counted. Returns lag too, which only
+  // delays a credit. At most one take per bank is made in a cycle, so a pool
+  // room of NumBanks covers every partition at once.
   localparam int unsigned WaitWidth = $clog2(NumPorts + 1);
 
-  room_t                     part_room     [NumPartitions];
-  room_t                     reserve_room  [NumPartitions];
+  room_t                     part_room    [NumPartitions];
+  room_t                     reserve_room [NumPartitions];
   room_t                     pool_room;
-  logic  [    WaitWidth-1:0] wait_count    [NumPartitions];
+  logic  [    WaitWidth-1:0] wait_count   [NumPartitions];
   logic  [NumPartitions-1:0] part_waiting;
-  logic  [NumPartitions-1:0] ample;
-  logic  [NumPartitions-1:0] single_ok;
-  logic  [NumPartitions-1:0] pool_only;
   logic  [NumPartitions-1:0] credit_free;
 
   always_comb begin
-    pool_room = room_t'(pool_size_q) - room_t'(pool_used_q) - room_t'(take_total_q) -
+    pool_room = room_t'(pool_size_q) - room_t'(pool_half_q[0]) - room_t'(pool_half_q[1]) -
                 room_t'(take_total);
     for (int n = 0; n < NumPartitions; n++) begin
       wait_count[n] = '0;
@@ -173,14 +180,68 @@ module dh_arb_credit
       part_waiting[n] = (wait_count[n] != '0);
       part_room[n]    = room_t'(limit_q[n]) - room_t'(held_q[n]) - room_t'(take_count[n]);
       reserve_room[n] = room_t'(reserve_q[n]) - room_t'(held_q[n]) - room_t'(take_count[n]);
-      ample[n]        = (part_room[n] >= room_t'(wait_count[n])) &&
-                        ((reserve_room[n] >= room_t'(wait_count[n])) ||
-                         (pool_room >= room_t'(NumBanks)));
-      single_ok[n]    = (part_room[n] >= 1) &&
-                        ((reserve_room[n] >= 1) || (pool_room >= room_t'(NumBanks)));
-      pool_only[n]    = (part_room[n] >= 1) && (reserve_room[n] < 1) && (pool_room >= 1) &&
-                        (pool_room < room_t'(NumBanks));
       credit_free[n]  = (part_room[n] >= 1) && ((reserve_room[n] >= 1) || (pool_room >= 1));
+    end
+  end
+
+  // ===========================================================================
+  // Free credits in the next cycle
+  // ===========================================================================
+  // Permits are registered, so they are judged a cycle ahead. Every waiting
+  // port that holds a permit now may take a credit in this cycle, so its take
+  // is subtracted before it is counted. A waiting port keeps its permit until
+  // it is picked, so its credit stays set aside until then. A partition grants
+  // every port at once only if it could serve all its ports, up to one per
+  // bank. Each room is one flat sum with the term it is compared with, so the
+  // subtractions form one adder tree rather than a chain.
+  logic  [     NumPorts-1:0] port_permit_q;
+  logic  [    WaitWidth-1:0] flight_count  [NumPartitions];
+  logic  [    WaitWidth-1:0] flight_total;
+  logic  [    WaitWidth-1:0] member_count  [NumPartitions];
+  room_t                     serve_count   [NumPartitions];
+  room_t                     part_ahead    [NumPartitions];
+  room_t                     reserve_ahead [NumPartitions];
+  room_t                     part_margin   [NumPartitions];
+  room_t                     reserve_margin[NumPartitions];
+  room_t                     pool_ahead;
+  logic  [NumPartitions-1:0] ample;
+  logic  [NumPartitions-1:0] single_ok;
+  logic  [NumPartitions-1:0] pool_only;
+
+  always_comb begin
+    flight_total = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      flight_total = flight_total + WaitWidth'(port_wait[p] && port_permit_q[p]);
+    end
+    pool_ahead = room_t'(pool_size_q) - room_t'(pool_half_q[0]) - room_t'(pool_half_q[1]) -
+                 room_t'(take_total) - room_t'(flight_total);
+    for (int n = 0; n < NumPartitions; n++) begin
+      flight_count[n] = '0;
+      member_count[n] = '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (PartWidth'(port_part[p]) == PartWidth'(n)) begin
+          member_count[n] = member_count[n] + WaitWidth'(1);
+          if (port_wait[p] && port_permit_q[p]) begin
+            flight_count[n] = flight_count[n] + WaitWidth'(1);
+          end
+        end
+      end
+      serve_count[n]    = (member_count[n] > WaitWidth'(NumBanks)) ? room_t'(NumBanks) :
+                                                                     room_t'(member_count[n]);
+      part_ahead[n]     = room_t'(limit_q[n]) - room_t'(held_q[n]) - room_t'(take_count[n]) -
+                          room_t'(flight_count[n]);
+      reserve_ahead[n]  = room_t'(reserve_q[n]) - room_t'(held_q[n]) - room_t'(take_count[n]) -
+                          room_t'(flight_count[n]);
+      part_margin[n]    = room_t'(limit_q[n]) - room_t'(held_q[n]) - room_t'(take_count[n]) -
+                          room_t'(flight_count[n]) - serve_count[n];
+      reserve_margin[n] = room_t'(reserve_q[n]) - room_t'(held_q[n]) - room_t'(take_count[n]) -
+                          room_t'(flight_count[n]) - serve_count[n];
+      ample[n]          = (part_margin[n] >= 0) &&
+                          ((reserve_margin[n] >= 0) || (pool_ahead >= room_t'(NumBanks)));
+      single_ok[n]      = (part_ahead[n] >= 1) &&
+                          ((reserve_ahead[n] >= 1) || (pool_ahead >= room_t'(NumBanks)));
+      pool_only[n]      = (part_ahead[n] >= 1) && (reserve_ahead[n] < 1) && (pool_ahead >= 1) &&
+                          (pool_ahead < room_t'(NumBanks));
     end
   end
 
@@ -191,21 +252,15 @@ module dh_arb_credit
   // first waiting port with credit deficit may take one, so takes follow the
   // weights. The counters of a partition reload when none of its waiting
   // ports has credit deficit left.
-  localparam int unsigned DeficitWidth = 10;
-
-  typedef logic signed [DeficitWidth-1:0] deficit_t;
-
-  localparam deficit_t DeficitFloor = deficit_t'(-256);
-
-  deficit_t                 credit_deficit_q[NumPorts];
-  deficit_t                 credit_deficit_d[NumPorts];
-  deficit_t                 credit_weight   [NumPorts];
-  deficit_t                 credit_base     [NumPorts];
-  logic [    NumPorts-1:0] port_credit_left;
-  logic [NumPartitions-1:0] part_reload;
-  logic [    NumPorts-1:0] port_candidate;
-  logic [    NumPorts-1:0] port_first;
-  logic [NumPartitions-1:0] part_claimed;
+  deficit_t                     credit_deficit_q [NumPorts];
+  deficit_t                     credit_deficit_d [NumPorts];
+  deficit_t                     credit_weight    [NumPorts];
+  deficit_t                     credit_base      [NumPorts];
+  logic     [     NumPorts-1:0] port_credit_left;
+  logic     [NumPartitions-1:0] part_reload;
+  logic     [     NumPorts-1:0] port_candidate;
+  logic     [     NumPorts-1:0] port_first;
+  logic     [NumPartitions-1:0] part_claimed;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -248,8 +303,7 @@ module dh_arb_credit
   // lose the rest of its share.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      credit_weight[p] = (csr_arb_port_weight[p] == 8'd0) ? deficit_t'(1) :
-                         deficit_t'({2'b00, csr_arb_port_weight[p]});
+      credit_weight[p] = deficit_weight(csr_arb_port_weight[p]);
       credit_base[p]   = credit_deficit_q[p];
       if (part_reload[PartWidth'(port_part[p])]) begin
         credit_base[p] = (credit_deficit_q[p] > credit_weight[p]) ?
@@ -286,36 +340,36 @@ module dh_arb_credit
   logic [NumPartitions-1:0] token;
   logic [    PartWidth-1:0] token_start_q;
 
-  always_comb begin
-    token_want = part_claimed & pool_only & ~single_ok;
-    token      = '0;
-    for (int k = NumPartitions - 1; k >= 0; k--) begin
-      int unsigned index;
-      index = int'(token_start_q) + k;
-      if (index >= NumPartitions) begin
-        index = index - NumPartitions;
-      end
-      if (token_want[index]) begin
-        token        = '0;
-        token[index] = 1'b1;
-      end
-    end
-    for (int p = 0; p < NumPorts; p++) begin
-      port_permit[p] = ample[PartWidth'(port_part[p])] ||
-                       (port_first[p] && (single_ok[PartWidth'(port_part[p])] ||
-                                          token[PartWidth'(port_part[p])]));
-    end
-  end
+  assign token_want = part_claimed & pool_only & ~single_ok;
+
+  dh_arb_rotate #(
+      .Width(NumPartitions)
+  ) u_token_rotate (
+      .request(token_want),
+      .start  (token_start_q),
+      .grant  (token)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      token_start_q <= '0;
-    end else if (token_start_q == PartWidth'(NumPartitions - 1)) begin
+      port_permit_q <= '0;
       token_start_q <= '0;
     end else begin
-      token_start_q <= token_start_q + PartWidth'(1);
+      for (int p = 0; p < NumPorts; p++) begin
+        port_permit_q[p] <= ample[PartWidth'(port_part[p])] ||
+                            (port_first[p] && (single_ok[PartWidth'(port_part[p])] ||
+                                               token[PartWidth'(port_part[p])])) ||
+                            (port_permit_q[p] && port_wait[p] && !port_take[p]);
+      end
+      if (token_start_q == PartWidth'(NumPartitions - 1)) begin
+        token_start_q <= '0;
+      end else begin
+        token_start_q <= token_start_q + PartWidth'(1);
+      end
     end
   end
+
+  assign port_permit = port_permit_q;
 
   // ===========================================================================
   // Tracker-full cycles

@@ -3,6 +3,7 @@
 // -----------------------------------------------------------------------------
 module dh_arb_wrr
   import dh_pkg::*;
+  import dh_arb_pkg::*;
 #(
     parameter int unsigned NumPorts = DefaultPorts
 ) (
@@ -14,12 +15,6 @@ module dh_arb_wrr
     output logic [NumPorts-1:0] port_has_deficit
 );
 
-  localparam int unsigned DeficitWidth = 10;
-
-  typedef logic signed [DeficitWidth-1:0] deficit_t;
-
-  localparam deficit_t DeficitFloor = deficit_t'(-256);
-
   deficit_t deficit_q[NumPorts];
   deficit_t deficit_d[NumPorts];
   deficit_t weight   [NumPorts];
@@ -28,8 +23,7 @@ module dh_arb_wrr
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      weight[p]           = (csr_arb_port_weight[p] == 8'd0) ? deficit_t'(1) :
-                            deficit_t'({2'b00, csr_arb_port_weight[p]});
+      weight[p]           = deficit_weight(csr_arb_port_weight[p]);
       port_has_deficit[p] = (deficit_q[p] > deficit_t'(0));
     end
   end
