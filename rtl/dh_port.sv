@@ -39,6 +39,8 @@ module dh_port
     input  line_data_t     mshr_port_cpl_line,
     output logic           port_mshr_cpl_ready,
     input  trk_wake_t      mshr_port_wake,
+    input  merge_wake_t    mshr_port_merge_wake,
+    output merge_back_t    port_mshr_back,
     input  trk_release_t   mshr_rel_trk       [NumBanks],
     input  evict_release_t evict_rel,
     input  logic           csr_port_flush_done,
@@ -84,6 +86,8 @@ module dh_port
   // Units
   // ===========================================================================
   logic                      table_rd_ok;
+  port_slot_t                table_rd_idx;
+  logic                      table_rd_keep;
   logic                      table_wr_ok;
   port_slot_t                table_wr_idx;
   logic                      rd_alloc_valid;
@@ -117,6 +121,8 @@ module dh_port
       .eng_ar        (eng_ar),
       .eng_arready   (eng_arready),
       .table_rd_ok   (table_rd_ok),
+      .table_rd_idx  (table_rd_idx),
+      .table_rd_keep (table_rd_keep),
       .rd_alloc_valid(rd_alloc_valid),
       .rd_alloc      (rd_alloc)
   );
@@ -150,6 +156,8 @@ module dh_port
       .rst_n              (rst_n),
       .alive              (alive_q),
       .table_rd_ok        (table_rd_ok),
+      .table_rd_idx       (table_rd_idx),
+      .table_rd_keep      (table_rd_keep),
       .table_wr_ok        (table_wr_ok),
       .table_wr_idx       (table_wr_idx),
       .rd_alloc_valid     (rd_alloc_valid),
@@ -169,6 +177,8 @@ module dh_port
       .mshr_port_cpl      (mshr_port_cpl),
       .port_mshr_cpl_ready(port_mshr_cpl_ready),
       .mshr_port_wake     (mshr_port_wake),
+      .mshr_port_merge_wake(mshr_port_merge_wake),
+      .port_mshr_back     (port_mshr_back),
       .mshr_rel_trk       (mshr_rel_trk),
       .evict_rel          (evict_rel),
       .csr_port_flush_done(csr_port_flush_done),

@@ -62,6 +62,8 @@ package dh_port_pkg;
     axi_resp_e  resp;
     seg_t       seg;
     port_slot_t head_idx;
+    logic       keep_slot;
+    logic       slot_wait;
   } ent_alloc_t;
 
   // Outstanding table entry
@@ -99,6 +101,9 @@ package dh_port_pkg;
     logic       b_sent;
     trk_idx_t   park_trk;
     logic       park_tick;
+    logic       keep_slot;
+    logic       rejoin;
+    logic       slot_wait;
   } entry_t;
 
   // Write segment fully assembled

@@ -14,6 +14,8 @@ module dh_port_rd
     /* verilator lint_on UNUSEDSIGNAL */
     output logic       eng_arready,
     input  logic       table_rd_ok,
+    input  port_slot_t table_rd_idx,
+    input  logic       table_rd_keep,
     output logic       rd_alloc_valid,
     output ent_alloc_t rd_alloc
 );
@@ -28,6 +30,8 @@ module dh_port_rd
   logic         [PageLineWidth-1:0] line_mask_q;
   axi_id_t                          id_q;
   logic                             alloc_q;
+  logic                             wrap_back_q;
+  port_slot_t                       head_idx_q;
 
   // ===========================================================================
   // New burst decode
@@ -38,6 +42,7 @@ module dh_port_rd
   beat_count_t                      ar_seg_beats;
   line_offset_t                     ar_offset;
   logic                             ar_alloc;
+  logic                             ar_wrap_back;
   logic                             ar_handshake;
 
   assign ar_offset    = eng_ar.addr[LineOffsetWidth-1:0];
@@ -46,8 +51,11 @@ module dh_port_rd
   assign ar_in_line   = ar_info.small_wrap ? ar_beats : beats_to_line_end(ar_offset, eng_ar.size);
   assign ar_seg_beats = (ar_in_line < ar_beats) ? ar_in_line : ar_beats;
   assign ar_alloc     = eng_ar.cache[1] && (eng_ar.cache[3] || eng_ar.cache[2]);
+  assign ar_wrap_back = (eng_ar.burst == AxiBurstWrap) && !ar_info.small_wrap && (ar_offset != '0);
 
-  assign eng_arready  = !busy_q && table_rd_ok;
+  // A WRAP that starts inside a line comes back to its first line, whose
+  // return slot it keeps, so only one such burst is taken at a time.
+  assign eng_arready  = !busy_q && table_rd_ok && !table_rd_keep;
   assign ar_handshake = eng_arvalid && eng_arready;
 
 
@@ -56,9 +64,13 @@ module dh_port_rd
   // ===========================================================================
   beat_count_t cont_in_line;
   beat_count_t cont_seg_beats;
+  logic        cont_last;
+  logic        rejoin;
 
   assign cont_in_line   = beats_to_line_end('0, size_q);
   assign cont_seg_beats = (cont_in_line < beats_left_q) ? cont_in_line : beats_left_q;
+  assign cont_last      = (cont_seg_beats == beats_left_q);
+  assign rejoin         = wrap_back_q && cont_last;
 
   // ===========================================================================
   // Entry request
@@ -69,15 +81,19 @@ module dh_port_rd
     rd_alloc.uses_r        = 1'b1;
     rd_alloc.resp          = AxiRespOkay;
     rd_alloc.seg.wrap_mask = '1;
+    // The address skips the error decode, because it feeds the same-line compare
+    rd_alloc.addr          = busy_q ? line_q : eng_ar.addr[PaddrWidth-1:LineOffsetWidth];
     if (busy_q) begin
-      rd_alloc.line_req   = 1'b1;
-      rd_alloc.needs_slot = 1'b1;
-      rd_alloc.addr       = line_q;
+      // Wrapped beats of the first line are sent from that line's return slot
+      rd_alloc.line_req   = !rejoin;
+      rd_alloc.needs_slot = !rejoin;
+      rd_alloc.slot_wait  = rejoin;
+      rd_alloc.head_idx   = head_idx_q;
       rd_alloc.alloc      = alloc_q;
       rd_alloc.seg.id     = id_q;
       rd_alloc.seg.size   = size_q;
       rd_alloc.seg.beats  = cont_seg_beats;
-      rd_alloc.seg.last   = (cont_seg_beats == beats_left_q);
+      rd_alloc.seg.last   = cont_last;
     end else if (ar_info.err) begin
       rd_alloc.resp      = AxiRespSlvErr;
       rd_alloc.seg.id    = eng_ar.id;
@@ -87,7 +103,6 @@ module dh_port_rd
     end else begin
       rd_alloc.line_req      = 1'b1;
       rd_alloc.needs_slot    = 1'b1;
-      rd_alloc.addr          = eng_ar.addr[PaddrWidth-1:LineOffsetWidth];
       rd_alloc.alloc         = ar_alloc;
       rd_alloc.seg.id        = eng_ar.id;
       rd_alloc.seg.offset    = ar_offset;
@@ -95,6 +110,7 @@ module dh_port_rd
       rd_alloc.seg.wrap_mask = ar_info.wrap_mask;
       rd_alloc.seg.beats     = ar_seg_beats;
       rd_alloc.seg.last      = (ar_seg_beats == ar_beats);
+      rd_alloc.keep_slot     = ar_wrap_back;
     end
   end
 
@@ -112,9 +128,11 @@ module dh_port_rd
       line_mask_q  <= '0;
       id_q         <= '0;
       alloc_q      <= 1'b0;
+      wrap_back_q  <= 1'b0;
+      head_idx_q   <= '0;
     end else if (busy_q) begin
       if (table_rd_ok) begin
-        busy_q       <= (cont_seg_beats != beats_left_q);
+        busy_q       <= !cont_last;
         line_q       <= next_line(line_q, line_mask_q);
         beats_left_q <= beats_left_q - cont_seg_beats;
       end
@@ -126,6 +144,8 @@ module dh_port_rd
       line_mask_q  <= ar_info.line_mask;
       id_q         <= eng_ar.id;
       alloc_q      <= ar_alloc;
+      wrap_back_q  <= ar_wrap_back;
+      head_idx_q   <= table_rd_idx;
     end
   end
 

@@ -12,6 +12,8 @@ module dh_port_table
     input  logic           alive,
     // allocation
     output logic           table_rd_ok,
+    output port_slot_t     table_rd_idx,
+    output logic           table_rd_keep,
     output logic           table_wr_ok,
     output port_slot_t     table_wr_idx,
     input  logic           rd_alloc_valid,
@@ -35,6 +37,8 @@ module dh_port_table
     input  port_cpl_t      mshr_port_cpl,
     output logic           port_mshr_cpl_ready,
     input  trk_wake_t      mshr_port_wake,
+    input  merge_wake_t    mshr_port_merge_wake,
+    output merge_back_t    port_mshr_back,
     input  trk_release_t   mshr_rel_trk       [NumBanks],
     input  evict_release_t evict_rel,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -121,6 +125,12 @@ module dh_port_table
     return (vec & (vec - slot_vec_t'(1))) != '0;
   endfunction
 
+  function automatic logic slot_three(slot_vec_t vec);
+    slot_vec_t rest;
+    rest = vec & (vec - slot_vec_t'(1));
+    return (rest & (rest - slot_vec_t'(1))) != '0;
+  endfunction
+
   function automatic entry_t new_entry(ent_alloc_t alloc_req);
     entry_t ent;
     ent            = '0;
@@ -137,6 +147,9 @@ module dh_port_table
     ent.seg        = alloc_req.seg;
     ent.head_idx   = alloc_req.head_idx;
     ent.split_done = 1'b0;
+    ent.keep_slot  = alloc_req.keep_slot;
+    ent.rejoin     = alloc_req.slot_wait;
+    ent.slot_wait  = alloc_req.slot_wait;
     return ent;
   endfunction
 
@@ -165,12 +178,21 @@ module dh_port_table
   entry_vec_t       r_live_vec;
   entry_vec_t       b_live_vec;
   entry_vec_t       slot_need_vec;
+  entry_vec_t       slot_owed_vec;
   entry_vec_t       head_vec;
   entry_vec_t       follower_of_vec;
+  entry_vec_t       keep_vec;
+  entry_vec_t       stuck_vec;
+  entry_vec_t       slot_take_vec;
+  entry_vec_t       slot_give_vec;
+  logic             head_wait;
+  logic             slot_stuck;
+  logic             keep_owed;
   logic             head_needs;
 
   always_comb begin
     follower_of_vec = '0;
+    slot_give_vec   = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       valid_vec[e] = (ent_q[e].state != EntIdle);
       line_busy_vec[e] = ent_q[e].line_req && (ent_q[e].state inside {EntFill, EntWait,
@@ -181,14 +203,35 @@ module dh_port_table
       if (valid_vec[e] && ent_q[e].follower) begin
         follower_of_vec[ent_q[e].head_idx] = 1'b1;
       end
+      keep_vec[e] = valid_vec[e] && ent_q[e].keep_slot;
+      stuck_vec[e] = valid_vec[e] && (ent_q[e].keep_slot || ent_q[e].rejoin);
+
+      // Return slot handed from a sent first line to its wrapped beats
+      slot_take_vec[e] = valid_vec[e] && ent_q[e].slot_wait && ent_q[ent_q[e].head_idx].r_sent;
+      if (slot_take_vec[e]) begin
+        slot_give_vec[ent_q[e].head_idx] = 1'b1;
+      end
     end
     for (int unsigned e = 0; e < Entries; e++) begin
-      head_vec[e] = r_live_vec[e] && !(|(r_live_vec & older_q[e]));
+      slot_owed_vec[e] = r_live_vec[e] && ent_q[e].needs_slot;
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      head_vec[e] = slot_owed_vec[e] && !(|(slot_owed_vec & older_q[e]));
     end
   end
 
-  // The oldest line still owed on R keeps one return slot in reserve
-  assign head_needs = |(head_vec & slot_need_vec);
+  // The oldest line still owed on R through a return slot keeps one slot in
+  // reserve. Older R segments that need no slot do not lift the reserve.
+  // A slot kept for wrapped beats is freed only after the later lines of its
+  // burst, so from the first line's allocation until the wrapped beats leave,
+  // the reserve stays even when the oldest line has its slot.
+  assign head_wait  = |(head_vec & slot_need_vec);
+  assign slot_stuck = |stuck_vec;
+  assign head_needs = head_wait || slot_stuck;
+
+  // A first line that is still to take the slot it keeps needs a second reserve,
+  // one for itself and one for the line after it in R order
+  assign keep_owed = |(keep_vec & slot_need_vec);
 
   // ===========================================================================
   // Allocation
@@ -200,15 +243,17 @@ module dh_port_table
   entry_vec_t rd_new_vec;
   entry_vec_t wr_new_vec;
 
-  assign rd_idx       = entry_lowest(~valid_vec);
-  assign wr_idx       = entry_highest(~valid_vec);
-  assign free_any     = !(&valid_vec);
-  assign free_two     = free_any && (rd_idx != wr_idx);
-  assign table_rd_ok  = alive && free_any && !wr_starve_q;
-  assign table_wr_ok  = alive && free_two;
-  assign table_wr_idx = wr_idx;
-  assign rd_new_vec   = rd_alloc_valid ? entry_vec_t'(1) << rd_idx : '0;
-  assign wr_new_vec   = wr_alloc_valid ? entry_vec_t'(1) << wr_idx : '0;
+  assign rd_idx        = entry_lowest(~valid_vec);
+  assign wr_idx        = entry_highest(~valid_vec);
+  assign free_any      = !(&valid_vec);
+  assign free_two      = free_any && (rd_idx != wr_idx);
+  assign table_rd_ok   = alive && free_any && !wr_starve_q;
+  assign table_rd_idx  = rd_idx;
+  assign table_rd_keep = |keep_vec;
+  assign table_wr_ok   = alive && free_two;
+  assign table_wr_idx  = wr_idx;
+  assign rd_new_vec    = rd_alloc_valid ? entry_vec_t'(1) << rd_idx : '0;
+  assign wr_new_vec    = wr_alloc_valid ? entry_vec_t'(1) << wr_idx : '0;
 
   // ===========================================================================
   // Pipeline events
@@ -219,6 +264,7 @@ module dh_port_table
   trk_idx_t                  outcome_trk  [Entries];
   logic       [ Entries-1:0] outcome_both;
   entry_vec_t                wake_hit;
+  entry_vec_t                merge_hit;
   entry_vec_t                data_hit;
   logic                      mshr_mine;
   port_slot_t                mshr_idx;
@@ -238,6 +284,9 @@ module dh_port_table
       outcome_both[e] = tag_outcome_t3[bank].retry_both_groups;
       wake_hit[e]     = mshr_port_wake.valid && (mshr_port_wake.port == PortId) &&
                         (mshr_port_wake.slot == port_slot_t'(e));
+      merge_hit[e]    = mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortId] &&
+                        (ent_q[e].state == EntOwned) &&
+                        (ent_q[e].park_trk == mshr_port_merge_wake.trk);
       data_hit[e]     = data_cpl_valid && (data_cpl.slot == port_slot_t'(e)) &&
                         (ent_q[e].state == EntDone);
     end
@@ -261,6 +310,7 @@ module dh_port_table
   slot_vec_t  slot_free;
   logic       slot_any;
   logic       slot_pair;
+  logic       slot_triple;
   ret_slot_t  slot_low;
   entry_vec_t eligible_vec;
   entry_vec_t replay_vec;
@@ -279,12 +329,14 @@ module dh_port_table
   assign slot_free = slot_free_q;
   assign slot_any  = |slot_free;
   assign slot_pair = slot_two(slot_free);
+  assign slot_triple = slot_three(slot_free);
   assign slot_low  = slot_lowest(slot_free);
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       eligible_vec[e] = (ent_q[e].state == EntWait) && !ent_q[e].line_wait &&
-                        (!slot_need_vec[e] || (slot_any && (!head_needs || head_vec[e] || slot_pair)));
+                        (!slot_need_vec[e] || (slot_any && (head_vec[e] ||
+                        ((!head_needs || slot_pair) && (!keep_owed || slot_triple)))));
       replay_vec[e] = eligible_vec[e] && ent_q[e].replay;
     end
     cand_vec = (|replay_vec) ? replay_vec : eligible_vec;
@@ -301,7 +353,12 @@ module dh_port_table
   assign pick_any = pres_load && (|cand_vec);
   assign pick_idx = entry_encode(pick_vec);
   assign pick_take = pick_any && slot_need_vec[pick_idx];
-  assign new_grant = slot_any && (!head_needs || slot_pair);
+  // A new read bypasses only when no completion or merge wake of this port
+  // takes a slot this cycle. The slot grants then never wait on the
+  // same-line compare of the AR address.
+  assign new_grant = slot_any && (!head_needs || slot_pair) && (!keep_owed || slot_triple) &&
+                     !mshr_mine &&
+                     !(mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortId]);
   assign pick_new  = pres_load && !(|cand_vec) && rd_alloc_valid && rd_alloc.line_req &&
                      !new_hold && new_grant;
 
@@ -319,16 +376,43 @@ module dh_port_table
   logic      mshr_take;
   ret_slot_t mshr_slot;
 
-  assign slot_after_pick  = slot_free & ~(((pick_take || pick_new) ? slot_vec_t'(1) : '0) << slot_low);
-  assign head_needs_after = head_needs && !(pick_take && head_vec[pick_idx]);
+  assign slot_after_pick  = slot_free & ~((pick_take ? slot_vec_t'(1) : '0) << slot_low);
+  assign head_needs_after = slot_stuck || (head_wait && !(pick_take && head_vec[pick_idx]));
   assign mshr_needs = slot_need_vec[mshr_idx];
-  assign mshr_grant = (|slot_after_pick) && (!head_needs_after || head_vec[mshr_idx] || slot_two(
-      slot_after_pick
-  ));
+  assign mshr_grant = (|slot_after_pick) && (head_vec[mshr_idx] ||
+                      ((!head_needs_after || slot_two(slot_after_pick)) &&
+                       (!keep_owed || slot_three(slot_after_pick))));
   assign port_mshr_cpl_ready = !mshr_needs || mshr_grant;
   assign mshr_accept = mshr_mine && port_mshr_cpl_ready && (ent_q[mshr_idx].state == EntOwned);
   assign mshr_take = mshr_accept && mshr_needs;
   assign mshr_slot = slot_highest(slot_after_pick);
+
+  // ===========================================================================
+  // Merge wake
+  // ===========================================================================
+  // A woken read takes its return slot now. Without one it goes back as a new
+  // request, so that no tracker waits on the engine's R channel.
+  slot_vec_t  slot_after_mshr;
+  logic       head_needs_mshr;
+  logic       merge_any;
+  port_slot_t merge_idx;
+  logic       merge_needs;
+  logic       merge_grant;
+  logic       merge_take;
+  logic       merge_back;
+  ret_slot_t  merge_slot;
+
+  assign slot_after_mshr = slot_after_pick & ~((mshr_take ? slot_vec_t'(1) : '0) << mshr_slot);
+  assign head_needs_mshr = slot_stuck || (head_needs_after && !(mshr_take && head_vec[mshr_idx]));
+  assign merge_any = |merge_hit;
+  assign merge_idx = entry_encode(merge_hit);
+  assign merge_needs = merge_any && !mshr_port_merge_wake.retry && slot_need_vec[merge_idx];
+  assign merge_grant = (|slot_after_mshr) && (head_vec[merge_idx] ||
+                       ((!head_needs_mshr || slot_two(slot_after_mshr)) &&
+                        (!keep_owed || slot_three(slot_after_mshr))));
+  assign merge_take = merge_needs && merge_grant;
+  assign merge_back = merge_needs && !merge_grant;
+  assign merge_slot = slot_lowest(slot_after_mshr);
 
   // ===========================================================================
   // R and B picks
@@ -345,7 +429,7 @@ module dh_port_table
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       logic r_open;
-      r_open = ent_q[e].uses_r && !ent_q[e].r_sent && !ent_q[e].r_wait;
+      r_open = ent_q[e].uses_r && !ent_q[e].r_sent && !ent_q[e].r_wait && !ent_q[e].slot_wait;
       r_data_vec[e] = r_open && data_hit[e];
       r_mshr_vec[e] = r_open && mshr_accept && (mshr_idx == port_slot_t'(e));
       r_cand_vec[e] = r_open && ((ent_q[e].state == EntComplete) || r_data_vec[e] || r_mshr_vec[e]);
@@ -426,7 +510,7 @@ module dh_port_table
           OutParkEvict, OutParkSet, OutParkCredit, OutParkSlot, OutRetry});
       line_done_vec[e] = outcome_done_vec[e] || (mshr_accept && (mshr_idx == port_slot_t'(e)));
       free_vec[e] = (ent_q[e].state == EntComplete) && (!ent_q[e].uses_r || ent_q[e].r_sent) &&
-                    (!ent_q[e].uses_b || ent_q[e].b_sent);
+                    (!ent_q[e].uses_b || ent_q[e].b_sent) && !ent_q[e].keep_slot;
       rd_line_match[e] = rd_alloc.line_req && line_busy_vec[e] && ent_q[e].line_tail &&
                          (ent_q[e].addr == rd_alloc.addr);
       wr_line_match[e] = wr_alloc.line_req && line_busy_vec[e] && ent_q[e].line_tail &&
@@ -484,7 +568,7 @@ module dh_port_table
         nxt.r_pred     = entry_encode(rd_r_match);
         nxt.r_wait     = rd_r_wait;
         nxt.r_tail     = !same_read_id;
-        nxt.head_idx   = port_slot_t'(e);
+        nxt.head_idx   = rd_alloc.slot_wait ? rd_alloc.head_idx : port_slot_t'(e);
         nxt.split_done = 1'b1;
       end else if (wr_new_vec[e]) begin
         // New write segment
@@ -540,8 +624,9 @@ module dh_port_table
           case (outcome_kind[e])
             OutDone: nxt.state = EntDone;
             OutOwned: begin
-              nxt.state = EntOwned;
-              drop_slot = (cur.kind == OpRead);
+              nxt.state    = EntOwned;
+              nxt.park_trk = outcome_trk[e];
+              drop_slot    = (cur.kind == OpRead);
               if (wake_hit[e]) begin
                 nxt.state  = EntWait;
                 nxt.replay = !mshr_port_wake.retry;
@@ -583,9 +668,10 @@ module dh_port_table
               nxt.resp  = AxiRespSlvErr;
             end
           endcase
-          // A read's tracker is gone once it is woken, so a replay that is not
-          // served goes back as a new request and takes a credit again.
-          if ((cur.kind == OpRead) && !(outcome_kind[e] inside {OutDone, OutOwned})) begin
+          // A read replay that is not served goes back as a new request and
+          // takes a credit again, unless it only has to try both way groups.
+          if ((cur.kind == OpRead) && !(outcome_kind[e] inside {OutDone, OutOwned}) &&
+              !((outcome_kind[e] == OutRetry) && outcome_both[e])) begin
             nxt.replay = 1'b0;
           end
         end
@@ -615,10 +701,29 @@ module dh_port_table
             end
           end
           EntOwned: begin
+            // A merged request still owned at the release of its line goes back
+            // as new. The line is compared too, because a queued broadcast can
+            // come after the index has been handed out again.
+            if (mshr_rel_trk[cur.addr[BankWidth-1:0]].valid &&
+                mshr_rel_trk[cur.addr[BankWidth-1:0]].trk == cur.park_trk &&
+                mshr_rel_trk[cur.addr[BankWidth-1:0]].addr == cur.addr) begin
+              nxt.state  = EntWait;
+              nxt.replay = 1'b0;
+              nxt.trk    = '0;
+            end
             if (wake_hit[e]) begin
               nxt.state  = EntWait;
               nxt.replay = !mshr_port_wake.retry;
               nxt.trk    = mshr_port_wake.retry ? '0 : mshr_port_wake.trk;
+            end
+            if (merge_hit[e]) begin
+              nxt.state  = EntWait;
+              nxt.replay = !mshr_port_merge_wake.retry && !merge_back;
+              nxt.trk    = nxt.replay ? mshr_port_merge_wake.trk : '0;
+              if (merge_take) begin
+                nxt.has_slot = 1'b1;
+                nxt.slot     = merge_slot;
+              end
             end
           end
           EntIdle, EntFill, EntWait, EntPresent, EntIssued, EntDone, EntComplete: ;
@@ -642,7 +747,17 @@ module dh_port_table
         // Responses sent
         if (r_leave_vec[e]) begin
           nxt.r_sent = 1'b1;
-          drop_slot  = 1'b1;
+          drop_slot  = !cur.keep_slot;
+        end
+        if (slot_take_vec[e]) begin
+          nxt.slot_wait = 1'b0;
+          nxt.has_slot  = ent_q[cur.head_idx].has_slot;
+          nxt.slot      = ent_q[cur.head_idx].slot;
+          nxt.resp      = resp_merge(cur.resp, ent_q[cur.head_idx].resp);
+        end
+        if (slot_give_vec[e]) begin
+          nxt.keep_slot = 1'b0;
+          nxt.has_slot  = 1'b0;
         end
         if (b_leave_vec[e]) begin
           nxt.b_sent = 1'b1;
@@ -693,9 +808,12 @@ module dh_port_table
   // Return slots
   // ===========================================================================
   always_comb begin
-    slot_free_d = slot_after_pick;
-    if (mshr_take) begin
-      slot_free_d[mshr_slot] = 1'b0;
+    slot_free_d = slot_after_mshr;
+    if (merge_take) begin
+      slot_free_d[merge_slot] = 1'b0;
+    end
+    if (pick_new) begin
+      slot_free_d[slot_low] = 1'b0;
     end
     slot_free_d |= slot_release;
   end
@@ -740,6 +858,7 @@ module dh_port_table
       wr_starve_q  <= 1'b0;
       tick_q       <= '0;
       idle_q       <= 1'b1;
+      port_mshr_back <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         ent_q[e]   <= ent_d[e];
@@ -754,6 +873,10 @@ module dh_port_table
         pres_req_q <= pres_req_d;
       end
       wr_starve_q <= wr_alloc_want;
+      port_mshr_back.valid <= merge_back;
+      if (merge_back) begin
+        port_mshr_back.trk <= mshr_port_merge_wake.trk;
+      end
       tick_q      <= tick_q + 3'd1;
       idle_q      <= !(|valid_vec);
     end

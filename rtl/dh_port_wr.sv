@@ -45,6 +45,7 @@ module dh_port_wr
     line_offset_t             wrap_mask;
     logic [PageLineWidth-1:0] line_mask;
     logic                     alloc;
+    logic                     wrap_back;
     wr_mode_e                 mode;
     amo_op_t                  amo;
     logic                     amo_read;
@@ -119,6 +120,8 @@ module dh_port_wr
       aw_burst.resp = amo_ok ? AxiRespOkay : AxiRespSlvErr;
     end else begin
       aw_burst.amo_read = 1'b0;
+      aw_burst.wrap_back = (eng_aw.burst == AxiBurstWrap) && !aw_info.small_wrap &&
+                           (aw_offset != '0) && !aw_info.err && !eng_aw.lock;
       if (aw_info.err) begin
         aw_burst.mode = WrDiscard;
         aw_burst.resp = AxiRespSlvErr;
@@ -145,28 +148,43 @@ module dh_port_wr
   // ===========================================================================
   // Segment state
   // ===========================================================================
-  logic                        seg_open_q;
-  port_slot_t                  seg_idx_q;
-  beat_count_t                 seg_left_q;
-  line_strb_t                  strb_acc_q;
-  port_slot_t                  head_idx_q;
-  logic                        first_seg_q;
+  logic                            seg_open_q;
+  port_slot_t                      seg_idx_q;
+  beat_count_t                     seg_left_q;
+  line_strb_t                      strb_acc_q;
+  port_slot_t                      head_idx_q;
+  logic                            first_seg_q;
+  logic                            in_first_q;
+  logic                            rejoin_q;
+  line_strb_t                      first_strb_q;
+  logic        [PageLineWidth-1:0] first_line_q;
 
-  logic                        seg_start;
-  beat_count_t                 seg_in_line;
-  beat_count_t                 seg_new_beats;
-  beat_count_t                 seg_left;
-  port_slot_t                  seg_idx;
-  port_slot_t                  head_idx;
-  logic                        seg_end;
-  logic                        burst_end;
-  logic                        w_handshake;
-  lane_mask_t                  beat_lanes;
-  line_strb_t                  beat_strb;
-  line_strb_t                  strb_acc;
-  logic        [LineWidth-1:0] data_mask;
+  logic                            seg_start;
+  logic                            rejoin;
+  logic                            seg_first;
+  logic                            seg_hold;
+  logic                            seg_alloc;
+  beat_count_t                     seg_in_line;
+  beat_count_t                     seg_new_beats;
+  beat_count_t                     seg_left;
+  port_slot_t                      seg_idx;
+  port_slot_t                      head_idx;
+  logic                            seg_end;
+  logic                            burst_end;
+  logic                            w_handshake;
+  lane_mask_t                      beat_lanes;
+  line_strb_t                      beat_strb;
+  line_strb_t                      strb_acc;
+  logic        [    LineWidth-1:0] data_mask;
 
   assign seg_start = !seg_open_q;
+
+  // Wrapped beats of a WRAP that started inside a line join the first line's
+  // entry, which waits for them, so the line is written by one request.
+  assign rejoin = seg_start && rejoin_q && (cur_q.line[PageLineWidth-1:0] == first_line_q);
+  assign seg_first = seg_start ? first_seg_q : in_first_q;
+  assign seg_hold = seg_first && cur_q.wrap_back;
+  assign seg_alloc = seg_start && !rejoin;
   assign seg_in_line = cur_q.small_wrap ? cur_q.beats : beats_to_line_end(cur_q.offset, cur_q.size);
   always_comb begin
     case (cur_q.mode)
@@ -177,14 +195,14 @@ module dh_port_wr
     endcase
   end
   assign seg_left = seg_start ? seg_new_beats : seg_left_q;
-  assign seg_idx = seg_start ? table_wr_idx : seg_idx_q;
+  assign seg_idx = rejoin ? head_idx_q : seg_start ? table_wr_idx : seg_idx_q;
   assign head_idx = (seg_start && first_seg_q) ? table_wr_idx : head_idx_q;
   assign seg_end = (seg_left == beat_count_t'(1));
   assign burst_end = (cur_q.beats == beat_count_t'(1));
 
-  assign eng_wready = cur_valid_q && (seg_open_q || table_wr_ok);
+  assign eng_wready = cur_valid_q && (!seg_alloc || table_wr_ok);
   assign w_handshake = eng_wvalid && eng_wready;
-  assign wr_alloc_want = cur_valid_q && seg_start && eng_wvalid && !table_wr_ok;
+  assign wr_alloc_want = cur_valid_q && seg_alloc && eng_wvalid && !table_wr_ok;
 
   // ===========================================================================
   // Beat placement
@@ -194,7 +212,13 @@ module dh_port_wr
   );
   assign beat_strb  = cur_q.offset[LaneWidth] ? {beat_lanes, lane_mask_t'(0)} :
                                                {lane_mask_t'(0), beat_lanes};
-  assign strb_acc = (seg_start ? '0 : strb_acc_q) | beat_strb;
+  always_comb begin
+    strb_acc = seg_start ? '0 : strb_acc_q;
+    if (rejoin) begin
+      strb_acc = first_strb_q;
+    end
+    strb_acc |= beat_strb;
+  end
 
   always_comb begin
     for (int unsigned lane = 0; lane < LineBytes; lane++) begin
@@ -204,8 +228,8 @@ module dh_port_wr
 
   assign ram_we    = w_handshake && (cur_q.mode != WrDiscard);
   assign ram_waddr = seg_idx;
-  assign ram_wdata = {(seg_start ? beat_strb : '1), eng_w.data, eng_w.data};
-  assign ram_wmask = {(seg_start ? '1 : beat_strb), data_mask};
+  assign ram_wdata = {(seg_alloc ? beat_strb : '1), eng_w.data, eng_w.data};
+  assign ram_wmask = {(seg_alloc ? '1 : beat_strb), data_mask};
 
   // ===========================================================================
   // Entry allocation and finish
@@ -231,11 +255,11 @@ module dh_port_wr
     wr_alloc.head_idx      = head_idx;
   end
 
-  assign wr_alloc_valid = w_handshake && seg_start;
+  assign wr_alloc_valid = w_handshake && seg_alloc;
 
   always_comb begin
     wr_finish            = '0;
-    wr_finish.valid      = w_handshake && seg_end;
+    wr_finish.valid      = w_handshake && seg_end && !seg_hold;
     wr_finish.idx        = seg_idx;
     wr_finish.head_idx   = head_idx;
     wr_finish.full       = (cur_q.mode == WrLine) && (&strb_acc);
@@ -261,6 +285,10 @@ module dh_port_wr
       strb_acc_q   <= '0;
       head_idx_q   <= '0;
       first_seg_q  <= 1'b1;
+      in_first_q   <= 1'b0;
+      rejoin_q     <= 1'b0;
+      first_strb_q <= '0;
+      first_line_q <= '0;
     end else begin
       // Queue
       if (active_load) begin
@@ -285,6 +313,16 @@ module dh_port_wr
         seg_idx_q   <= seg_idx;
         seg_left_q  <= seg_left - beat_count_t'(1);
         seg_open_q  <= !seg_end;
+        in_first_q  <= seg_first;
+        if (seg_end && seg_hold) begin
+          rejoin_q <= 1'b1;
+        end else if (burst_end) begin
+          rejoin_q <= 1'b0;
+        end
+        if (seg_hold) begin
+          first_strb_q <= strb_acc;
+          first_line_q <= cur_q.line[PageLineWidth-1:0];
+        end
         if (!burst_end) begin
           cur_q.beats  <= cur_q.beats - beat_count_t'(1);
           cur_q.offset <= next_offset(cur_q.offset, cur_q.size, cur_q.wrap_mask);

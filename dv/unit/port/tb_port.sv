@@ -63,6 +63,8 @@ module tb_port;
   line_data_t     mshr_port_cpl_line;
   logic           port_mshr_cpl_ready;
   trk_wake_t      mshr_port_wake;
+  merge_wake_t    mshr_port_merge_wake;
+  merge_back_t    port_mshr_back;
   trk_release_t   mshr_rel_trk        [NumBanks];
   evict_release_t evict_rel;
   logic           csr_port_flush_done;
@@ -100,6 +102,8 @@ module tb_port;
       .mshr_port_cpl_line (mshr_port_cpl_line),
       .port_mshr_cpl_ready(port_mshr_cpl_ready),
       .mshr_port_wake     (mshr_port_wake),
+      .mshr_port_merge_wake(mshr_port_merge_wake),
+      .port_mshr_back     (port_mshr_back),
       .mshr_rel_trk       (mshr_rel_trk),
       .evict_rel          (evict_rel),
       .csr_port_flush_done(csr_port_flush_done),
@@ -684,6 +688,16 @@ module tb_port;
   bit       trk_used     [int];
   pipe_op   mcpl_op;
   longint   outcomes_seen[  outcome_e];
+  // merged requests woken by tracker, and how each one ended
+  int       merge_slot   [int];
+  bit       merge_read   [int];
+  longint   merge_woken;
+  longint   merge_backs;
+  longint   merge_sent_back;
+  // owned requests sent back by the release of their line
+  longint   owned_released;
+  // accepted line requests per line
+  int       line_accepts [line_addr_t];
 
   function automatic void post(longint at, model_ev ev);
     sched[at].push_back(ev);
@@ -755,6 +769,11 @@ module tb_port;
              inflight[op.req.addr], slot);
     end
     inflight[op.req.addr] = slot;
+    if (line_accepts.exists(op.req.addr)) begin
+      line_accepts[op.req.addr]++;
+    end else begin
+      line_accepts[op.req.addr] = 1;
+    end
     if (op.req.replay) begin
       if (!replay_due.exists(slot) || (replay_due[slot] != op.req.trk)) begin
         $fatal(1, "replay without wake, slot %0d", slot);
@@ -855,6 +874,7 @@ module tb_port;
   port_cpl_t      mcpl_next;
   line_data_t     mcpl_line_next;
   trk_wake_t      wake_next;
+  merge_wake_t    merge_next;
   evict_release_t evict_next;
   logic           flush_next;
 
@@ -914,7 +934,17 @@ module tb_port;
         end else begin
           act.kind  = EvWake;
           act.retry = (action >= 70) || ((op.req.kind == OpAtomic) && (action >= 40));
-          post(free_cycle(wake_busy, cycle + longint'(delay)), act);
+          // A third of the owned requests are merged into a tracker and woken
+          // by it, and some are still owned when their tracker releases the line
+          if ($urandom_range(2) == 0) begin
+            act.kind = EvMergeWake;
+          end
+          if ($urandom_range(7) == 0) begin
+            act.kind = EvOwnedRelease;
+            post(free_rel_cycle(bank, cycle + longint'(delay)), act);
+          end else begin
+            post(free_cycle(wake_busy, cycle + longint'(delay)), act);
+          end
         end
       end
       OutParkTrk: begin
@@ -962,8 +992,10 @@ module tb_port;
       default:  ;
     endcase
 
-    // an unserved read replay comes back as a new request
-    if ((op.req.kind == OpRead) && op.req.replay && !(kind inside {OutDone, OutOwned})) begin
+    // an unserved read replay comes back as a new request, unless it only
+    // tries both way groups
+    if ((op.req.kind == OpRead) && op.req.replay && !(kind inside {OutDone, OutOwned}) &&
+        !((kind == OutRetry) && want_both.exists(slot))) begin
       replay_due.delete(slot);
     end
 
@@ -1027,6 +1059,29 @@ module tb_port;
         trk_used.delete(int'(ev.trk));
         post_release(ev.trk, ev.bank, cycle);
       end
+      EvMergeWake: begin
+        merge_next = '{
+            valid: 1'b1,
+            trk: ev.trk,
+            ports: (MaxPorts'(1) << PortIndex) | MaxPorts'($urandom()),
+            retry: ev.retry
+        };
+        if (!ev.retry) begin
+          replay_due[int'(ev.op.req.slot)] = ev.trk;
+          merge_woken++;
+        end else begin
+          merge_sent_back++;
+        end
+        merge_slot[int'(ev.trk)] = int'(ev.op.req.slot);
+        merge_read[int'(ev.trk)] = (ev.op.req.kind == OpRead);
+        post_release(ev.trk, ev.bank, cycle);
+      end
+      EvOwnedRelease: begin
+        emit_release(ev);
+        rel_next[ev.bank].addr = ev.op.req.addr;
+        trk_used.delete(int'(ev.trk));
+        owned_released++;
+      end
       EvMcpl: begin
         axi_resp_e resp;
         mcpl_line_next = perform(ev.op, resp);
@@ -1073,6 +1128,14 @@ module tb_port;
           retry: 1'b0
       };
     end
+    if (!merge_next.valid && ($urandom_range(19) == 0)) begin
+      merge_next = '{
+          valid: 1'b1,
+          trk: trk_idx_t'($urandom()),
+          ports: MaxPorts'($urandom()) & ~(MaxPorts'(1) << PortIndex),
+          retry: 1'($urandom())
+      };
+    end
     if (!mcpl_next.valid && ($urandom_range(19) == 0)) begin
       mcpl_next = '{
           valid: 1'b1,
@@ -1095,6 +1158,8 @@ module tb_port;
     parked.delete();
     want_both.delete();
     trk_used.delete();
+    merge_slot.delete();
+    merge_read.delete();
     mcpl_op = null;
   endfunction
 
@@ -1104,6 +1169,7 @@ module tb_port;
       arb_port_req_ready  <= 1'b0;
       mshr_port_cpl       <= '0;
       mshr_port_wake      <= '0;
+      mshr_port_merge_wake <= '0;
       evict_rel           <= '0;
       csr_port_flush_done <= 1'b0;
       for (int bank = 0; bank < NumBanks; bank++) begin
@@ -1112,7 +1178,20 @@ module tb_port;
         mshr_rel_trk[bank]     <= '0;
       end
     end else begin
-      // Observations of the cycle just ended
+      // Observations of the cycle just ended. A woken read without a return
+      // slot goes back as a new request; a write never does.
+      if (port_mshr_back.valid) begin
+        int trk;
+        trk = int'(port_mshr_back.trk);
+        if (!merge_slot.exists(trk) || !merge_read[trk]) begin
+          $fatal(1, "back for tracker %0d that woke no read here", trk);
+        end
+        replay_due.delete(merge_slot[trk]);
+        merge_backs++;
+      end
+      if (mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortIndex]) begin
+        trk_used.delete(int'(mshr_port_merge_wake.trk));
+      end
       if (port_arb_req_valid && arb_port_req_ready) begin
         on_accept(now);
       end
@@ -1145,6 +1224,7 @@ module tb_port;
       mcpl_next      = '0;
       mcpl_line_next = {16{$urandom()}};
       wake_next      = '0;
+      merge_next     = '0;
       evict_next     = '0;
       flush_next     = 1'b0;
       // Outcomes before releases, so a same-cycle release counts for a new park;
@@ -1185,6 +1265,7 @@ module tb_port;
       mshr_port_cpl       <= mcpl_next;
       mshr_port_cpl_line  <= mcpl_line_next;
       mshr_port_wake      <= wake_next;
+      mshr_port_merge_wake <= merge_next;
       evict_rel           <= evict_next;
       csr_port_flush_done <= flush_next;
       arb_port_req_ready  <= ($urandom_range(99) < arb_ready_pct);
@@ -1353,6 +1434,39 @@ module tb_port;
     $display("FIXED bursts (SLVERR) and exclusive accesses (OKAY, no effect): done");
   endtask
 
+  // A WRAP that starts inside a line forms one line request per line it
+  // touches, for writes and reads, over two and four lines
+  task automatic directed_wrap_lines();
+    paddr_t starts[4] = '{BaseLow + 52'h6020, BaseLow + 52'h60E0, BaseLow + 52'h6160,
+                          BaseLow + 52'h6218};
+    int     lens  [4] = '{3, 3, 7, 15};
+    int     sizes [4] = '{5, 5, 5, 3};
+    int     lines [4] = '{2, 2, 4, 2};
+    hits_only = 1'b1;
+    noise_on  = 1'b0;
+    foreach (starts[k]) begin
+      for (int write = 1; write >= 0; write--) begin
+        axi_txn t;
+        line_accepts.delete();
+        t = make_txn(write[0], 8'h48, starts[k], lens[k], sizes[k], AxiBurstWrap);
+        issue(t, write[0] && (k < 2));
+        wait_all("WRAP from inside a line");
+        if (line_accepts.size() != lines[k]) begin
+          $fatal(1, "%s touched %0d lines, expected %0d", t.describe(), line_accepts.size(),
+                 lines[k]);
+        end
+        foreach (line_accepts[line]) begin
+          if (line_accepts[line] != 1) begin
+            $fatal(1, "%s sent %0d line requests for line %0h", t.describe(), line_accepts[line],
+                   line);
+          end
+        end
+      end
+    end
+    default_controls();
+    $display("WRAP bursts from inside a line, one line request per line: done");
+  endtask
+
   task automatic directed_atomics();
     paddr_t base;
     base = BaseHigh + 52'h4000;
@@ -1502,6 +1616,10 @@ module tb_port;
     eng_w        = '0;
     serial_next  = 1;
     txns_done    = 0;
+    merge_woken  = 0;
+    merge_backs  = 0;
+    merge_sent_back = 0;
+    owned_released  = 0;
     err_lines_on = 1'b0;
     default_controls();
     ar_cur = null;
@@ -1517,6 +1635,7 @@ module tb_port;
     directed_dr04(1'b1);
     directed_id_order();
     directed_bursts();
+    directed_wrap_lines();
     directed_atomics();
     directed_mid_reset();
 
@@ -1542,6 +1661,12 @@ module tb_port;
     end
     foreach (outcomes_seen[kind]) begin
       $display("  outcome %-14s %0d", kind.name(), outcomes_seen[kind]);
+    end
+    $display("  merge wakes %0d replayed, %0d sent back, %0d reads without a slot went back",
+             merge_woken, merge_sent_back, merge_backs);
+    $display("  %0d owned requests went back at the release of their line", owned_released);
+    if (merge_woken == 0 || merge_sent_back == 0 || merge_backs == 0 || owned_released == 0) begin
+      $fatal(1, "merge wake paths not all exercised");
     end
     if (!port_arb_idle) begin
       $fatal(1, "port not idle at the end");

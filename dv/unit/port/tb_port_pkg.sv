@@ -256,8 +256,10 @@ package tb_port_pkg;
     EvRelease,
     EvEvict,
     EvFlush,
+    EvMergeWake,
     EvWake,
-    EvMcpl
+    EvMcpl,
+    EvOwnedRelease
   } ev_kind_e;
 
   class model_ev;
