@@ -290,6 +290,7 @@ module dh_evict
 
   dh_evict_store u_store (
     .clk               (clk),
+    .rst_n             (rst_n),
     .data_evict_line_d4(data_evict_line_d4),
     .data_evict_data_d4(data_evict_data_d4),
     .data_evict_strb_d4(data_evict_strb_d4),
@@ -367,7 +368,9 @@ module dh_evict
     end else begin
       rel_q.valid <= table_release_now.valid || wake_now;
       rel_q.evict <= table_release_now.evict;
-      empty_q     <= entry_busy_vec == '0 && slot_busy_vec == '0 && dout_snoop_data_empty;
+      // Pull slots are left out because they hold no cached line, and engine
+      // writes beside a flush-all would otherwise keep CacheFlushed back.
+      empty_q     <= entry_busy_vec == '0 && dout_snoop_data_empty;
       drop_q      <= table_drop_now;
     end
   end

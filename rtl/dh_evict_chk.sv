@@ -24,6 +24,7 @@ module dh_evict_chk
   input logic                           slot_busy             [   NumPullSlots],
   input part_idx_t                      slot_part             [   NumPullSlots],
   input logic                           slot_free_early       [   NumPullSlots],
+  input logic                           bank_op_t2            [       NumBanks],
   input logic       [SnoopQueueDepth-1:0] snoop_fill,
   input logic       [SnoopQueueDepth-1:0] snoop_ready,
   input logic       [EvictIdxWidth+1:0] evict_count           [  NumPartitions],
@@ -81,6 +82,12 @@ module dh_evict_chk
     assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
       evict_tag_offer[b].valid |-> !entry_live[evict_tag_offer[b].evict])
     else $error("offered eviction entry is live");
+
+    // Free slots are offered only to banks with an op coming to T2
+    a_offer_with_op :
+    assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
+      evict_tag_offer[b].valid || evict_tag_pull_offer[b].valid |-> bank_op_t2[b])
+    else $error("slot offered to a bank with no op at T2");
 
     a_pull_offer_free :
     assert property (@(posedge clk) disable iff (!rst_n || !check_on_q)
@@ -256,5 +263,6 @@ bind dh_evict dh_evict_chk #(
   .slot_busy        (slot_busy),
   .slot_part        (slot_part),
   .slot_free_early  (slot_free_early),
+  .bank_op_t2       (cam_op_t2),
   .*
 );

@@ -312,43 +312,76 @@ module dh_evict_dout
   // ===========================================================================
   // Store read
   // ===========================================================================
-  // The line is read in the cycle after the grant, while the message fields
-  // wait one stage beside it.
+  // The store takes the index in the cycle after the grant and returns the
+  // line a cycle later, while the message fields wait two stages beside it.
   assign store_read_valid = send;
   assign store_read_idx   = send_idx;
   assign store_read_bank  = send_bank;
 
   logic        read_valid_q;
   send_kind_e  read_kind_q;
-  pull_idx_t   read_idx_q;
+  evict_idx_t  read_idx_q;
   host_id_t    read_uqid_q;
   logic        read_stale_q;
+  logic        slot_sent_q;
+  pull_idx_t   slot_sent_idx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
+      slot_sent_q  <= 1'b0;
     end else begin
       read_valid_q <= send;
+      slot_sent_q  <= dout_slot_grant;
     end
   end
 
+  // The slot index has its own register, because it fans out to every slot
+  // and to the slot offers.
   always_ff @(posedge clk) begin
     if (send) begin
       read_kind_q  <= send_kind;
-      read_idx_q   <= send_idx[PullIdxWidth-1:0];
+      read_idx_q   <= send_idx[EvictIdxWidth-1:0];
       read_uqid_q  <= send_uqid;
       read_stale_q <= send_stale;
+    end
+    if (dout_slot_grant) begin
+      slot_sent_idx_q <= slot_pick;
     end
   end
 
   // Snoop queue index whose data leaves
   snoop_idx_t read_snoop_idx;
 
-  assign read_snoop_idx     = (read_kind_q == SendFwd) ?
-                              entry_fwd_snoop[read_idx_q[EvictIdxWidth-1:0]] :
+  assign read_snoop_idx     = (read_kind_q == SendFwd) ? entry_fwd_snoop[read_idx_q] :
                               read_idx_q[SnoopIdxWidth-1:0];
-  assign dout_slot_sent     = read_valid_q && read_kind_q == SendSlot;
-  assign dout_slot_sent_idx = read_idx_q[PullIdxWidth-1:0];
+  assign dout_slot_sent     = slot_sent_q;
+  assign dout_slot_sent_idx = slot_sent_idx_q;
+
+  // Fields beside the line
+  logic       line_valid_q;
+  logic       line_snoop_q;
+  host_id_t   line_uqid_q;
+  logic       line_stale_q;
+  snoop_idx_t line_snoop_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q <= 1'b0;
+      line_snoop_q <= 1'b0;
+    end else begin
+      line_valid_q <= read_valid_q;
+      line_snoop_q <= read_valid_q && read_kind_q inside {SendFwd, SendSnoop};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      line_uqid_q      <= read_uqid_q;
+      line_stale_q     <= read_stale_q;
+      line_snoop_idx_q <= read_snoop_idx;
+    end
+  end
 
   // ===========================================================================
   // Output registers
@@ -363,18 +396,18 @@ module dh_evict_dout
       valid_q <= 1'b0;
       done_q  <= 1'b0;
     end else begin
-      valid_q <= read_valid_q;
-      done_q  <= read_valid_q && read_kind_q inside {SendFwd, SendSnoop};
+      valid_q <= line_valid_q;
+      done_q  <= line_snoop_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid_q) begin
-      data_q.uqid    <= read_uqid_q;
+    if (line_valid_q) begin
+      data_q.uqid    <= line_uqid_q;
       data_q.data    <= store_read_line;
       data_q.byte_en <= store_read_strb;
-      data_q.stale   <= read_stale_q;
-      done_idx_q     <= read_snoop_idx;
+      data_q.stale   <= line_stale_q;
+      done_idx_q     <= line_snoop_idx_q;
     end
   end
 

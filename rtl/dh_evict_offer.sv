@@ -56,6 +56,21 @@ module dh_evict_offer
     return value > (CountWidth + 1)'(SatLimit) ? sat_t'(SatLimit) : sat_t'(value);
   endfunction
 
+  // Sum over partitions as a balanced tree
+  function automatic count_t partition_sum(count_t value[NumPartitions]);
+    count_t tree[2*MaxPartitions];
+    for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
+      tree[i] = '0;
+    end
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      tree[MaxPartitions+p] = value[p];
+    end
+    for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
+      tree[i] = tree[2*i] + tree[2*i+1];
+    end
+    return tree[1];
+  endfunction
+
   // ===========================================================================
   // Registered configuration
   // ===========================================================================
@@ -69,17 +84,11 @@ module dh_evict_offer
   count_t reserve_sum;
 
   always_comb begin
-    count_t reserve_tree[2*MaxPartitions];
-    for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
-      reserve_tree[i] = '0;
-    end
+    count_t reserve_in[NumPartitions];
     for (int unsigned p = 0; p < NumPartitions; p++) begin
-      reserve_tree[MaxPartitions+p] = count_t'(part_reserve[p]);
+      reserve_in[p] = count_t'(part_reserve[p]);
     end
-    for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
-      reserve_tree[i] = reserve_tree[2*i] + reserve_tree[2*i+1];
-    end
-    reserve_sum = reserve_tree[1];
+    reserve_sum = partition_sum(reserve_in);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,24 +124,17 @@ module dh_evict_offer
 
   assign busy_base = slot_busy & ~slot_free_early;
 
-  // Sums over partitions as balanced trees
   always_comb begin
-    count_t over_tree[2*MaxPartitions];
-    for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
-      over_tree[i] = '0;
-    end
+    count_t over[NumPartitions];
     for (int unsigned p = 0; p < NumPartitions; p++) begin
       count_t reserve;
       reserve = reserve_q[p];
       over_pos[p] = used_q[p] > reserve;
       reserved[p] = reserve > used_q[p] ? reserve - used_q[p] : '0;
       reserved_dec[p] = reserve >= used_q[p] ? (CountWidth + 1)'(reserve - used_q[p]) + 1'b1 : '0;
-      over_tree[MaxPartitions+p] = over_pos[p] ? used_q[p] - reserve : '0;
+      over[p] = over_pos[p] ? used_q[p] - reserve : '0;
     end
-    for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
-      over_tree[i]    = over_tree[2*i] + over_tree[2*i+1];
-    end
-    over_sum = over_tree[1];
+    over_sum = partition_sum(over);
     shared_total = shared_total_q;
     shared_free = shared_total > over_sum ? shared_total - over_sum : '0;
     shared_free_dec = shared_total >= over_sum ? (CountWidth + 1)'(shared_total - over_sum) + 1'b1 : '0;
@@ -162,37 +164,61 @@ module dh_evict_offer
   // ===========================================================================
   // Headroom after this cycle's allocations
   // ===========================================================================
-  // Allocations arrive late in the cycle, so only small counts follow them.
-  // At most NumBanks slots are taken per cycle and ranks stay below
-  // NumBanks, so reserves and the shared pool are clipped to 2 * NumBanks
-  // without changing any comparison below.
-  sat_t              alloc_count[NumPartitions];
-  sat_t              spill_sum;
-  logic [SatWidth:0] headroom   [NumPartitions];
+  // Allocations arrive late in the cycle, so only small counts follow them,
+  // and the headroom is never added up: each rank is compared with the own
+  // and shared parts as thresholds, whose early sides are formed before the
+  // counts arrive. At most NumBanks slots are taken per cycle and ranks stay
+  // below NumBanks, so reserves and the shared pool are clipped to
+  // 2 * NumBanks without changing any comparison below.
+  typedef logic [BankWidth:0] bank_count_t;
+
+  bank_count_t                alloc_count   [NumPartitions];
+  logic        [NumBanks-1:0] spill_bank;
+  bank_count_t                spill_sum;
+  logic        [NumBanks-1:0] headroom_above[NumPartitions];
 
   always_comb begin
-    sat_t spill_tree[2*MaxPartitions];
-    for (int unsigned i = 0; i < 2 * MaxPartitions; i++) begin
-      spill_tree[i] = '0;
-    end
     for (int unsigned p = 0; p < NumPartitions; p++) begin
       alloc_count[p] = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        alloc_count[p] += sat_t'(alloc_valid[b] && alloc_part[b] == part_idx_t'(p));
+        alloc_count[p] += bank_count_t'(alloc_valid[b] && alloc_part[b] == part_idx_t'(p));
       end
-      spill_tree[MaxPartitions+p] = alloc_count[p] > reserved_sat[p] ?
-                                    alloc_count[p] - reserved_sat[p] : '0;
     end
-    for (int unsigned i = MaxPartitions - 1; i >= 1; i--) begin
-      spill_tree[i] = spill_tree[2*i] + spill_tree[2*i+1];
+
+    // A bank spills into the shared pool when the lower banks allocating its
+    // partition in this cycle already fill the partition's reserve. Counting
+    // per bank is shallower than a sum over the partitions.
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_count_t same_below;
+      same_below = '0;
+      for (int unsigned k = 0; k < b; k++) begin
+        same_below += bank_count_t'(alloc_valid[k] && alloc_part[k] == alloc_part[b]);
+      end
+      spill_bank[b] = 1'b0;
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        spill_bank[b] |= alloc_valid[b] && alloc_part[b] == part_idx_t'(p) &&
+                         sat_t'(same_below) >= reserved_sat[p];
+      end
     end
-    spill_sum = spill_tree[1];
+    spill_sum = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      spill_sum += bank_count_t'(spill_bank[b]);
+    end
+
+    // headroom above r: own part at least i, shared part at least r + 1 - i
     for (int unsigned p = 0; p < NumPartitions; p++) begin
-      sat_t own;
-      sat_t shared_left;
-      own         = reserved_sat[p] > alloc_count[p] ? reserved_sat[p] - alloc_count[p] : '0;
-      shared_left = shared_free_sat > spill_sum ? shared_free_sat - spill_sum : '0;
-      headroom[p] = (SatWidth + 1)'(own) + (SatWidth + 1)'(shared_left);
+      for (int unsigned r = 0; r < NumBanks; r++) begin
+        headroom_above[p][r] = 1'b0;
+        for (int unsigned i = 0; i <= r + 1; i++) begin
+          logic own_ok;
+          logic shared_ok;
+          own_ok    = i == 0 || (reserved_sat[p] >= sat_t'(i) &&
+                                 reserved_sat[p] - sat_t'(i) >= sat_t'(alloc_count[p]));
+          shared_ok = i == r + 1 || (shared_free_sat >= sat_t'(r + 1 - i) &&
+                                     shared_free_sat - sat_t'(r + 1 - i) >= sat_t'(spill_sum));
+          headroom_above[p][r] |= own_ok && shared_ok;
+        end
+      end
     end
   end
 
@@ -231,17 +257,17 @@ module dh_evict_offer
   // A bank of rank r is allowed a partition only if r banks ranked ahead of it
   // could not use up that partition's headroom in the same cycle.
   logic [BankWidth-1:0] rotate_q;
-  logic [RankWidth-1:0] rank     [NumBanks];
+  logic [BankWidth-1:0] position[NumBanks];
+  logic [RankWidth-1:0] rank    [NumBanks];
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      logic [BankWidth-1:0] position;
-      position = BankWidth'(b) - rotate_q;
-      rank[b]  = '0;
+      position[b] = BankWidth'(b) - rotate_q;
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      rank[b] = '0;
       for (int unsigned k = 0; k < NumBanks; k++) begin
-        logic [BankWidth-1:0] other;
-        other = BankWidth'(k) - rotate_q;
-        rank[b] += RankWidth'(bank_op_t1[k] && other < position);
+        rank[b] += RankWidth'(bank_op_t1[k] && position[k] < position[b]);
       end
     end
   end
@@ -249,9 +275,12 @@ module dh_evict_offer
   // ===========================================================================
   // Slot choice
   // ===========================================================================
-  // A bank keeps its offer until it allocates; others take distinct free
-  // slots, which makes the choice independent of the late allocation signals.
-  slot_vec_t                     offered_vec;
+  // Only a bank with an op at T1 is offered a slot, so free slots follow the
+  // ops instead of waiting in an idle bank. A bank keeps its offer until it
+  // allocates, and banks in need take distinct free slots in rank order. The
+  // offer of a bank with an op at T2 stays out of the pool for that cycle,
+  // which keeps the pool independent of the late allocation signals.
+  slot_vec_t                     held_vec;
   slot_vec_t                     pool;
   logic                          candidate_valid[NumBanks];
   logic      [     IdxWidth-1:0] candidate_idx  [NumBanks];
@@ -260,7 +289,6 @@ module dh_evict_offer
   logic                          offer_valid_q  [NumBanks];
   logic      [     IdxWidth-1:0] offer_idx_q    [NumBanks];
   logic      [MaxPartitions-1:0] offer_ok_q     [NumBanks];
-  logic                          limited_q      [NumBanks];
 
   slot_vec_t                     late_free;
 
@@ -269,13 +297,13 @@ module dh_evict_offer
     if (slot_free_valid) begin
       late_free[slot_free_idx] = 1'b1;
     end
-    offered_vec = '0;
+    held_vec = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      if (offer_valid_q[b]) begin
-        offered_vec[offer_idx_q[b]] = 1'b1;
+      if (offer_valid_q[b] && (bank_op_t1[b] || bank_op_t2[b])) begin
+        held_vec[offer_idx_q[b]] = 1'b1;
       end
     end
-    pool = (~slot_busy | slot_free_early | late_free) & ~offered_vec;
+    pool = (~slot_busy | slot_free_early | late_free) & ~held_vec;
   end
 
   // Candidate c is the pool slot with exactly c pool slots below it. The
@@ -308,26 +336,32 @@ module dh_evict_offer
   end
 
   always_comb begin
-    logic [RankWidth-1:0] needed;
-    needed = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      need[b]      = !offer_valid_q[b] || alloc_valid[b];
-      need_rank[b] = needed;
-      needed += RankWidth'(need[b]);
+      need[b] = bank_op_t1[b] && (!offer_valid_q[b] || alloc_valid[b]);
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      need_rank[b] = '0;
+      for (int unsigned k = 0; k < NumBanks; k++) begin
+        need_rank[b] += RankWidth'(need[k] && position[k] < position[b]);
+      end
     end
   end
 
   // ===========================================================================
   // Next offers
   // ===========================================================================
-  logic                     next_valid  [NumBanks];
-  logic [     IdxWidth-1:0] next_idx    [NumBanks];
-  logic [MaxPartitions-1:0] next_ok     [NumBanks];
-  logic                     next_limited[NumBanks];
+  logic                     next_valid     [NumBanks];
+  logic [     IdxWidth-1:0] next_idx       [NumBanks];
+  logic [MaxPartitions-1:0] next_ok        [NumBanks];
+  logic [NumPartitions-1:0] headroom_live;
+  logic [NumPartitions-1:0] headroom_live_q;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      if (need[b]) begin
+      if (!bank_op_t1[b]) begin
+        next_valid[b] = 1'b0;
+        next_idx[b]   = offer_idx_q[b];
+      end else if (need[b]) begin
         next_valid[b] = candidate_valid[need_rank[b][BankWidth-1:0]];
         next_idx[b]   = candidate_idx[need_rank[b][BankWidth-1:0]];
       end else begin
@@ -335,31 +369,32 @@ module dh_evict_offer
         next_idx[b]   = offer_idx_q[b];
       end
 
-      next_ok[b]      = '0;
-      next_limited[b] = 1'b0;
+      next_ok[b] = '0;
       for (int unsigned p = 0; p < NumPartitions; p++) begin
-        next_ok[b][p] = next_valid[b] && headroom[p] > (SatWidth + 1)'(rank[b]);
-        next_limited[b] |= next_valid[b] && headroom[p] != '0 && headroom[p] <= (SatWidth + 1)'(rank[b]);
+        next_ok[b][p] = next_valid[b] && headroom_above[p][rank[b][BankWidth-1:0]];
       end
+    end
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      headroom_live[p] = headroom_above[p][0];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rotate_q <= '0;
+      rotate_q        <= '0;
+      headroom_live_q <= '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         offer_valid_q[b] <= 1'b0;
         offer_idx_q[b]   <= '0;
         offer_ok_q[b]    <= '0;
-        limited_q[b]     <= 1'b0;
       end
     end else begin
-      rotate_q <= rotate_q + 1'b1;
+      rotate_q        <= rotate_q + 1'b1;
+      headroom_live_q <= headroom_live;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         offer_valid_q[b] <= next_valid[b];
         offer_idx_q[b]   <= next_idx[b];
         offer_ok_q[b]    <= next_ok[b];
-        limited_q[b]     <= next_limited[b];
       end
     end
   end
@@ -373,10 +408,15 @@ module dh_evict_offer
   // ===========================================================================
   // A bank held back only for the banks ranked ahead, whose op then did not
   // allocate, may have parked with headroom left; the owner sends a wake-up.
+  // Which partitions had headroom is registered and compared with the offer
+  // a cycle later, which keeps this check off the late allocation path.
   always_comb begin
     offer_refused_now = 1'b0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      offer_refused_now |= bank_op_t2[b] && limited_q[b] && !alloc_valid[b];
+      logic limited;
+      limited = offer_valid_q[b] &&
+                ((headroom_live_q & ~offer_ok_q[b][NumPartitions-1:0]) != '0);
+      offer_refused_now |= bank_op_t2[b] && limited && !alloc_valid[b];
     end
   end
 

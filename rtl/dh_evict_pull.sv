@@ -188,15 +188,22 @@ module dh_evict_pull
   // ===========================================================================
   // Pull done
   // ===========================================================================
+  // Reported with the data message
+  pull_done_t sent_q;
   pull_done_t pull_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sent_q      <= '0;
       pull_done_q <= '0;
     end else begin
-      pull_done_q.valid <= dout_slot_sent;
+      sent_q.valid      <= dout_slot_sent;
+      pull_done_q.valid <= sent_q.valid;
       if (dout_slot_sent) begin
-        pull_done_q.trk <= trk_q[dout_slot_sent_idx];
+        sent_q.trk <= trk_q[dout_slot_sent_idx];
+      end
+      if (sent_q.valid) begin
+        pull_done_q.trk <= sent_q.trk;
       end
     end
   end

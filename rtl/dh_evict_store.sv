@@ -7,6 +7,7 @@ module dh_evict_store
   localparam int unsigned BufferIdxWidth = EvictIdxWidth + 2
 ) (
   input logic clk,
+  input logic rst_n,
 
   // lines from D3, one per bank
   input evict_line_t data_evict_line_d4 [NumBanks],
@@ -56,18 +57,37 @@ module dh_evict_store
   // ===========================================================================
   // Stores
   // ===========================================================================
+  // Each store reads at its own registered copy of the index, a cycle after
+  // the grant, so the grant logic drives a few flops instead of every macro
+  // address pin.
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
-    logic read_enable;
+    logic        read_enable;
+    logic        read_enable_q;
+    buffer_idx_t read_idx_q;
 
     assign read_enable = read_valid && read_bank == BankWidth'(b);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_enable_q <= 1'b0;
+      end else begin
+        read_enable_q <= read_enable;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_idx_q <= read_idx;
+      end
+    end
 
     dh_ram_1r1w #(
       .Depth(Depth),
       .Width(Width)
     ) u_ram (
       .clk  (clk),
-      .re   (read_enable),
-      .raddr(read_idx),
+      .re   (read_enable_q),
+      .raddr(read_idx_q),
       .rdata(read_word[b]),
       .we   (data_evict_line_d4[b].valid),
       .waddr(write_idx[b]),
@@ -79,11 +99,24 @@ module dh_evict_store
   // ===========================================================================
   // Read select
   // ===========================================================================
+  logic                 address_valid_q;
+  logic [BankWidth-1:0] address_bank_q;
   logic [BankWidth-1:0] read_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_valid_q <= 1'b0;
+    end else begin
+      address_valid_q <= read_valid;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      read_bank_q <= read_bank;
+      address_bank_q <= read_bank;
+    end
+    if (address_valid_q) begin
+      read_bank_q <= address_bank_q;
     end
   end
 

@@ -85,15 +85,17 @@ module dh_evict_table
   entry_vec_t   snoop_now;
   entry_vec_t   snoop_fwd_now;
   entry_vec_t   snoop_inv_now;
+  entry_vec_t   snoop_shared_now;
   host_id_t     snoop_uqid    [NumEvictEntries];
   evict_alloc_t alloc_in      [NumEvictEntries];
 
   always_comb begin
     alloc_now     = '0;
     line_now      = '0;
-    snoop_now     = '0;
-    snoop_fwd_now = '0;
-    snoop_inv_now = '0;
+    snoop_now        = '0;
+    snoop_fwd_now    = '0;
+    snoop_inv_now    = '0;
+    snoop_shared_now = '0;
     for (int unsigned e = 0; e < NumEvictEntries; e++) begin
       alloc_in[e]   = '0;
       line_bank[e]  = '0;
@@ -109,10 +111,11 @@ module dh_evict_table
         line_bank[data_evict_line_d4[b].evict] = BankWidth'(b);
       end
       if (tag_evict_snoop_t2[b].valid) begin
-        snoop_now[tag_evict_snoop_t2[b].evict]     = 1'b1;
-        snoop_fwd_now[tag_evict_snoop_t2[b].evict] = tag_evict_snoop_t2[b].fwd;
-        snoop_inv_now[tag_evict_snoop_t2[b].evict] = tag_evict_snoop_t2[b].invalidate;
-        snoop_uqid[tag_evict_snoop_t2[b].evict]    = tag_evict_snoop_t2[b].uqid;
+        snoop_now[tag_evict_snoop_t2[b].evict]        = 1'b1;
+        snoop_fwd_now[tag_evict_snoop_t2[b].evict]    = tag_evict_snoop_t2[b].fwd;
+        snoop_inv_now[tag_evict_snoop_t2[b].evict]    = tag_evict_snoop_t2[b].invalidate;
+        snoop_shared_now[tag_evict_snoop_t2[b].evict] = tag_evict_snoop_t2[b].shared;
+        snoop_uqid[tag_evict_snoop_t2[b].evict]       = tag_evict_snoop_t2[b].uqid;
       end
     end
   end
@@ -277,9 +280,6 @@ module dh_evict_table
       end
     end else begin
       for (int unsigned e = 0; e < NumEvictEntries; e++) begin
-        evict_idx_t idx;
-        idx = evict_idx_t'(e);
-
         if (alloc_now[e]) begin
           live_q[e]       <= 1'b1;
           line_valid_q[e] <= 1'b0;
@@ -300,22 +300,22 @@ module dh_evict_table
           if (line_now[e]) begin
             line_valid_q[e] <= 1'b1;
           end
-          if (req_load && req_pick_idx == idx) begin
+          if (req_load && req_pick_idx == evict_idx_t'(e)) begin
             req_sent_q[e] <= 1'b1;
           end
-          if (rsp_go && rsp_idx == idx) begin
+          if (rsp_go && rsp_idx == evict_idx_t'(e)) begin
             go_seen_q[e] <= 1'b1;
             go_err_q[e]  <= rsp_err;
           end
-          if (rsp_pull && rsp_idx == idx) begin
+          if (rsp_pull && rsp_idx == evict_idx_t'(e)) begin
             pulled_q[e] <= 1'b1;
           end
-          if (dout_wb_grant && dout_wb_idx == idx) begin
+          if (dout_wb_grant && dout_wb_idx == evict_idx_t'(e)) begin
             wb_sent_q[e] <= 1'b1;
           end
 
           // snoop before GO: forward once, and mark the pull data stale
-          if (dout_fwd_grant && dout_fwd_idx == idx) begin
+          if (dout_fwd_grant && dout_fwd_idx == evict_idx_t'(e)) begin
             fwd_wait_q[e] <= 1'b0;
           end
           if (snoop_now[e]) begin
@@ -328,7 +328,7 @@ module dh_evict_table
             end
             if (snoop_inv_now[e]) begin
               state_q[e] <= MesiI;
-            end else if (snoop_fwd_now[e]) begin
+            end else if (snoop_fwd_now[e] || snoop_shared_now[e]) begin
               state_q[e] <= MesiS;
             end
           end

@@ -235,8 +235,10 @@ module dh_h2drx
     end
   end
 
+  // The line is loaded on every beat, not on the decoded tracker check, to keep
+  // the status lookup off its enables. It is read only with h2drx_mshr_data.valid.
   always_ff @(posedge clk) begin
-    if (data_d.valid) begin
+    if (h2d_data_valid) begin
       h2drx_mshr_data_line <= h2d_data.data;
     end
   end

@@ -13,6 +13,7 @@ module tb_evict;
   localparam int PoolLines = 12;
   localparam int ReleaseBound = 24;
   localparam int SnoopBudget = 12;
+  localparam int DataDelay = 3;
 
   typedef enum int {
     OpNone,
@@ -120,6 +121,7 @@ module tb_evict;
     bit         req_seen;
     int         inv_cycle;
     int         fwd_cycle;
+    int         share_cycle;
     int         fwd_sent_cycle;
     bit         fwd_pending;
     host_case_e host_case;
@@ -169,6 +171,7 @@ module tb_evict;
     int         entry;
     int         slot;
     int         snoop;
+    bit         stale;
   } expect_t;
 
   // ===========================================================================
@@ -196,6 +199,7 @@ module tb_evict;
   bit          starve;
   bit          host_hold;
   bit          force_dirty;
+  bit          force_clean;
   part_cfg_t   cfg_seen          [       NumParts];
   part_cfg_t   cfg_early         [       NumParts];
   host_id_t    next_uqid;
@@ -206,6 +210,7 @@ module tb_evict;
   int          drops_expected;
   int          drops_seen;
   int          pull_done_expected[int];
+  int          slot_grants       [              $];
 
   int          op_percent;
   int          miss_percent;
@@ -303,11 +308,11 @@ module tb_evict;
     if (entries[e].go_cycle < 0 || entries[e].line_cycle < 0 || entries[e].fwd_pending) return -1;
     done = entries[e].go_cycle + 1;
     if (entries[e].line_cycle + 1 > done) done = entries[e].line_cycle + 1;
-    if (entries[e].fwd_sent_cycle - 1 > done) done = entries[e].fwd_sent_cycle - 1;
+    if (entries[e].fwd_sent_cycle + 1 > done) done = entries[e].fwd_sent_cycle + 1;
     if (!entries[e].go_err) begin
       if (entries[e].pulled) begin
         if (entries[e].wb_cycle < 0) return -1;
-        if (entries[e].wb_cycle - 1 > done) done = entries[e].wb_cycle - 1;
+        if (entries[e].wb_cycle + 1 > done) done = entries[e].wb_cycle + 1;
       end else if (entries[e].dirty) begin
         return -1;
       end
@@ -318,6 +323,7 @@ module tb_evict;
   function automatic mesi_e visible_state(int e);
     if (entries[e].inv_cycle >= 0 && entries[e].inv_cycle < cycle) return MesiI;
     if (entries[e].fwd_cycle >= 0 && entries[e].fwd_cycle < cycle) return MesiS;
+    if (entries[e].share_cycle >= 0 && entries[e].share_cycle < cycle) return MesiS;
     return entries[e].dirty ? MesiM : MesiE;
   endfunction
 
@@ -475,6 +481,7 @@ module tb_evict;
   end
 
   task automatic step();
+    observe_grants();
     observe_data();
     observe_release();
     observe_misc();
@@ -483,6 +490,45 @@ module tb_evict;
     drive_pipeline();
     drive_credit();
     check_deadlock();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Grants
+  // ---------------------------------------------------------------------------
+  // An entry is released before its message reaches the pins, so the model
+  // follows the data grants inside the design.
+  task automatic observe_grants();
+    if (u_dut.dout_wb_grant) begin
+      int e;
+      e = int'(u_dut.dout_wb_idx);
+      if (!entries[e].live || !entries[e].pulled || entries[e].wb_cycle >= 0)
+        $fatal(1, "write-back of entry %0d granted out of turn", e);
+      if (entries[e].go_err && entries[e].go_cycle < cycle)
+        $fatal(1, "write-back data granted after GO-Err");
+      expected[entries[e].pull_uqid].stale =
+          (entries[e].inv_cycle >= 0 && entries[e].inv_cycle < cycle) ||
+          (entries[e].fwd_cycle >= 0 && entries[e].fwd_cycle < cycle);
+      entries[e].wb_cycle = cycle;
+    end
+    // A granted slot is free for the offers two cycles later, and its tracker
+    // hears of the pull with the data.
+    if (slot_grants.size() == 2) begin
+      int s;
+      s = slot_grants.pop_front();
+      if (s >= 0) begin
+        pull_done_expected[int'(slots[s].trk)] = cycle + DataDelay - 2;
+        slots[s].busy                          = 1'b0;
+        trk_used.delete(int'(slots[s].trk));
+      end
+    end
+    slot_grants.push_back(u_dut.dout_slot_grant ? int'(u_dut.dout_slot_idx) : -1);
+    if (u_dut.dout_fwd_grant) begin
+      int e;
+      e = int'(u_dut.dout_fwd_idx);
+      if (!entries[e].fwd_pending) $fatal(1, "forward of entry %0d granted out of turn", e);
+      entries[e].fwd_pending    = 1'b0;
+      entries[e].fwd_sent_cycle = cycle;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -532,35 +578,15 @@ module tb_evict;
     // priority: nothing of the snoop class was ready when pull data was granted
     if (!exp.snoop_class) begin
       foreach (expected[u]) begin
-        if (expected[u].snoop_class && expected[u].eligible <= cycle - 2)
+        if (expected[u].snoop_class && expected[u].eligible <= cycle - DataDelay)
           $fatal(1, "pull data sent ahead of ready snoop data %0h", u);
       end
     end
 
-    if (exp.entry >= 0 && !exp.snoop_class) begin
-      int e;
-      bit stale;
-      e = exp.entry;
-      stale = (entries[e].inv_cycle >= 0 && entries[e].inv_cycle <= cycle - 3) ||
-              (entries[e].fwd_cycle >= 0 && entries[e].fwd_cycle <= cycle - 3);
-      if (d2h_data.stale != stale) $fatal(1, "stale flag %0b, expected %0b", d2h_data.stale, stale);
-      if (stale) count_stale++;
-      if (entries[e].go_err && entries[e].go_cycle < cycle - 2)
-        $fatal(1, "write-back data sent after GO-Err");
-      entries[e].wb_cycle = cycle;
-    end else if (d2h_data.stale) begin
-      $fatal(1, "stale flag on snoop or write-pull data");
-    end
-    if (exp.entry >= 0 && exp.snoop_class) begin
-      entries[exp.entry].fwd_pending    = 1'b0;
-      entries[exp.entry].fwd_sent_cycle = cycle;
-    end
+    if (d2h_data.stale != exp.stale)
+      $fatal(1, "stale flag %0b, expected %0b", d2h_data.stale, exp.stale);
+    if (exp.stale) count_stale++;
     if (exp.snoop_class) snoop_outstanding--;
-    if (exp.slot >= 0) begin
-      pull_done_expected[int'(slots[exp.slot].trk)] = cycle;
-      slots[exp.slot].busy                          = 1'b0;
-      trk_used.delete(int'(slots[exp.slot].trk));
-    end
     expected.delete(d2h_data.uqid);
   endtask
 
@@ -599,10 +625,10 @@ module tb_evict;
     end
     if (evict_csr_drop) drops_seen++;
 
-    // GO-Err two cycles back: a write-back granted with it still left, any
+    // GO-Err a cycle back: a write-back granted with it still leaves, any
     // other pull is cancelled and a dirty line is dropped
     for (int e = 0; e < NumEvictEntries; e++) begin
-      if (entries[e].go_err && entries[e].go_cycle == cycle - 2 && entries[e].wb_cycle < 0) begin
+      if (entries[e].go_err && entries[e].go_cycle == cycle - 1 && entries[e].wb_cycle < 0) begin
         if (entries[e].pulled) expected.delete(entries[e].pull_uqid);
         if (entries[e].dirty) begin
           drops_expected++;
@@ -859,13 +885,18 @@ module tb_evict;
         if (e >= 0 && !look.go_seen) begin
           bit fwd;
           bit inv;
+          bit shared;
           fwd                              = look.state == MesiM;
           inv                              = op.snp_opcode == SnpInv;
+          shared                           = !inv && look.state != MesiI &&
+                                             (op.snp_opcode == SnpData || look.state != MesiE);
           tag_evict_snoop_t2[b].valid      = 1'b1;
           tag_evict_snoop_t2[b].evict      = evict_idx_t'(e);
           tag_evict_snoop_t2[b].fwd        = fwd;
           tag_evict_snoop_t2[b].invalidate = inv;
+          tag_evict_snoop_t2[b].shared     = shared;
           if (inv) entries[e].inv_cycle = cycle;
+          if (shared && entries[e].share_cycle < 0) entries[e].share_cycle = cycle;
           if (fwd) begin
             expect_t  exp;
             host_id_t uqid;
@@ -950,7 +981,8 @@ module tb_evict;
     tag_evict_alloc_t2[b].valid = 1'b1;
     tag_evict_alloc_t2[b].evict = evict_idx_t'(e);
     tag_evict_alloc_t2[b].addr  = victim;
-    tag_evict_alloc_t2[b].state = (force_dirty || $urandom_range(2) != 0) ? MesiM : MesiE;
+    tag_evict_alloc_t2[b].state = (force_dirty || (!force_clean && $urandom_range(2) != 0)) ?
+                                  MesiM : MesiE;
     tag_evict_alloc_t2[b].part  = op.part;
 
     entries[e].live             = 1'b1;
@@ -967,6 +999,7 @@ module tb_evict;
     entries[e].req_seen         = 1'b0;
     entries[e].inv_cycle        = -1;
     entries[e].fwd_cycle        = -1;
+    entries[e].share_cycle      = -1;
     entries[e].fwd_sent_cycle   = -1;
     entries[e].fwd_pending      = 1'b0;
     count_evict++;
@@ -1092,6 +1125,7 @@ module tb_evict;
     trk_used.delete();
     refusal_cycle.delete();
     pull_done_expected.delete();
+    slot_grants.delete();
     credits_returned  = 0;
     credit_pipe       = 0;
     data_sent         = 0;
@@ -1115,6 +1149,18 @@ module tb_evict;
     h2drx_evict_rsp        = '0;
     mshr_evict_pull_cancel = '0;
     d2h_data_credit_return = 1'b0;
+  endtask
+
+  // Dirty misses to fresh lines in the chosen banks, then four cycles
+  task automatic directed_misses(logic [NumBanks-1:0] banks, part_idx_t part);
+    for (int b = 0; b < NumBanks; b++) begin
+      directed_ops[b].kind       = banks[b] ? OpMiss : OpNone;
+      directed_ops[b].addr       = fresh_addr(b);
+      directed_ops[b].part       = part;
+      directed_ops[b].snp_opcode = SnpData;
+    end
+    directed_now = 1'b1;
+    repeat (4) @(negedge clk);
   endtask
 
   task automatic apply_reset();
@@ -1191,6 +1237,7 @@ module tb_evict;
     starve        = 1'b0;
     host_hold     = 1'b0;
     force_dirty   = 1'b0;
+    force_clean   = 1'b0;
     cycle         = 0;
     next_uqid     = '0;
     op_percent    = 60;
@@ -1269,26 +1316,12 @@ module tb_evict;
     force_dirty = 1'b1;
     for (int k = 0; k < NumEvictEntries - 5; k++) begin
       @(posedge clk);
-      for (int b = 0; b < NumBanks; b++) begin
-        directed_ops[b].kind       = b == k % NumBanks ? OpMiss : OpNone;
-        directed_ops[b].addr       = fresh_addr(b);
-        directed_ops[b].part       = '0;
-        directed_ops[b].snp_opcode = SnpData;
-      end
-      directed_now = 1'b1;
-      repeat (4) @(negedge clk);
+      directed_misses(NumBanks'(1) << (k % NumBanks), '0);
     end
     if (quota_used(1'b0, 0) != NumEvictEntries - 5)
       $fatal(1, "partition 0 holds %0d entries before the same-cycle misses", quota_used(1'b0, 0));
     @(posedge clk);
-    for (int b = 0; b < NumBanks; b++) begin
-      directed_ops[b].kind       = OpMiss;
-      directed_ops[b].addr       = fresh_addr(b);
-      directed_ops[b].part       = '0;
-      directed_ops[b].snp_opcode = SnpData;
-    end
-    directed_now = 1'b1;
-    repeat (4) @(negedge clk);
+    directed_misses('1, '0);
     if (quota_used(1'b0, 0) != NumEvictEntries - 2 || quota_used(1'b0, 1) != 0)
       $fatal(1, "same-cycle misses left partitions 0 and 1 with %0d and %0d entries",
              quota_used(1'b0, 0), quota_used(1'b0, 1));
@@ -1299,22 +1332,10 @@ module tb_evict;
                evict_tag_offer[b].part_ok);
     end
 
-    // partition 1 then takes both, one miss at a time on a bank holding an offer
+    // partition 1 then takes both, one miss at a time
     for (int k = 0; k < 8 && quota_used(1'b0, 1) < 2; k++) begin
-      int offered;
       @(posedge clk);
-      offered = -1;
-      for (int b = 0; b < NumBanks; b++) begin
-        directed_ops[b].kind = OpNone;
-        if (offered < 0 && evict_tag_offer[b].valid) offered = b;
-      end
-      if (offered >= 0) begin
-        directed_ops[offered].kind = OpMiss;
-        directed_ops[offered].addr = fresh_addr(offered);
-        directed_ops[offered].part = part_idx_t'(1);
-      end
-      directed_now = 1'b1;
-      repeat (4) @(negedge clk);
+      directed_misses(NumBanks'(1) << (k % NumBanks), part_idx_t'(1));
     end
     if (quota_used(1'b0, 1) != 2)
       $fatal(1, "partition 1 took %0d of its two reserved entries", quota_used(1'b0, 1));
@@ -1398,6 +1419,62 @@ module tb_evict;
     traffic_on    = 1'b1;
     repeat (3000) @(negedge clk);
     ready_percent = 70;
+    drain();
+
+    // write-pull slots held by a silent host, no entry live: the buffer
+    // still reads empty, so a flush-all is not held back by engine writes
+    host_hold = 1'b1;
+    @(posedge clk);
+    for (int b = 0; b < NumBanks; b++) begin
+      directed_ops[b].kind       = OpWriteNa;
+      directed_ops[b].addr       = pool[b][$urandom_range(PoolLines-1)];
+      directed_ops[b].part       = '0;
+      directed_ops[b].snp_opcode = SnpData;
+    end
+    directed_now = 1'b1;
+    repeat (8) @(negedge clk);
+    begin
+      int held;
+      held = 0;
+      for (int s = 0; s < NumPullSlots; s++) held += int'(slots[s].busy);
+      for (int e = 0; e < NumEvictEntries; e++) begin
+        if (entries[e].live) $fatal(1, "entry %0d live in the pull-only case", e);
+      end
+      if (held == 0) $fatal(1, "no write-pull slot held in the pull-only case");
+      if (!evict_csr_empty)
+        $fatal(1, "empty flag low with %0d pull slots and no entry held", held);
+    end
+    host_hold = 1'b0;
+    drain();
+
+    // SnpData on a clean entry before its GO leaves it S, which the lookup
+    // of the next snoop must report
+    host_hold   = 1'b1;
+    force_clean = 1'b1;
+    @(posedge clk);
+    directed_misses(NumBanks'(1), '0);
+    force_clean = 1'b0;
+    begin
+      int clean_entry;
+      clean_entry = -1;
+      for (int e = 0; e < NumEvictEntries; e++) begin
+        if (entries[e].live) clean_entry = e;
+      end
+      if (clean_entry < 0 || visible_state(clean_entry) != MesiE)
+        $fatal(1, "directed miss left no clean entry");
+      for (int b = 0; b < NumBanks; b++) directed_ops[b].kind = OpNone;
+      directed_ops[0].kind       = OpSnoopOp;
+      directed_ops[0].addr       = entries[clean_entry].addr;
+      directed_ops[0].snp_opcode = SnpData;
+      @(posedge clk);
+      directed_now = 1'b1;
+      repeat (4) @(negedge clk);
+      directed_ops[0].kind = OpLook;
+      @(posedge clk);
+      directed_now = 1'b1;
+      repeat (4) @(negedge clk);
+    end
+    host_hold = 1'b0;
     drain();
 
     $display(
