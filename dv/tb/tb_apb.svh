@@ -4,6 +4,7 @@
 class apb_agent;
   virtual tb_apb_if vif;
   int               half_period;
+  logic [3:0]       write_strobe = 4'hf;
 
   function new(virtual tb_apb_if vif, int half_period);
     this.vif         = vif;
@@ -29,7 +30,7 @@ class apb_agent;
     vif.pwrite  = write;
     vif.paddr   = addr;
     vif.pwdata  = wdata;
-    vif.pstrb   = write ? 4'hf : 4'h0;
+    vif.pstrb   = write ? write_strobe : 4'h0;
     @(negedge vif.clk);
     vif.penable = 1'b1;
     forever begin

@@ -21,6 +21,7 @@ class eng_op;
   bit          done;
   bit          aborted;
   bit          check_off;
+  bit          error_data_any;
   int          delay;
   int          beats_sent;
   longint      t_queue;
@@ -36,6 +37,7 @@ class eng_op;
   amo_kind_e   amo_kind;
   line_t       amo_old;
   bit          amo_known;
+  bit          amo_free;
 
   function int unsigned beats();
     return int'(aw.len) + 1;
@@ -374,6 +376,7 @@ class eng_agent;
     if (op.is_atomic) begin
       line_t value;
       line_addr_t line = line_of(op.aw.addr);
+      if (op.amo_free) return;
       op.amo_known = model.current(line, value);
       op.amo_old   = value;
       if (!op.amo_known && !op.check_off)
@@ -470,10 +473,13 @@ class eng_agent;
       if (op.rresp[n] == AxiRespSlvErr) begin
         error_beat = 1;
         if (!model.ecc_flips.exists(line_of(base))) begin
-          for (int unsigned k = 0; k < nbytes; k++) begin
-            int unsigned lane = int'(base[4:0]) + k;
-            if (op.rdata[n][lane*8+:8] !== 8'hff)
-              model.error($sformatf("%s: SLVERR beat %0d without all-ones data", op.name(), n));
+          // an unsupported request's SLVERR beats carry no defined data
+          if (!op.error_data_any) begin
+            for (int unsigned k = 0; k < nbytes; k++) begin
+              int unsigned lane = int'(base[4:0]) + k;
+              if (op.rdata[n][lane*8+:8] !== 8'hff)
+                model.error($sformatf("%s: SLVERR beat %0d without all-ones data", op.name(), n));
+            end
           end
           continue;
         end
@@ -483,6 +489,7 @@ class eng_agent;
       for (int unsigned k = 0; k < nbytes; k++) begin
         logic [PaddrWidth-1:0] byte_addr = base + PaddrWidth'(k);
         line_addr_t            line = line_of(byte_addr);
+        if (byte_addr < addr) continue;
         if (!seen.exists(line)) begin
           seen[line]      = '0;
           seen_mask[line] = '0;
@@ -517,8 +524,12 @@ class eng_agent;
         model.error($sformatf("%s: B response %s", op.name(), op.bresp.name()));
         outcome = 2;
       end
+      // an exclusive write is answered OKAY and writes nothing
+      if (op.aw.lock && outcome == 0) outcome = 1;
       foreach (op.wids[i]) model.write_end(op.wids[i], outcome, model.now);
       close_lines(op, outcome == 0);
+      // SLVERR names no line, so each line of a longer burst may be written
+      if (outcome == 2) foreach (op.lines[i]) model.maybe_written(op.lines[i]);
     end
     writes_done++;
     lines_done += longint'(op.lines.size());
@@ -550,6 +561,18 @@ class eng_agent;
       if (op.bresp != AxiRespSlvErr) model.error($sformatf("%s: B response %s", op.name(), op.bresp.name()));
       close_lines(op, 0);
       return;
+    end
+    // Other writes to the line may be in flight, so the old value is taken
+    // from R once it is found to be one the line could hold
+    if (op.amo_free && !op.amo_known && op.need_r && op.rresp[0] == AxiRespOkay) begin
+      line_t seen = '0;
+      mask_t seen_mask = '0;
+      for (int unsigned k = 0; k < vbytes; k++) begin
+        seen[(off+k)*8+:8] = op.rdata[0][(lane+k)*8+:8];
+        seen_mask[off+k]   = 1'b1;
+        old_value[k*8+:8]  = op.rdata[0][(lane+k)*8+:8];
+      end
+      op.amo_known = model.check_bytes(line, seen, seen_mask, op.t_start, model.now, 1, op.name());
     end
     if (op.need_r && !op.check_off) begin
       logic [127:0] returned = '0;

@@ -56,6 +56,7 @@ class tb_env;
     forever begin
       @(negedge hvif.clk);
       model.now = cycle;
+      if (model.noalloc_window) model.noalloc_seen = cycle;
       if (reset_left > 0) begin
         hvif.rst_n = 1'b0;
         in_reset   = 1;
@@ -321,6 +322,11 @@ class tb_env;
     stop_traffic();
     wait_quiet();
     wait_cycles(20);
+    // a victim can leave for the host after the ports and trackers are idle
+    while (!quiet()) begin
+      wait_quiet();
+      wait_cycles(20);
+    end
     model.final_checks();
     summary();
     if (model.errors != 0) $fatal(1, "%s: %0d scoreboard errors", test_name, model.errors);

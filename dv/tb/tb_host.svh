@@ -99,6 +99,16 @@ class host_agent;
   bit                forced_go_valid;
   go_state_e         forced_go;
 
+  // GO sent with another state on the pins than the one the model is told
+  bit                pin_go_valid;
+  d2h_req_opcode_e   pin_go_opcode;
+  go_state_e         pin_go_state;
+  int unsigned       hold_go_cycles;
+
+  // messages sent past the model, for host protocol errors
+  h2d_rsp_t          raw_rsp_q[$];
+  h2d_data_t         raw_data_q[$];
+
   // credit holds and snoop bursts
   bit                hold_credit[3];
   int unsigned       hold_shared_cycles;
@@ -371,6 +381,10 @@ class host_agent;
       host_msg m = rsp_q.pop_front();
       vif.h2d_rsp_valid = 1'b1;
       vif.h2d_rsp       = m.rsp;
+      if (pin_go_valid && m.rsp.opcode == H2dGo && m.txn.req.opcode == pin_go_opcode) begin
+        vif.h2d_rsp.state = pin_go_state;
+        pin_go_valid      = 0;
+      end
       cred_rsp--;
       model.on_h2d_rsp(m.rsp);
       m.txn.msgs_left--;
@@ -395,6 +409,16 @@ class host_agent;
       m.txn.msgs_left--;
       data_sent++;
       data_window.push_back(model.now);
+    end
+    if (!vif.h2d_rsp_valid && cred_rsp > 0 && raw_rsp_q.size() > 0) begin
+      vif.h2d_rsp_valid = 1'b1;
+      vif.h2d_rsp       = raw_rsp_q.pop_front();
+      cred_rsp--;
+    end
+    if (!vif.h2d_data_valid && cred_data > 0 && raw_data_q.size() > 0) begin
+      vif.h2d_data_valid = 1'b1;
+      vif.h2d_data       = raw_data_q.pop_front();
+      cred_data--;
     end
   endfunction
 
@@ -511,7 +535,7 @@ class host_agent;
       go_due   = data_due + longint'(tb_rand::range(1, 6));
     end
     if (t.req.opcode == D2hRdOwn) data_due += longint'(hold_own_data_cycles);
-    if (with_go) send_rsp(t, H2dGo, state, '0, go_due);
+    if (with_go) send_rsp(t, H2dGo, state, '0, go_due + longint'(hold_go_cycles));
     if (with_data) send_data(t, value, data_due);
   endfunction
 
@@ -649,7 +673,8 @@ class host_agent;
         if (go == GoE) l.cpu = MesiI;
         else if (l.cpu != MesiI) l.cpu = MesiS;
         go = pick_go(cfg.go_err_pct, cfg.go_i_pct, go);
-        l.dev = (go == GoE) ? MesiE : ((go == GoS) ? MesiS : l.dev == MesiS ? MesiS : MesiI);
+        if (go == GoM) l.cpu = MesiI;
+        l.dev = (go inside {GoE, GoM}) ? MesiE : ((go == GoS) ? MesiS : l.dev == MesiS ? MesiS : MesiI);
         t.go = go;
         send_go_and_data(t, go, 1, 1, l.mem);
       end
@@ -836,6 +861,6 @@ class host_agent;
 
   function bit idle();
     return arrive_q.size() == 0 && active.size() == 0 && req_q.size() == 0 && rsp_q.size() == 0 &&
-           data_q.size() == 0 && side_snoops.size() == 0;
+           data_q.size() == 0 && side_snoops.size() == 0 && raw_rsp_q.size() == 0 && raw_data_q.size() == 0;
   endfunction
 endclass

@@ -48,6 +48,7 @@ class dev_line;
   bit     dirty;
   bit     maybe_dirty;
   longint last_fill;
+  longint given_up;
   bit     ev_live;
   mesi_e  ev_state;
   bit     ev_go;
@@ -63,6 +64,7 @@ class dev_line;
   function new();
     state     = MesiI;
     last_fill = -1000;
+    given_up  = -1000;
   endfunction
 endclass
 
@@ -100,6 +102,7 @@ class pin_snoop;
   mesi_e    entry_state;
   mesi_e    tag_state;
   bit       tag_may_m;
+  bit       met_tracker;
 endclass
 
 class dh_ref_model;
@@ -131,8 +134,10 @@ class dh_ref_model;
   int        rsp_count[string];
   pin_req    req_history[$];
 
-  // set by a test while a flush holds partitions in no-allocate mode
+  // set by a test while a flush holds partitions in no-allocate mode, and
+  // the last cycle it was seen set
   bit        noalloc_window;
+  longint    noalloc_seen;
 
   // data bits flipped in the stored words of lines with an uncorrectable error
   line_t     ecc_flips[line_addr_t];
@@ -143,10 +148,17 @@ class dh_ref_model;
   int        merges;
   bit        strict_merge;
 
+  // GO-I re-issues and snoops that met the line held or in transit
+  pin_req    last_on_cqid[cqid_t];
+  int        reissues;
+  int        snoop_hits;
+  int        tracker_snoops;
+
   function new(tb_cfg cfg);
-    this.cfg  = cfg;
-    next_wid  = 1;
-    next_read = 1;
+    this.cfg     = cfg;
+    next_wid     = 1;
+    next_read    = 1;
+    noalloc_seen = -1;
   endfunction
 
   // ===========================================================================
@@ -349,6 +361,7 @@ class dh_ref_model;
     reqs.delete();
     live_req.delete();
     line_taken.delete();
+    last_on_cqid.delete();
     pulls.delete();
     snoops.delete();
   endfunction
@@ -390,15 +403,31 @@ class dh_ref_model;
       if (a.group.served) merges++;
       else a.group.served = 1;
     end
-    // a write completed on an owned line makes it dirty
+    // A write completed on an owned line makes it dirty. B can follow the
+    // line write by far, so a write begun before the owned copy was last
+    // given up may have left with that copy and leaves the line only possibly dirty.
     if (performed && (a.is_write || a.is_atomic)) begin
       dev_line d = get_dev(line);
       last_write_done[line] = now;
       if (d.state == MesiE || d.state == MesiM) begin
-        if (a.is_atomic) d.maybe_dirty = 1;
+        if (a.is_atomic || written_through(line, a.t_begin) || d.given_up >= a.t_begin) d.maybe_dirty = 1;
         else d.dirty = 1;
       end
     end
+  endfunction
+
+  function void maybe_written(line_addr_t line);
+    dev_line d = get_dev(line);
+    if (d.state == MesiE || d.state == MesiM) d.maybe_dirty = 1;
+  endfunction
+
+  // A burst's line may have gone to the host as a write-through before a
+  // later fill made the line E, so such a write leaves it only possibly dirty
+  function bit written_through(line_addr_t line, longint from);
+    for (int i = req_history.size() - 1; i >= 0 && req_history[i].time_sent >= from; i--)
+      if (req_history[i].req.addr == line && req_history[i].req.opcode inside {D2hItoMWr, D2hWrCur, D2hWrInv})
+        return 1;
+    return 0;
   endfunction
 
   function bit has_access(line_addr_t line, int kind, bit alloc, int full);
@@ -415,8 +444,21 @@ class dh_ref_model;
     return 0;
   endfunction
 
+  // A read in flight while no-allocate mode was on may have been decided as
+  // RdCurr then and still leave after the flush, behind a backed-up D2H Req queue
+  function bit read_in_noalloc(line_addr_t line);
+    if (!inflight.exists(line)) return 0;
+    foreach (inflight[line][i])
+      if (!inflight[line][i].is_write && !inflight[line][i].is_atomic &&
+          (noalloc_window || inflight[line][i].t_begin <= noalloc_seen))
+        return 1;
+    return 0;
+  endfunction
+
+  // A non-allocating write that hits an E line makes it M as well
   function bit writes_pending(line_addr_t line);
-    return has_access(line, 1, 1, -1) || has_access(line, 2, 1, -1) || has_access(line, 2, 0, -1);
+    return has_access(line, 1, 1, -1) || has_access(line, 1, 0, -1) || has_access(line, 2, 1, -1) ||
+           has_access(line, 2, 0, -1);
   endfunction
 
   // ===========================================================================
@@ -524,6 +566,7 @@ class dh_ref_model;
       end
       d.ev_live  = 1;
       d.ev_go    = 0;
+      d.given_up = now;
       line_taken[req.addr] = now;
       if (after_snoop) d.ev_state = d.snooped_final;
       d.ev_fwd   = after_snoop && d.snooped_fwd;
@@ -538,6 +581,12 @@ class dh_ref_model;
     end
 
     if (id.kind != CqidTracker) error({what, ": request without a tracker cqid"});
+    if (req.opcode inside {D2hWrInv, D2hItoMWr} && last_on_cqid.exists(req.cqid) &&
+        last_on_cqid[req.cqid].req.opcode inside {D2hRdOwn, D2hRdOwnNoData} &&
+        last_on_cqid[req.cqid].req.addr == req.addr && last_on_cqid[req.cqid].go_seen &&
+        last_on_cqid[req.cqid].go_state == GoI)
+      reissues++;
+    last_on_cqid[req.cqid] = r;
     // a snoop in flight may already have taken the line
     racing    = snoop_pending(req.addr);
     d.snooped = 0;
@@ -557,7 +606,7 @@ class dh_ref_model;
       D2hRdCurr: begin
         if (!(d.state inside {MesiI, MesiS}) && !racing)
           error($sformatf("%s: RdCurr on a line held %s", what, mesi_name(d.state)));
-        if (!has_access(req.addr, 0, 0, -1) && !(noalloc_window && has_access(req.addr, 0, 1, -1)))
+        if (!has_access(req.addr, 0, 0, -1) && !read_in_noalloc(req.addr))
           error({what, ": no non-allocating engine read in flight"});
         d.state = MesiI;
       end
@@ -685,6 +734,8 @@ class dh_ref_model;
             default: d.state = MesiI;
           endcase
         end
+        // An upgrade drops its S copy only when the tracker completes, so a
+        // snoop may still find the line S after GO-I or GO-Err
         D2hRdOwn, D2hRdOwnNoData: begin
           if (rsp.state inside {GoE, GoM}) begin
             if (r.atomic_primary) begin
@@ -694,7 +745,7 @@ class dh_ref_model;
               d.state = MesiM;
               d.dirty = 1;
             end
-          end else begin
+          end else if (d.state != MesiS) begin
             d.state = MesiI;
           end
         end
@@ -731,6 +782,7 @@ class dh_ref_model;
     s.entry_live  = d.ev_live;
     s.entry_go    = d.ev_go;
     s.entry_state = d.ev_state;
+    s.met_tracker = d.req_live > 0;
     snoops[req.uqid] = s;
   endfunction
 
@@ -761,6 +813,10 @@ class dh_ref_model;
     s.rsp_seen = 1;
     s.rsp      = rsp;
     line_taken[s.req.addr] = now;
+    if (rsp.prior_state inside {MesiE, MesiM} && (rsp.final_state != rsp.prior_state || rsp.fwd_data))
+      d.given_up = now;
+    if (rsp.prior_state != MesiI) snoop_hits++;
+    if (s.met_tracker) tracker_snoops++;
 
     // Judge the prior state by the line as it was when the snoop was sent. It
     // may sit in the eviction buffer, or move there while the snoop is in flight.

@@ -1422,6 +1422,9 @@ package dh_tb_tests_pkg;
   `include "tests_evict.svh"
   `include "tests_arb.svh"
   `include "tests_ecc.svh"
+  `include "tests_stress.svh"
+  `include "tests_cover.svh"
+  `include "tests_rules.svh"
 
   // ===========================================================================
   // Selection
@@ -1432,6 +1435,9 @@ package dh_tb_tests_pkg;
     if (!found) run_evict_test(name, env, found);
     if (!found) run_arb_test(name, env, found);
     if (!found) run_ecc_test(name, env, found);
+    if (!found) run_stress_test(name, env, found);
+    if (!found) run_cover_test(name, env, found);
+    if (!found) run_rules_test(name, env, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
