@@ -47,7 +47,7 @@ elab:
 # Protocol models (outside CI)
 # =============================================================================
 model:
-	MODEL_BUILD=$(CURDIR)/$(BUILD)/model dv/model/run.sh
+	MODEL_BUILD=$(abspath $(BUILD))/model dv/model/run.sh
 
 # =============================================================================
 # Synthesis and layout (outside CI)

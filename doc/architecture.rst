@@ -68,6 +68,41 @@ Unit          Job                                                           Stat
               sequencer
 ============= ============================================================= ==========================================
 
+Engine ports
+------------
+
+``dh_port`` splits each burst into line segments, and each segment holds one entry of
+the 32-entry outstanding table until its line request is done and its responses are
+sent. A read segment is formed from AR, the first in the AR cycle and one more per
+cycle for the following lines. A write segment is assembled from W beats into the
+entry's line buffer and is presented only when its last beat is in. An entry is
+presented to ``dh_arb`` when no older entry of the port holds its line.
+
+Read data returns through the 4 return slots. One slot is kept in reserve for the
+oldest segment that is owed on R and needs a slot, so the R channel always progresses.
+A segment that needs no slot, such as an unsupported burst answered SLVERR, does not
+take the reserve's place, because it can leave R without one.
+
+An idle read is presented in the cycle after its AR handshake, because the new segment
+bypasses the table into the presentation register. The same-line compare of the AR
+address against the table is the longest path of the unit, so it drives only that
+register and the new entry. Return slot grants to completions and merge wakes do not
+depend on it. A new read bypasses only in a cycle with no completion or merge wake for
+the port, and otherwise it waits in the table for the next pick.
+
+A WRAP burst that starts inside a line comes back to its first line with its last
+beats. The port still forms one line request for that line.
+
+* A write keeps the first line's entry filling while the other lines are issued in
+  order. The wrapped beats are added to the same entry, which is then issued, so the
+  first line is issued last.
+* A read issues its first line first and keeps that line's return slot after its first
+  beats are sent. The wrapped beats are sent from the slot by an entry that issues no
+  line request and waits for the other lines in R order. From the first line's
+  allocation until the wrapped beats leave, one slot stays reserved for the oldest
+  line owed on R, and a second one while the first line has not yet taken its slot.
+  No new AR is accepted until the first line's beats have been sent.
+
 Bank pipeline
 =============
 
@@ -76,21 +111,29 @@ Lanes and stages
 
 Each bank has a lookup lane, which takes one operation per cycle, and a fill lane,
 which installs lines returned by the host. P is the cycle in which ``dh_arb`` picks an
-operation. The stages are given in the table below.
+operation. An engine request or flush op is registered in R at least one cycle before
+its pick, while snoops and fills go to P directly. The stages are given in the table
+below.
 
 ====== ====== ================= ===============================================================
 Stage  Cycle  Unit              Work
 ====== ====== ================= ===============================================================
-P      P      ``dh_arb``        pick (snoop, then owed ports, then flush, then other ports),
-                                credit take, interlock and group reservation check
+R      P-1    ``dh_arb``        port and flush requests registered; partition map and way
+                                groups registered
+P      P      ``dh_arb``        pick (snoop, then owed ports, then flush, then other ports)
+                                from registered requests, credit take, interlock and group
+                                reservation check
 I      P+1    ``dh_tag``,       tag register-file read address; tracker and eviction search
               ``dh_mshr``,      keys latched
               ``dh_evict``
-T1     P+2    same              tag compare over 8 ways; tracker and eviction CAM match
-                                vectors registered
+T1     P+2    same              tag compare over 8 ways with the tag writes of the two ops
+                                ahead patched in; state row read with the row, match and
+                                busy ways of the op at T2 forwarded in; tracker and
+                                eviction CAM match vectors registered
 T2     P+3    ``dh_tag``        decision with bypass of the allocations, evictions and
-                                releases made ahead of the op; tag, state and PLRU written;
-                                data RAM access issued; full-line write hit written
+                                releases made ahead of the op; state and PLRU written, tag
+                                registered for its write at P+4; data RAM access issued;
+                                full-line write hit written
 D1     P+4    ``dh_data``       data RAM out
 D2     P+5    ``dh_data``       SECDED syndrome and correction, atomic operand aligned
 D3     P+6    ``dh_data``       line to port slot, eviction entry or snoop queue; ALU
@@ -100,7 +143,13 @@ D5     P+8    ``dh_data``       RAM write of a read-modify-write or atomic
 
 The fill lane is granted at P without using a lookup slot. F1 reads the fill buffer,
 and at F2 (P+3) the line is written into its way group and its state is sent to
-``dh_tag``. Same-set updates of both lanes are forwarded to the next T2 decisions.
+``dh_tag``. ``dh_tag`` registers the state update and applies it in the next cycle
+(P+4) to the state row, the T1 read and the T2 decision of that cycle. Same-set
+updates of both lanes are forwarded to the next T2 decisions.
+
+The tag write decided at T2 is made from the ahead record in the next cycle, so the
+write mask of the tag register file comes from flops. A tag read at I therefore misses
+the writes of the ops at T2 and T3, and T1 patches both from the ahead records.
 
 Hazards
 -------
@@ -110,8 +159,8 @@ Three mechanisms keep the lanes consistent, and the pipeline model checks all th
 * Same-line interlock. ``dh_arb`` does not pick an op, snoops included, while an older
   write or atomic of the bank will still write that line (from its pick to its D5). It
   keeps the addresses of its picks for 8 cycles. A fill needs no entry there, because
-  its tracker holds the address until F2, so an op on that line parks on the tracker,
-  and the F2 state update is forwarded to the T2 decisions behind it.
+  its tracker holds the address in the tracker search up to and including F2, so an op
+  on that line parks on the tracker until the state update is applied.
 * RMW-busy ways. ``dh_tag`` marks a way from the T2 of a partial write or atomic until
   its D5. Such a way is never chosen as a victim and never flushed. The op that wanted
   it parks on the set (OutParkSet) and wakes on a tracker release in the bank or after
@@ -176,8 +225,8 @@ GO and data are recorded by index as they arrive. A tracker with a cacheable GO 
 data (GO alone for RdOwnNoData) joins the bank's fill queue. At F2 the line is written
 and its state set. What follows depends on the primary.
 
-* Read: the pending bit is cleared, the address released, and the port woken to
-  re-present the read, which is then a hit. A snoop waiting for the release may take the
+* Read without merged requests: the pending bit is cleared, the address released, and
+  the port woken to re-present the read, which is then a hit. A snoop waiting for the release may take the
   line first, in which case the read returns to its port as a new request.
 * Write or atomic: the state is set but the pending bit is kept (``fill_state_t.keep``),
   the port re-presents the op with ``replay`` and its tracker, and T2 performs it as a
@@ -193,10 +242,113 @@ A read tracker is freed only after both its GO and its data have arrived, also o
 and GO-Err. The tracker index returns to the free list, and the credit to its
 partition, when both the address and the fill-buffer entry are free.
 
-No secondary merge is built. A second request to a line with a live tracker parks on
-it. When merging is added, the tracker must keep the address until every merged read has
-passed T2 or gone back to its port, so that no merged read finds the address released
-before it is served.
+GO-I on an RdOwn or RdOwnNoData whose primary is a write does not end the write. At F2
+the pending way is invalidated, the address is kept, and the port re-presents the write
+as a replay. T2 takes a write-pull slot and allocates the same tracker again as WrInv
+with the byte mask (partial line) or ItoMWr (full line), and the write data goes to the
+pull slot as for a non-allocating write. The engine's B is OKAY once the pull and GO of
+the re-issued request are done. An atomic answered with GO-I or GO-Err, and a write
+answered with GO-Err, complete with SLVERR and change nothing.
+
+Secondary merges
+----------------
+
+A read, write or atomic that finds a live tracker at T2 joins the tracker's merge list
+when the tracker accepts it, and parks on the tracker otherwise. The merge list holds
+one bit per port, because a port keeps at most one request per line in flight. A merged
+request leaves T2 as owned by the tracker, returns its partition credit at once and
+waits in its port for a merge wake. The decision uses the same bypass as allocation. A
+tracker allocated one cycle ahead is seen through the recent-allocation register, and a
+snoop parked one cycle ahead is seen from its T3 outcome.
+
+A tracker accepts a merge under the rules in the table below. In every case the request
+must be of the tracker's partition and would itself allocate (AxCACHE allocating and a
+partition not in no-allocate mode, or an atomic), and the tracker must still wait for
+its host messages, with no snoop parked on it. Non-allocating requests and requests of
+another partition park on the release.
+
+=================== ======= ==================
+Tracker             Reads   Writes and atomics
+=================== ======= ==================
+RdShared, RdAny     merge   park on release
+RdOwn, RdOwnNoData  merge   merge
+any other           park    park
+=================== ======= ==================
+
+Merged requests are woken only after the primary has passed T2, so a read merged into
+an RdOwnNoData tracker always reads the line after the primary's write. The order is
+kept as follows.
+
+* At F2 a tracker with merged requests keeps the address and the pending bit whatever
+  its primary. A read primary is then woken through the merge wake like any merged
+  request, and its early credit is not taken.
+* When the primary passes T2, a merge wake for the merged ports is queued. The ports
+  re-present the merged requests as replays in their own turns, with no credit.
+* A tracker with merged requests keeps the pending bit past its last replay. When the
+  primary and every merged request have passed T2 or gone back to their ports, the
+  tracker settles through the completion queue of the fill lane. Its F2 clears the
+  pending bit of the installed line without changing the state
+  (``fill_state_t.pending_only``), releases the address and returns the credit. Every
+  merged read has therefore passed T2 as a hit before the line can be taken as a victim
+  or snooped. The bit is not cleared at the last replay, because a read that is still
+  to be woken can go back to its port instead of replaying.
+* A woken read takes a return slot at the wake. A port with no slot sends it back as a
+  new request and reports the back to ``dh_mshr``, so no tracker waits on an engine's R
+  channel.
+
+If a snoop was parked on the tracker when the primary passed T2, only the primary is
+performed. The tracker settles at once, and the merged requests it still owns go back
+to their ports as new requests at its release broadcast. The parked snoop is woken by
+the same broadcast and takes the bank's next lookup slot ahead of them, so it is
+answered before any of them is performed. A port matches the broadcast on both tracker
+and line, because a queued broadcast can arrive after the index has been handed out
+again.
+
+Merged requests also go back to their ports as new requests when the GO was I or Err
+(the primary gets its single result) and when the primary write is re-issued after
+GO-I. They are sent back through a merge wake with the retry flag. A tracker settled by
+a back or a retry wake is released through the completion queue of the fill lane, which
+carries its release broadcast and credit.
+
+Merge wakes leave ``dh_mshr`` through one queue, one wake per cycle, as a broadcast
+naming the tracker and the ports. Each tracker has at most one wake queued, and every
+back of one cycle answers the same wake.
+
+Tracker storage
+---------------
+
+Tracker state that every lookup lane compares or that changes every cycle is kept in
+flops. Fields that only the fill lane or a request queue reads by index are copied at
+allocation into RAMs behind ``dh_ram_1r1w``, one per bank, and read one cycle ahead.
+The arrays are listed in the table below.
+
+=================== ================ =====================================================
+Array               Size             Reads by tracker index
+=================== ================ =====================================================
+tracker entry       128 x 67 flops   three completion candidates, four T3 replays, a back,
+                                     the F2 wake, the wake queue head and the pull cancel,
+                                     all without the line address
+state and merge     128 x 21 flops   the same eleven ports
+fill fields         4 x 128 x 69 RAM fill lane at S1, one bank per cycle
+request queue       4 x 128 x 57 RAM one read per pop, the head is a register
+fill buffer         128 x 512 RAM    fill lane at S1
+=================== ================ =====================================================
+
+The address search reads the tracker entry through its match vector, not by index. A
+replay at T3 is matched to its tracker by the search result of the same operation at T2,
+and its release takes the line address from the T3 outcome. An allocation into an empty
+request queue is written into the head register directly, so a request still leaves one
+cycle after its allocation.
+
+The free list, the completion queue and the merge wake queue take several writes per
+cycle, packed into lanes behind their tail pointers. Every write they take from a T3
+outcome, a GO, data, pull-done or back is decided through a row select of the tracker
+table, so the decision is registered once before it reaches the queue. The table marks
+the tracker idle, queued or held in the cycle of the decision. The release broadcast and
+the credit of a replay free leave from the same register as the free, which keeps a
+returned credit from arriving before its tracker can be offered. Completions that fill
+the data RAM go to the fill queues without the extra cycle, so the tracker loop below
+is unchanged.
 
 Budget
 ------
@@ -215,8 +367,9 @@ F1, F2 with release, credit counter
 Total                                           154
 =============================================== =========
 
-The idle read hit takes AR handshake (cycle 0), port to arbiter (1), I (2), T1 (3),
-T2 (4), D1 (5), D2 (6), D3 (7) and R valid (8), two cycles inside the 10-cycle target.
+The idle read hit takes AR handshake (cycle 0), port to arbiter (1), R (2), I (3),
+T1 (4), T2 (5), D1 (6), D2 (7), D3 (8) and R valid (9), one cycle inside the 10-cycle
+target.
 
 Snoops
 ======
@@ -231,8 +384,8 @@ At T2 the snoop sees the tag state, the tracker CAM and the eviction CAM. A trac
 a cacheable GO parks the snoop until its release. A GO recorded by ``dh_h2drx`` is
 visible to the T2 decision of every snoop that reached the H2D Req input in the same
 cycle or later, which meets the GO-before-snoop rule. An eviction entry before its GO
-answers from its own state, forwards dirty data once (``tag_evict_snoop_t2``) and marks
-its later pull data stale. Forwarded data from a cached line is read from the RAM at T2
+answers from its own state, takes the snoop's final state, forwards dirty data once
+(``tag_evict_snoop_t2``) and marks its later pull data stale. Forwarded data from a cached line is read from the RAM at T2
 and travels D3 to ``dh_evict`` and out on D2H Data, ahead of pull data.
 
 Each snoop queue entry owns the snoop data entry of the same index in ``dh_evict``. The
@@ -270,10 +423,15 @@ Buffer index Holder         Written by
 32 to 63     pull slot      write data and byte mask of a non-allocating write
 ============ ============== ============================================
 
-D2H Data grants one message a cycle while credits last. The store is read in the cycle
-after the grant while the message fields wait one stage beside it, and the message is
-registered at the output, so the channel still carries one line per cycle. A pull slot
-is freed in the cycle after its grant, when its line has been read.
+D2H Data grants one message a cycle while credits last. Each store has its own read
+address register, loaded only by grants of its lines, so the grant logic drives a few
+flops rather than every macro address pin. The store is read in the cycle after the
+grant and the line comes out a cycle later. The message fields wait beside it and the
+message is registered at the output, so it leaves three cycles after its grant and the
+channel still carries one line per cycle. An eviction entry that has its GO is released,
+and a pull slot freed, in the cycle after the grant of its data, when the store takes the
+read index. The tracker of a pull slot is told of the pull in the cycle the message
+leaves.
 
 The occupancy of each partition is kept in registers, one for eviction entries and one
 for pull slots, updated by the allocations at T2 and by the frees. A pull slot cancelled
@@ -284,6 +442,13 @@ rotating start, and a bank of rank r is offered a partition only while its headr
 after this cycle's allocations, exceeds r. Four banks allocating in one cycle therefore
 never take another partition's reserve.
 
+Only a bank with an op at T1 holds an offer, and it keeps the offer until it allocates.
+Banks that need one take distinct free entries or slots in rank order, so an entry freed
+by a release is offered to the next op that reaches T2 in any bank, and no entry waits
+in a bank that has no op. A bank refused only for its rank, whose op then does not
+allocate, raises ``evict_rel`` without an entry, so an op that parked for the credit is
+woken.
+
 Partitions and arbitration
 ==========================
 
@@ -292,17 +457,35 @@ cap on the shared pool, eviction-entry and pull-slot reserves, and opcode polici
 Partitions whose way masks lie in different way groups never share a data-RAM port,
 which keeps a streaming partition off the hit latency of its neighbours.
 
+Request stage
+-------------
+
+``dh_arb`` registers every port request before it competes, so the pick starts from
+flops and the ready to the port is a short path. Each port has two entries, a head,
+which competes in the banks, and a spare, which fills while the head waits. The port
+is ready when the spare is empty, except that a request needing a credit is refused
+while the head needs one and holds no permit. A head keeps its permit until it is
+picked, so the spare never holds a credit request behind a head that waits for a
+credit. A replay or tracker write accepted behind such a head is swapped to the head
+in the next cycle, because the tracker it serves may hold the credit the head needs. A pick empties the head, and the spare or the request
+presented in the same cycle takes its place, so a port can still issue one request
+per cycle. The flush sequencer's ops pass the same stage, where the credit rule never
+applies because a flush op needs no credit. The partition map and the way masks are registered too, so a change
+of either reaches the pick one cycle after it reaches ``dh_tag``.
+
 Lookup pick
 -----------
 
 Each bank picks one lookup op per cycle. Every op a port presents competes in that
 port's own turn: new requests, parked requests presented again, and the writes and
-atomics a tracker performs for the port (replays). A port presents one request at a
-time and puts its replay ahead of its new request, so no class of one port's
-operations ranks ahead of another port. A port is ready in a bank when its request is
-for that bank, the same-line interlock does not hold it, the way groups it reserves
-are free, and it holds a credit permit or needs no credit. The ranks are given in the
-table below.
+atomics a tracker performs for the port (replays). Only a port's head entry competes,
+and a port puts its replay ahead of its new request, so no class of one port's
+operations ranks ahead of another port. A port is ready in a bank when its head entry
+is for that bank, the same-line interlock does not hold it, the way groups it reserves
+are free, and it holds a credit permit or needs no credit. The fill lane's request
+arrives late in the cycle, so each bank forms one pick for every way group a fill may
+take and one for no fill, and the fill request only selects among them. The ranks are
+given in the table below.
 
 ==== ============================================ ========================================
 Rank Candidate                                    Note
@@ -337,16 +520,22 @@ Tracker credits
 
 ``dh_arb`` takes a tracker credit for every new engine read, write or atomic at pick
 (reserve first, then the pool) and gets it back from the outcome if the op did not
-allocate. Replays take no credit. The free credits of a partition are its cap less its
-held and just-taken credits, limited by its reserve room or a pool room of at least
-four, because at most four credits are taken per cycle. Permits are granted as in the
-table below.
+allocate. Replays take no credit. Permits are registered, so each is judged one cycle
+ahead from the credits the partition will have free then. These are its cap less its
+held and just-taken credits and less one credit for every waiting port that holds a
+permit in the current cycle, limited by its reserve room or a pool room of at least
+four, because at most four credits are taken per cycle. A waiting port keeps its
+permit until it is picked, so its credit stays set aside. A returned credit is counted
+one cycle later. The use of the shared pool is registered as two half sums over the
+partitions, the first including the takes of the cycle, so the pool room of a permit is
+summed from registered terms in a single adder tree. Permits are granted as in the table below, where the served count of
+a partition is its number of ports, at most four.
 
 ========================================================= ====================================
 Partition state                                           Ports permitted
 ========================================================= ====================================
-at least as many free credits as waiting ports            every waiting port
-fewer free credits than waiting ports                     the lowest-numbered waiting port with
+at least as many free credits as its served count         every port of the partition
+fewer free credits than its served count                  the lowest-numbered waiting port with
                                                           credit deficit left
 only pool credits below four left                         as above, in one partition per cycle,
                                                           chosen by a rotating start
@@ -364,7 +553,9 @@ port that holds a permit also holds the lookup reload like a ready port.
 The flush sequencer puts the flushed partition (every partition for flush-all) into
 no-allocate mode, waits for the trackers that were live at the start, walks every set
 and way, evicts the partition's lines and, for flush-all, sends CacheFlushed once the
-eviction buffer is empty. Ports are never held.
+eviction buffer is empty. Ports are never held. The empty flag counts eviction entries
+and queued snoop data but not pull slots, which hold no cached line and stay busy while
+engines keep writing beside the flush.
 
 Storage
 =======
@@ -381,12 +572,15 @@ Tag array               4 banks x 64 sets x 8 ways x (tag + owner)   per bank si
 MESI, pending, RMW-busy 4 x 64 x (8 x 3 + 7) bits and busy bits      flops
 and PLRU
 Fill buffer             128 x 512 bits                               eight fakeregfile_128x64
+Tracker fields and      4 banks x 128 x (69 + 57) bits               per bank three fakeregfile_128x64,
+host request queues                                                  behind ``dh_ram_1r1w``
 Eviction, pull and      4 banks x 64 lines x (512 data + 64 byte     per bank nine fakeregfile_64x64
 snoop data              mask)                                        (1R1W), behind ``dh_ram_1r1w``
 Trackers, port tables                                                flops
 ======================= ============================================ ==================================
 
-The tag array is 1R1W so that tag writes at T2 never collide with the lookups at I.
+The tag array is 1R1W so that tag writes, made one cycle after T2, never collide with
+the lookups at I.
 
 Pipeline model
 ==============

@@ -34,16 +34,18 @@ with its figure in the known issues of the README.
      - A partial write merged into an RdShared tracker needs an upgrade after GO-S and
        parks on the tracker that waits for it, so the line and its snoops hang.
      - high
-     - No secondary merge in this build: a second request to a live tracker's line
-       waits for its release.
-     - top-level ``false_sharing``, ``rdown_write``; message model
+     - Writes and atomics merge only into RdOwn and RdOwnNoData trackers and park on
+       every other tracker until its release; reads merge into RdShared, RdAny, RdOwn
+       and RdOwnNoData.
+     - unit test ``pipe`` (merge mix), top-level ``merge_park_rdshared``,
+       ``merge_writes``, ``false_sharing``; message model
    * - DR-03
      - A miss moves dirty victim Y to an eviction entry while a SnpInv to Y is at T1;
        the snoop misses both the entry and the tag and answers I, losing the data. Two
        reads of one line a cycle apart allocate two trackers.
      - high
      - T2 decisions bypass the allocations, eviction moves and releases ahead of them.
-     - unit test ``pipe`` (DR-03 case); pipe model
+     - unit test ``pipe`` (DR-03 case), top-level ``dr03_victim_snoop``; pipe model
    * - DR-04
      - An 8-line burst whose first line misses fills all return slots with later hits;
        the fill finds no slot and the port deadlocks, and with RREADY low a snoop waits
@@ -51,13 +53,14 @@ with its figure in the known issues of the README.
      - high
      - Read primaries do not hold the tracker: the line is installed and the read
        replays as a hit. One return slot per port is kept for the next line in R order.
-     - unit test ``port`` (DR-04 burst, woken by replay and by completion)
+     - unit test ``port`` (DR-04 burst, woken by replay and by completion), top-level
+       ``dr04_burst_slots``
    * - DR-05
      - With the tag array in single-port RAM, a T2 tag write and an I lookup meet and one
        is lost.
      - high
      - Tags in 1R1W register files with a write mask.
-     - unit test ``pipe`` (DR-05 case)
+     - unit test ``pipe`` (DR-05 case), top-level ``dr05_tag_lookup``
    * - DR-06
      - An AtomicLoad's fill cannot return the old value while RREADY is low, and a
        SnpInv parks on the tracker for as long.
@@ -138,16 +141,16 @@ with its figure in the known issues of the README.
        per cycle.
      - medium
      - Covered by DR-05.
-     - unit test ``pipe`` (DR-05 case)
+     - unit test ``pipe`` (DR-05 case), top-level ``dr17_tag_write_rate``
    * - DR-18
-     - A full-line write misses and sends RdOwnNoData, and another port's read merges.
-       GO-E installs the line with no data, and the merged read wins its turn before the
-       write, returning stale bytes with OKAY.
+     - A full-line write misses with RdOwnNoData and a read of another port merges. GO-E
+       installs the line without data, and if the merged read wins its turn before the
+       write it returns stale bytes with OKAY.
      - high
-     - Merged requests go back to their ports only after the primary has passed T2. No
-       secondary merge in this build, so the read waits for the tracker's release.
-     - top-level ``merge_nodata_read`` (data checks pass, listed as a known failure for
-       the tracker count)
+     - Merged requests are woken only after the primary has passed T2, and the pending
+       bit keeps the line from hits until then.
+     - unit test ``pipe`` (merged requests replay after the primary); top-level
+       ``merge_nodata_read``, ``merge_snoop``
    * - DR-19
      - The deficit reload waits for ports blocked on a credit. Credit-starved ports of A
        keep their deficit, reloads stop, B runs out and loses every same-bank collision
@@ -204,10 +207,14 @@ with its figure in the known issues of the README.
    * - RC-3
      - A tracker could release its address before its merged reads are served.
      - medium
-     - No secondary merge in this build, so a second request waits for the release. When
-       merging is added, the tracker keeps the address until every merged read has
-       passed T2 or gone back to its port.
-     - not built yet
+     - The address and pending bit stay with the tracker until the primary and every
+       merged request have passed T2 or gone back to the port. The tracker then settles
+       through the fill lane, whose F2 clears the pending bit and releases the address.
+       A read without a return slot goes back at its wake.
+     - unit tests ``pipe`` (pending bit kept until the settle, merged reads sent back),
+       ``port`` (merge wakes, reads sent back without a slot, owned requests sent back
+       at the release), ``mshr`` (settle clears the pending bit, release checks);
+       top-level ``merge_reads``, ``merge_go_i``, ``merge_go_err``, ``random_mixed``
    * - RC-4
      - The RAM port is scheduled at pick, but the way group of a hit or victim is known
        only at T2.

@@ -187,6 +187,9 @@ Line requests
 -------------
 
 A burst is split into line requests, one per line it touches, issued in address order.
+A WRAP write burst that starts inside a line is the exception. Its first line is issued
+last, together with the wrapped beats, and ``arready`` stays low while a WRAP read
+burst that starts inside a line has not yet sent the beats of its first line.
 A write line is assembled with its byte mask before it is issued, so a line request
 never waits for the engine's W channel. A read burst returns its beats in burst order.
 The port returns read data through its 4 return slots. One slot is always kept for the
@@ -276,7 +279,7 @@ Message          Field           Bits    Meaning
 \                ``data``        512     the line, byte 0 in bits ``[7:0]``
 \                ``byte_en``     64      all ones, except the engine's byte mask for
                                          WrInv
-\                ``stale``       1       the host must discard the data (section 5.6)
+\                ``stale``       1       the host must discard the data (see Write pulls and the stale flag)
 ``h2d_req_t``    ``opcode``      2       ``h2d_snp_opcode_e``: SnpData 0, SnpInv 1,
                                          SnpCur 2
 \                ``uqid``        12      host tag, returned in D2H Rsp and snoop data
@@ -362,7 +365,10 @@ RdOwn, RdOwnNoData               E, M              line installed, the write or 
                                                    performed, line M
 RdShared, RdAny                  I                 data returned once, OKAY, not cached
 RdShared, RdAny                  Err               all-ones data with SLVERR, not cached
-RdOwn, RdOwnNoData (write)       I                 SLVERR, nothing written, S copy dropped
+RdOwn, RdOwnNoData (write)       I                 S copy dropped; the write is sent again
+                                                   on the same tracker as WrInv with its
+                                                   byte mask, or ItoMWr for a full line;
+                                                   B OKAY after that pull and GO
 RdOwn, RdOwnNoData (write)       Err               SLVERR, nothing written, S copy dropped
 RdOwn (atomic)                   I, Err            SLVERR, no update, S copy dropped
 ItoMWr, WrCur, WrInv             GO_WritePull, or  data sent on the pull; B OKAY after GO
@@ -381,8 +387,10 @@ CleanEvict, DirtyEvict           Err               no data sent, entry freed; a 
 CLFlush, CacheFlushed            I or Err          flush command ends
 ================================ ================= =========================================
 
-A GO-I on RdOwn carrying a write is answered SLVERR in this build. A GO state that the
-request does not allow is a host protocol error (section 5.7). A read tracker with a
+A write re-issued after GO-I is not cached, and its second GO is a normal GO for a
+WrInv or ItoMWr. On GO-I or GO-Err the primary gets its single result and requests
+merged into the tracker go back to their ports as new requests (section "Secondary
+merges"). A GO state that the request does not allow is a host protocol error (see Host protocol errors). A read tracker with a
 disallowed GO state completes as if it had GO-I, so RdShared with GO-E returns its data
 once and does not cache it. A read that finds no return slot when non-cacheable data
 arrives has the data discarded, its tracker freed, and goes back to its port as a new
@@ -391,6 +399,46 @@ request, which sends a new D2H request.
 After the fill of a cacheable read the read is re-presented and served as a hit. A snoop
 that was waiting for the same line is served first, so the re-presented read can find
 the line gone. It is then a new request and sends a new D2H request.
+
+Secondary merges
+----------------
+
+A request to a line whose tracker still waits for the host is merged into that tracker
+instead of sending a second D2H request, when the table below allows it. The merged
+request must be of the tracker's partition and must be one that would allocate (an
+allocating read or write of a partition not in no-allocate mode, or an atomic). Other
+requests, non-allocating ones and those of another partition included, wait for the
+tracker's release and then start again. A tracker takes no merges once its GO and data
+are complete or a snoop waits on it, and holds at most one request per port. A request
+needs a partition tracker credit to enter the pipeline even when it then merges, and the
+credit is returned as soon as it merges, so a partition with no credit left merges
+nothing until one of its trackers is freed. A merged request that is served by its
+tracker after the fill takes no credit, like the primary, so it completes even while
+every credit of its partition is held. A request that goes back to its port is a new
+request and needs a credit again.
+
+=================== ========================= =========================
+Tracker request     Reads                     Writes and atomics
+=================== ========================= =========================
+RdShared, RdAny     merged                    wait for the release
+RdOwn, RdOwnNoData  merged                    merged
+any other           wait for the release      wait for the release
+=================== ========================= =========================
+
+After the fill the primary request is served first and the merged requests after it,
+each in its port's turn. A read merged into an RdOwnNoData or RdOwn tracker therefore
+returns the line with the primary's write. The tracker keeps the line until every
+merged request has been served or has gone back to its port, so one D2H request serves
+the whole group. Merged requests go back to their ports as new requests, each sending
+its own D2H request later, when:
+
+* the GO is I or Err (the primary gets its one result, OKAY data or all ones with
+  SLVERR, and nothing is cached),
+* a snoop was waiting on the tracker when the primary was served, in which case only the
+  primary is performed before the snoop is answered, and the merged requests are
+  performed after it,
+* the primary write is sent again after GO-I, or
+* a merged read finds no free return slot in its port.
 
 Snoop outcomes
 --------------
@@ -416,8 +464,11 @@ a tracker with GO-S, GO-E or GO-M whose address is   waits until the tracker rel
 not released                                         address (fill done and, for a write or
                                                      atomic, the write done), then answered
                                                      from the new state
-a tracker without GO, or with GO-I or GO-Err         answered from the cache state: I for a
+a tracker without GO                                 answered from the cache state: I for a
                                                      miss, S for an S line being upgraded
+a tracker with GO-I or GO-Err                        I, I, no (RspIHitI) for every snoop
+                                                     type, and the S copy of an upgrade is
+                                                     dropped
 an eviction entry before its GO                      answered from the entry state by the
                                                      stable table; dirty data forwarded from
                                                      the entry once; the entry takes the
@@ -428,6 +479,14 @@ an eviction entry after its GO                       I, I, no
 A snoop that follows the GO-E or GO-M of a write's RdOwn therefore sees the write: the
 line is M when it is answered, and SnpInv is answered M, I, with data (RspIFwdM). A GO
 and a snoop to one line that reach the block in the same cycle are ordered GO first.
+
+After GO-I or GO-Err the host counts the device's copy as gone and can grant the line to
+another agent without a snoop. A snoop ordered after such a GO is therefore answered as
+a line in state I, also when the tracker is a merged group or a write about to be sent
+again as WrInv or ItoMWr. The S copy of a line being upgraded is dropped no later than
+that answer. Until the tracker's fill its pending way serves no hit, and the fill leaves
+the way I.
+
 When the snoop forwards data, D2H Rsp and D2H Data are sent independently, in either
 order. Snoop data has priority over pull data on D2H Data.
 
@@ -651,7 +710,9 @@ FlushAll (3)       As FlushPartition for every partition at once. When the evict
 
 In no-allocate mode the partition's read misses are sent as RdCurr, its write misses as
 ItoMWr or WrInv, its atomics wait (they need an owned line) until the flush ends, and its
-hits are served as usual. The mode ends when the flush ends. Ports are never held by a
+hits are served as usual. The mode ends when the flush ends. A request decided in the
+mode is sent unchanged when it reaches the D2H Req channel only after the flush has ended.
+An allocating read can therefore leave as RdCurr after the end. Ports are never held by a
 flush.
 
 Errors
@@ -664,7 +725,7 @@ Case                               Engine response                   Record
 ================================== ================================= =======================
 GO-Err on a read                   R all ones, SLVERR                none
 GO-Err on RdOwn write or atomic    SLVERR, nothing written           none
-GO-I on RdOwn write or atomic      SLVERR, nothing written           none
+GO-I on RdOwn atomic               SLVERR, no update                 none
 GO-Err on a non-allocating write   B SLVERR                          none
 GO-Err on DirtyEvict               none (no engine waits)            DROP_COUNT, IRQ bit 4
 Uncorrectable ECC on a read        R SLVERR with the stored data     ECC_UE_COUNT, first
@@ -674,7 +735,7 @@ write or atomic                    stored code word kept
 Uncorrectable ECC in a victim or   none; the line is sent with its   same as above
 snooped line                       stored data
 Correctable ECC                    none; data corrected              ECC_CE_COUNT, IRQ bit 1
-Host protocol error                as in section 5.7                 PROTO_ERR_*, IRQ bit 2
+Host protocol error                as in Host protocol errors        PROTO_ERR_*, IRQ bit 2
 FIXED burst                        SLVERR on every R beat or on B    none
 Unsupported atomic                 SLVERR (R and B where the         none
                                    operation returns data)
@@ -712,8 +773,10 @@ an engine access and a snoop on one line             order free, except that a s
 GO and snoop to one line in one cycle                GO first
 a miss to a line in the eviction buffer              waits until the entry is released (after its GO and
                                                      pull), then sends a new request
-a request to a line with a live tracker              waits for the tracker's release; no secondary merge
-                                                     in this build
+a request to a line with a live tracker              merged into the tracker or waits for its release
+                                                     (section "Secondary merges")
+a read merged into an RdOwnNoData tracker            returns the line with the primary's full-line
+                                                     write, never the data before it
 a snoop to a line with a tracker holding a           waits for the release (fill and primary write done)
 cacheable GO
 a snoop to a line in the eviction buffer before its  answered from the entry; later pull data stale
@@ -751,9 +814,7 @@ Snoop answer                                   within 40 cycles of H2D Req, or o
                                                and pending write, with D2H credits available
 Write-back throughput, host at 144 cycles      0.11 lines per cycle (16 eviction entries)
 Write-pull throughput, host at 144 cycles      0.22 lines per cycle (32 pull slots)
-Secondary merge                                not in this build; a second request to a line with
-                                               a live tracker waits for its release
-GO-I on RdOwn carrying a write                 SLVERR in this build
+Requests merged into one tracker               at most one per port
 Poison                                         none; a line with an uncorrectable error is sent
                                                with its stored data
 ============================================== =====================================================

@@ -21,6 +21,9 @@ export SYNTH_HDL_FRONTEND = slang
 # dh_port_table nests its per-entry loops past the default unroll limit of 4000
 export SYNTH_SLANG_ARGS   = --unroll-limit=100000
 export SYNTH_ARGS         = -noabc
+# The 128 x 67 tracker entry table has eleven read ports, so it stays in flops
+# rather than a 1R1W macro, and it is larger than the flow's default memory limit.
+export SYNTH_MEMORY_MAX_BITS = 16384
 export ADDER_MAP_FILE    :=
 
 # =============================================================================

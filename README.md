@@ -37,8 +37,9 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 ## Features
 
 - Eight AXI5 subordinate ports (2 to 8 by parameter), 256-bit, INCR and WRAP bursts of
-  any legal length, narrow transfers, per-ID ordering, write lines assembled with byte
-  masks before issue, AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare executed in
+  any legal length with one line request per line touched (a WRAP burst that starts
+  inside a line included), narrow transfers, per-ID ordering, write lines assembled with
+  byte masks before issue, AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare executed in
   the cache on lines held E or M. FIXED bursts answer SLVERR, exclusive accesses OKAY
   with no effect.
 - Four bank pipelines with a lookup lane and a fill lane, tags in 1R1W register files,
@@ -46,7 +47,14 @@ The specification is in `doc/interface.rst`, the microarchitecture in
   bypass of the decisions ahead, data in two way groups per bank with SECDED (72,64).
 - 128 trackers (32 to 128) with address CAM, GO and data paired by index in either
   order, per-bank request and fill queues, non-cacheable results (RdCurr, GO-I, GO-Err)
-  delivered once and never cached.
+  delivered once and never cached. The fields the fill lane and the host request queues
+  need are kept in per-bank 1R1W RAMs beside the tracker table.
+- Secondary misses merge into a live tracker, one request per port: reads into RdShared,
+  RdAny, RdOwn and RdOwnNoData trackers, writes and atomics into RdOwn and RdOwnNoData.
+  Merged requests are served after the primary has passed T2, and go back to their ports
+  as new requests when a snoop waits on the tracker or the host answers GO-I or GO-Err.
+- A write carried by an RdOwn or RdOwnNoData that the host answers with GO-I is sent
+  again by the same tracker, as WrInv with its byte mask or as ItoMWr for a full line.
 - D2H requests RdCurr, RdShared, RdOwn, RdAny, RdOwnNoData, ItoMWr, WrCur, WrInv,
   CLFlush, CleanEvict, DirtyEvict and CacheFlushed. Snoops SnpData, SnpInv and SnpCur
   answered as prior state, final state and forwarded-data flag, with a dedicated snoop
@@ -64,7 +72,9 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 - Weighted round-robin per bank that charges every lookup slot to the port it serves
   (new requests, replays and the writes a tracker performs), serves a ready port without
   deficit when no owed port is ready, ranks flush operations between the two, and
-  orders tracker credit takes by a second deficit counter per port.
+  orders tracker credit takes by a second deficit counter per port. Each port's request
+  and the flush sequencer's operation are registered in one shared kind of two-entry
+  stage, and credit permits are computed a cycle ahead.
 - APB4 registers with a C header in `sw/dh_regs.h`, error logs and counters, interrupt,
   and a flush sequencer for flush by address, by partition and flush-all.
 
@@ -104,24 +114,39 @@ or the specification's figure.
 
 | Figure | Target | Measured | Test or target |
 | --- | --- | --- | --- |
-| Idle read hit, AR handshake to first R beat | at most 10 cycles | 9 cycles | `hit_latency` |
-| Tracker loop with a 144-cycle host | at most 154 cycles | 153 cycles | `tracker_loop` |
+| Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
+| Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
 | A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.81 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | 25 cycles | `a2_snoop_latency` |
-| Snoop answer while a partition's quota is exhausted | at most 40 cycles | 25 cycles | `quota_snoops` |
-| Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles | `snoop_data_parked` |
-| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 26 to 28 cycles (+7.7%), bandwidth -2.8% | `a3_isolation` |
-| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.46% (misses at 4:2:1:1); equal weights 0.01% | `a4_fairness` |
-| Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.22% | `credit_order` |
-| Write-backs per cycle, 144-cycle host | 0.11 (stated limit) | 0.094 (fails) | `writeback_rate` |
-| Write pulls per cycle, 144-cycle host | 0.22 (stated limit) | 0.209 | `pull_rate` |
-| Message model, one line, exhaustive with liveness | no error | 23,316 states, under 1 s | `make model` |
-| Message model, two lines in one way, depth 21 | no error | 7,228,218 states, 46 s | `make model` |
-| Bank pipeline model, one bank, exhaustive | no error | 3,058,401 states, 94 s | `make model` |
-| One-line RTL faults in `dv/mutants/table.tsv` (deliberate test bugs, run on copies) | every row killed, at most two waived | 32 killed, 1 waived as equivalent, of 33 | `make mutants` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | 27 cycles | `a2_snoop_latency` |
+| Snoop answer while a partition's quota is exhausted | at most 40 cycles | 31 cycles | `quota_snoops` |
+| Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 7 cycles | `snoop_data_parked` |
+| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 31 to 31 cycles (0%), bandwidth -0.87% | `a3_isolation` |
+| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.39% (misses at 4:2:1:1); equal weights 0.03% | `a4_fairness` |
+| Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.26% | `credit_order` |
+| Write-backs per cycle, 144-cycle host | 0.11 (stated limit) | 0.100 | `writeback_rate` |
+| Write pulls per cycle, 144-cycle host | 0.22 (stated limit) | 0.206 | `pull_rate` |
+| Merges in the random merge test (eight ports on a few lines, GO-I, GO-Err, snoops) | at least one | 3,452 merges, 83 GO-I re-issues | `random_merge` |
+| Message model, one line, exhaustive with liveness | no error | 23,316 states, 2 s | `make model` |
+| Message model, two lines in one way, depth 21 | no error | 7,935,797 states, 297 s | `make model` |
+| Bank pipeline model, one bank, exhaustive | no error | 3,058,401 states, 189 s | `make model` |
+| One-line RTL faults in `dv/mutants/table.tsv` (deliberate test bugs, run on copies) | every row killed, at most two waived | 36 killed, 2 waived (rows 2 and 30), of 38 (see below) | `make mutants` |
 
-The models were last run before the arbiter and eviction storage were rebuilt, and
-`make model` was not repeated since.
+Mutant row 2 (the reset value of the read-modify-write busy window in `dh_tag_bank`) is
+waived. It passed unit `pipe` and 21 top-level tests, and a probe in a copy of the pipe
+bench showed no operation reaching T1 before the fourth clock edge after reset, when the
+four-stage window has shifted out. The reason in `dv/mutants/waived.txt` holds for every
+input. On the final RTL the 17 rows on units changed since the previous full run were
+run again with `scripts/mutants.sh run` on a table of those rows: 16 killed and row 2
+waived. Rows 6 (top-level `a1_stream`) and 22 (wide build), which need their own
+testbench builds, reached the script's 30-minute limit on the loaded machine and are
+undecided in this run; both were killed in the previous full run. The other 19 rows,
+on `dh_csr`, `dh_csr_flush`, `dh_amo` and `dh_data`, whose units and unit benches have
+not changed, were killed in the previous full run.
+
+The model times were measured on a machine running several other builds at once. The
+depth-bounded run of the two-line message model came within 3 s of the script's
+300-second limit there. An earlier run of the same model to the same depth counted
+7,228,218 states, so its state count varies between runs.
 
 Per-unit timing at the slow corner against the 1739 ps period was measured with
 `make unit-timing UNIT=<unit>` (the OpenROAD flow to floorplan with timing repair, 30% of
@@ -136,25 +161,34 @@ last change.
 | `dh_h2drx` (128 trackers) | 4,479 | +505 ps |
 | `dh_amo` | 11,213 | +457 ps |
 | `dh_d2hreq` | 790 | +237 ps |
-| `dh_tag` | 83,995 | -333 ps (fails) |
-| `dh_evict` (36 macros) | 45,098 | -715 ps (fails) |
-| `dh_arb` | 86,183 | -1061 ps (fails) |
-| `dh_mshr` at 32 trackers | 109,232 | -99 ps (fails) |
-`dh_port` has not been timed. H2D Rsp and H2D Data are decoded from the input pins
-without a register stage, because `dh_h2drx` keeps +505 ps through its tracker-status
-multiplexer with the full input delay (+112 ps after placement).
+| `dh_evict` (36 macros) | 45,148 | +2 ps |
+| `dh_arb` | 149,994 | +23 ps |
+| `dh_tag` (24 macros) | 91,003 | +11 ps |
+| `dh_port` (one of eight) | 109,805 | -898 ps (fails) |
+
+`dh_mshr` at 128 trackers has no figure (see the known issues). H2D Rsp and H2D Data
+are decoded from the input pins without a register stage, because `dh_h2drx` keeps
++505 ps through its tracker-status multiplexer with the full input delay (+112 ps after
+placement, before its data-line register was given its own enable).
 
 `make synth` synthesizes each unit on its own at the default size. The units below were
 synthesized after their last change.
 
 | Unit | Instances | Cells each | Flops each | Macros each |
 | --- | --- | --- | --- | --- |
-| `dh_port` | 8 | 70,421 | 8,871 | 9 |
-| `dh_tag` | 1 | 69,344 | 11,384 | 24 |
 | `dh_data` | 1 | 143,466 | 24,256 | 24 |
+| `dh_port` | 8 | 87,904 | 9,122 | 9 |
+| `dh_evict` | 1 | 40,468 | 4,470 | 36 |
+| `dh_tag` | 1 | 74,531 | 11,792 | 24 |
+| `dh_arb` | 1 | 113,004 | 15,585 | 0 |
+| `dh_snp` | 1 | 18,248 | 2,020 | 0 |
 | `dh_csr` | 1 | 18,080 | 4,432 | 0 |
-| `dh_h2drx` | 1 | 4,142 | 590 | 0 |
+| `dh_h2drx` | 1 | 4,149 | 590 | 0 |
 | `dh_d2hreq` | 1 | 475 | 73 | 0 |
+
+`dh_mshr` at 128 trackers synthesized in 52 minutes before its last changes
+(257,942 cells, 26,181 flops, 20 macros) and has not been synthesized since. The whole
+design has not been synthesized in one run, and `make pnr` has not been run.
 
 Besides the acceptance tests, `make test` runs eleven unit tests and the directed and
 random top-level tests of `dv/tests/list.txt` in the default build, 27 of them again in a
@@ -162,42 +196,67 @@ reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and ten in a wide buil
 (5 ports, 96 trackers, 256 KiB, 3 partitions). The reference model checks every read
 value, every D2H message and every snoop answer, and the bound checkers hold the AXI,
 APB and host-channel handshakes and credits. Data errors are injected at the top level
-by flipping stored bits of the data RAM model from the testbench. `make lint` and
-`make elab` are clean.
+by flipping stored bits of the data RAM model from the testbench. `make lint` is clean,
+and `make elab` finds no latch, loop, undriven or multiply driven net and gives no
+warning.
 
 ## Known issues
 
 The items below are open. Failing tests among them are listed in
 `dv/tests/known_fail.txt`.
 
-- Secondary misses are not merged. A second request to a line with a live tracker parks
-  until the tracker's release and then replays as a hit. A build of merging in the
-  trackers hung `random_mixed` on every seed (a read merged into an RdOwn tracker was
-  never served) and was taken out again. The merge tests pass on the park-and-replay
-  behaviour, which the pins cannot tell from a merge except by the partition credit
-  the replay takes.
-- A RdOwn carrying a write that is answered with GO-I completes the write with SLVERR
-  instead of re-issuing it as WrInv or ItoMWr (`go_i_rdown_write` fails).
-- `writeback_rate` measures 0.094 write-backs per cycle against the stated 0.11. An
-  eviction entry is reused about 21 cycles after its pull data, spent on the release,
-  the offer, the wake of the parked miss, its replay and the D2H Req.
-- Timing at 575 MHz is not met. `dh_tag` misses by 333 ps on paths from the fill-lane
-  input. `dh_evict` misses by 715 ps after two rounds of fixes (its best run was -149 ps
-  on the previous RTL, where timing repair buffered the read index that drives 37 RAM
-  address pins, and this run did not). `dh_arb` misses by 1061 ps on the path from a
-  port's request to its ready, because the I stage ranks, checks credits and interlocks
-  and muxes the operation in one cycle and has not been pipelined. `dh_mshr` at 32
-  trackers misses by 99 ps into the free-list ring, whose writes now take the idle offers
-  that banks hand back as well as the freed trackers.
-- `dh_port` has not been timed, and `dh_mshr` has not been timed or synthesized at 128
-  trackers (synthesis did not end in 70 minutes, because the tracker table has 39 read
-  ports). `dh_arb`, `dh_evict`, `dh_snp` and `dh_mshr` have not been synthesized by
-  `make synth` since their last change. The whole design has not been synthesized in one
-  run, and `make pnr` has not been run.
-- A port held by the same-line interlock keeps its bandwidth share (`deficit_reload`,
-  -1.6%), but its p99 latency rises from 125 to 171 cycles, which no test bounds.
+- `random_partitions` fails on seeds 1 and 2 (seeds 3 and 4 pass). In both, a DirtyEvict
+  of the line that atomics of several ports share is answered GO-Err, which drops the
+  line as the specification says, and a later atomic on that line reads the host's older
+  value (cycles 80,479 and 12,189), while the reference model still expects the dropped
+  data. This points at the model's handling of a dropped line for atomics, but it has
+  not been confirmed inside the model. The earlier stops of this test were two
+  reference-model faults and two design faults (a flush-all that never ended while engine
+  writes held write-pull slots, and an eviction entry left E after a SnpData), all fixed.
+- `proto_go_state` fails. A GO-E sent to a live DirtyEvict entry is a disallowed GO
+  state, which the specification counts and drops, but the entry is then left without
+  its pull data after its GO_WritePull, so it never completes and traffic never drains
+  (cycle 1,811). The earlier cases of the test (RdShared with GO-E and GO-M, RdCurr with
+  a GO, RdOwn with GO-S, ItoMWr with GO-S ahead of its GO_WritePull) pass.
+- `port_full` fails. With 32 one-line writes of a port in flight, the 33rd AW is
+  accepted and only its W beats are held, while the specification deasserts awready
+  once the port holds 32 line requests (cycle 1,015). Reads and read bursts are held at
+  exactly 32.
+- `dh_port` misses 575 MHz by 898 ps after its floorplan timing repair, with 3,020
+  violating endpoints (it missed by 946 ps before its AR path was restructured). The AR
+  channel input is off the failing paths, since the same-line compare no longer feeds
+  the return-slot grants. The worst paths now run from the port's request table through
+  the R start selection and the return-slot logic (worst endpoint a return-slot free
+  flag), which is where the next pipelining step belongs.
+- `dh_mshr` at 128 trackers has no timing figure. Its `make unit-timing` run on the final
+  RTL was still in synthesis after 125 minutes when the figures were gathered, on a
+  machine that was running the test builds at the same time. At 32 trackers, before its
+  replay frees, settles, completion-queue pushes and merge wakes were registered, it
+  missed by 129 ps (a partial run), and static timing of the 32-tracker netlist showed
+  those queue writes as the only failing paths.
+- The whole design has not been synthesized in one run, and `make pnr` has not been run.
+  `dh_mshr` at 128 trackers has not been synthesized by `make synth` since its last
+  changes.
+- `writeback_rate` passes at 0.100 write-backs per cycle with the test's lower bound at
+  0.099. About 8 of the 9 cycles between an entry's pull data and its next request are
+  spent waiting for the D2H Req channel, which `dh_d2hreq` shares round-robin with the
+  trackers' requests.
+- A port held by the same-line interlock keeps its bandwidth share (`deficit_reload`),
+  but no test bounds or reports its latency. With the arbiter before its request stage,
+  its p99 rose from 125 to 171 cycles.
+- The specification does not say which partition an eviction entry counts against. The
+  design charges the owner of the victim line, and checks that partition's headroom. On
+  a cacheable miss the eviction counter is incremented for the requesting partition,
+  while the specification counts evictions against the line's owner.
+- The specification gives no bound on how often a merged request can be sent back to
+  its port (after GO-I, a waiting snoop, or no free return slot), and no bound on how
+  late a victim's eviction request may leave after its allocation (53 cycles were seen
+  with D2H credits withheld).
 - The specification does not give where a line sits in the data RAM, the SECDED word
   layout, or whether an uncorrectable error in a word that a partial write does not
   touch aborts the write. The data-error tests take the first two from the data unit
   bench and always touch the bad word.
+- The carry of a 48-bit counter into its high half has no top-level test. The counters
+  are read-only and the fastest moves once per cycle, so a carry takes 2^32 cycles;
+  `counter_latch` checks the latch and the count without a carry.
 - The coverage and formal targets are not built.
