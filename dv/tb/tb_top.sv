@@ -210,7 +210,7 @@ module tb_top
     fork
       env.run();
     join_none
-    run_test(name, env);
+    tb_tests::run_test(name, env);
   end
 
 endmodule

@@ -7,31 +7,36 @@ package dh_tb_tests_pkg;
   import dh_pkg::*;
   import dh_tb_pkg::*;
 
+  // Tests are static methods so that Verilator emits each as its own function.
+  // As package tasks they were inlined into one coroutine of about 60,000 lines,
+  // whose compile took most of the testbench build.
+  class tb_tests;
+
   // ===========================================================================
   // Shared steps
   // ===========================================================================
-  task automatic start_up(tb_env env);
+  static task automatic start_up(tb_env env);
     while (env.reset_left != 0 || env.in_reset) env.wait_cycles(1);
     env.wait_cycles(40);
   endtask
 
   // Line address from bank, set and tag for the built capacity
-  function automatic line_addr_t line_at(tb_env env, int bank, int set, int tag);
+  static function automatic line_addr_t line_at(tb_env env, int bank, int set, int tag);
     return line_addr_t'(tag) * line_addr_t'(env.cfg.bank_sets * NumBanks) +
            line_addr_t'(32'(set * int'(NumBanks) + bank));
   endfunction
 
-  function automatic void expect_count(tb_env env, d2h_req_opcode_e op, int low, int high, string why);
+  static function automatic void expect_count(tb_env env, d2h_req_opcode_e op, int low, int high, string why);
     int seen = env.model.d2h_count.exists(op) ? env.model.d2h_count[op] : 0;
     if (seen < low || seen > high)
       env.model.error($sformatf("%s: %0d %s requests, expected %0d to %0d", why, seen, op.name(), low, high));
   endfunction
 
-  function automatic int count_of(tb_env env, d2h_req_opcode_e op);
+  static function automatic int count_of(tb_env env, d2h_req_opcode_e op);
     return env.model.d2h_count.exists(op) ? env.model.d2h_count[op] : 0;
   endfunction
 
-  task automatic expect_snoop(tb_env env, host_txn t, mesi_e prior, mesi_e final_state, bit fwd,
+  static task automatic expect_snoop(tb_env env, host_txn t, mesi_e prior, mesi_e final_state, bit fwd,
                               string why);
     env.wait_txn(t);
     if (t.rsp.prior_state != prior || t.rsp.final_state != final_state || t.rsp.fwd_data != fwd)
@@ -42,7 +47,7 @@ package dh_tb_tests_pkg;
   endtask
 
   // Random traffic on every port over a region whose lines share sets
-  function automatic void random_traffic(tb_env env, line_addr_t base, int tags, bit atomics);
+  static function automatic void random_traffic(tb_env env, line_addr_t base, int tags, bit atomics);
     foreach (env.ports[p]) begin
       env.ports[p].gen_mode      = 1;
       env.ports[p].gen_pct       = 40;
@@ -57,7 +62,7 @@ package dh_tb_tests_pkg;
     end
   endfunction
 
-  function automatic void cpu_traffic(tb_env env, line_addr_t base, int tags);
+  static function automatic void cpu_traffic(tb_env env, line_addr_t base, int tags);
     env.host.cpu_enable = 1;
     env.host.cpu_base   = base;
     env.host.cpu_lines  = 16;
@@ -68,7 +73,7 @@ package dh_tb_tests_pkg;
     end
   endfunction
 
-  function automatic real percentile(longint values[$], int pct);
+  static function automatic real percentile(longint values[$], int pct);
     longint sorted[$] = values;
     int     index;
     if (sorted.size() == 0) return 0.0;
@@ -81,7 +86,7 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // Directed tests
   // ===========================================================================
-  task automatic t_smoke_rdshared(tb_env env);
+  static task automatic t_smoke_rdshared(tb_env env);
     eng_op      op;
     line_addr_t line = line_at(env, 1, 3, 5);
     start_up(env);
@@ -93,7 +98,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_go_data_order(tb_env env, int order);
+  static task automatic t_go_data_order(tb_env env, int order);
     eng_op ops[$];
     env.cfg.order_mode = order;
     start_up(env);
@@ -115,7 +120,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_rdown_write(tb_env env);
+  static task automatic t_rdown_write(tb_env env);
     eng_op      op;
     line_addr_t line = line_at(env, 2, 7, 9);
     line_addr_t full = line_at(env, 3, 7, 9);
@@ -138,7 +143,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_snoop_each(tb_env env);
+  static task automatic t_snoop_each(tb_env env);
     h2d_snp_opcode_e ops[3] = '{SnpData, SnpInv, SnpCur};
     mesi_e           states[4] = '{MesiI, MesiS, MesiE, MesiM};
     int              tag = 20;
@@ -171,7 +176,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_evict_each(tb_env env);
+  static task automatic t_evict_each(tb_env env);
     eng_op ops[$];
     start_up(env);
     env.set_port_part(1, 1);
@@ -200,7 +205,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_reset_mid_traffic(tb_env env);
+  static task automatic t_reset_mid_traffic(tb_env env);
     line_addr_t base = line_at(env, 0, 0, 1);
     start_up(env);
     random_traffic(env, base, 12, 0);
@@ -221,7 +226,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_random_mixed(tb_env env);
+  static task automatic t_random_mixed(tb_env env);
     line_addr_t base = line_at(env, 0, 0, 3);
     int unsigned cycles = 20000;
     void'($value$plusargs("CYCLES=%d", cycles));
@@ -245,7 +250,7 @@ package dh_tb_tests_pkg;
     env.finish(env.model.merges > 0, "no request was served by another port's tracker");
   endtask
 
-  task automatic t_hit_latency(tb_env env);
+  static task automatic t_hit_latency(tb_env env);
     longint worst = 0;
     start_up(env);
     for (int i = 0; i < 8; i++) begin
@@ -262,7 +267,7 @@ package dh_tb_tests_pkg;
     env.finish(worst <= 10, $sformatf("idle read hit took %0d cycles", worst));
   endtask
 
-  task automatic t_snoop_after_go_e(tb_env env);
+  static task automatic t_snoop_after_go_e(tb_env env);
     start_up(env);
     for (int i = 0; i < 6; i++) begin
       line_addr_t line = line_at(env, i % 4, 30 + i, 7);
@@ -292,7 +297,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_snoop_evict_before_pull(tb_env env);
+  static task automatic t_snoop_evict_before_pull(tb_env env);
     int      caught = 0;
     start_up(env);
     env.host.hold_evict_cycles = 400;
@@ -330,7 +335,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_go_err_rdown_write(tb_env env);
+  static task automatic t_go_err_rdown_write(tb_env env);
     eng_op      op;
     line_addr_t line = line_at(env, 1, 12, 6);
     start_up(env);
@@ -368,7 +373,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_false_sharing(tb_env env);
+  static task automatic t_false_sharing(tb_env env);
     line_addr_t line = line_at(env, 2, 21, 8);
     int         rounds = 60;
     start_up(env);
@@ -395,7 +400,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_quota_snoops(tb_env env);
+  static task automatic t_quota_snoops(tb_env env);
     line_addr_t base = line_at(env, 0, 0, 30);
     start_up(env);
     env.set_trackers(0, 0, 4);
@@ -414,7 +419,7 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // Measured runs
   // ===========================================================================
-  task automatic fixed_host(tb_env env);
+  static task automatic fixed_host(tb_env env);
     env.cfg.fixed_latency    = 1;
     env.cfg.fixed_lat        = 144;
     env.cfg.d2h_init_credits = 64;
@@ -422,7 +427,7 @@ package dh_tb_tests_pkg;
     env.cfg.ready_pct        = 100;
   endtask
 
-  task automatic t_tracker_loop(tb_env env);
+  static task automatic t_tracker_loop(tb_env env);
     real sum = 0.0;
     int  n = 0;
     fixed_host(env);
@@ -443,7 +448,7 @@ package dh_tb_tests_pkg;
     env.finish(n > 4 && sum / n <= 154.0, $sformatf("loop of %0.1f cycles over %0d requests", n > 0 ? sum / n : 0.0, n));
   endtask
 
-  task automatic t_a1_stream(tb_env env);
+  static task automatic t_a1_stream(tb_env env);
     longint from;
     longint to;
     int     lines = 0;
@@ -468,7 +473,7 @@ package dh_tb_tests_pkg;
     env.finish(rate >= 0.8, $sformatf("%0.3f H2D data lines per cycle", rate));
   endtask
 
-  task automatic t_a2_snoop_latency(tb_env env);
+  static task automatic t_a2_snoop_latency(tb_env env);
     line_addr_t base = line_at(env, 0, 0, 50);
     real        worst;
     env.cfg.d2h_init_credits = 64;
@@ -503,16 +508,16 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // Helpers of the directed protocol tests
   // ===========================================================================
-  function automatic int part_of(tb_env env, int part);
+  static function automatic int part_of(tb_env env, int part);
     return part % int'(env.cfg.num_partitions);
   endfunction
 
-  function automatic int port_of(tb_env env, int port);
+  static function automatic int port_of(tb_env env, int port);
     return port % int'(env.cfg.num_ports);
   endfunction
 
   // D2H requests for one line sent at or after a cycle
-  function automatic int reqs_on(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op);
+  static function automatic int reqs_on(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op);
     int n = 0;
     foreach (env.model.req_history[i])
       if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from &&
@@ -521,7 +526,7 @@ package dh_tb_tests_pkg;
     return n;
   endfunction
 
-  function automatic int reqs_any(tb_env env, line_addr_t line, longint from);
+  static function automatic int reqs_any(tb_env env, line_addr_t line, longint from);
     int n = 0;
     foreach (env.model.req_history[i])
       if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from &&
@@ -530,18 +535,18 @@ package dh_tb_tests_pkg;
     return n;
   endfunction
 
-  function automatic pin_req last_req(tb_env env, line_addr_t line, d2h_req_opcode_e op);
+  static function automatic pin_req last_req(tb_env env, line_addr_t line, d2h_req_opcode_e op);
     for (int i = env.model.req_history.size() - 1; i >= 0; i--)
       if (env.model.req_history[i].req.addr == line && env.model.req_history[i].req.opcode == op)
         return env.model.req_history[i];
     return null;
   endfunction
 
-  function automatic bit allocating(d2h_req_opcode_e op);
+  static function automatic bit allocating(d2h_req_opcode_e op);
     return op inside {D2hRdShared, D2hRdAny, D2hRdOwn, D2hRdOwnNoData};
   endfunction
 
-  task automatic wait_count(tb_env env, d2h_req_opcode_e op, int target, int limit = 5000);
+  static task automatic wait_count(tb_env env, d2h_req_opcode_e op, int target, int limit = 5000);
     longint start = env.cycle;
     while (count_of(env, op) < target) begin
       env.wait_cycles(1);
@@ -552,12 +557,12 @@ package dh_tb_tests_pkg;
     end
   endtask
 
-  task automatic run_op(tb_env env, int port, eng_op op);
+  static task automatic run_op(tb_env env, int port, eng_op op);
     env.port_agent(port).push(op);
     env.wait_op(op);
   endtask
 
-  task automatic expect_resp(tb_env env, eng_op op, axi_resp_e resp, string why);
+  static task automatic expect_resp(tb_env env, eng_op op, axi_resp_e resp, string why);
     if (op.is_write || op.is_atomic) begin
       if (op.bresp != resp) env.model.error($sformatf("%s: %s answered B %s, expected %s", why, op.name(),
                                                       op.bresp.name(), resp.name()));
@@ -570,13 +575,13 @@ package dh_tb_tests_pkg;
   endtask
 
   // Partition that reads with RdAny; the host grants S or E by rdany_s_pct
-  task automatic read_any_on(tb_env env, int port);
+  static task automatic read_any_on(tb_env env, int port);
     env.set_port_part(port_of(env, port), part_of(env, 1));
     env.set_policy(part_of(env, 1), 1, 0);
     env.cfg.allow_rdany = 1;
   endtask
 
-  task automatic check_irq_flush(tb_env env);
+  static task automatic check_irq_flush(tb_env env);
     logic [31:0] value;
     env.csr_read(12'h020, value);
     if (!value[3]) env.model.error("IRQ_STATUS flush-done bit not set at the end of the flush");
@@ -593,7 +598,7 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // M1, P6: a write fill must keep its line until the write is performed,
   // although a miss of the same partition wants the only way of the set
-  task automatic t_write_fill_victim(tb_env env);
+  static task automatic t_write_fill_victim(tb_env env);
     int part = part_of(env, 1);
     start_up(env);
     for (int p = 0; p < int'(env.cfg.num_ports); p++) env.set_port_part(p, part);
@@ -631,7 +636,7 @@ package dh_tb_tests_pkg;
   endtask
 
   // M4: a GO and a snoop to one line in one cycle are taken GO first
-  task automatic t_go_snoop_same_cycle(tb_env env);
+  static task automatic t_go_snoop_same_cycle(tb_env env);
     h2d_snp_opcode_e ops[3] = '{SnpInv, SnpData, SnpCur};
     int              cases = 0;
     start_up(env);
@@ -694,7 +699,7 @@ package dh_tb_tests_pkg;
 
   // M8: an upgrade fill installs the host data, never the old S copy that a
   // SnpInv took while the RdOwn waited
-  task automatic t_upgrade_snoop_race(tb_env env);
+  static task automatic t_upgrade_snoop_race(tb_env env);
     start_up(env);
     env.host.hold_own_cycles = 150;
     for (int i = 0; i < 12; i++) begin
@@ -734,7 +739,7 @@ package dh_tb_tests_pkg;
   endtask
 
   // P1: a way with a partial write in flight is never taken as a victim
-  task automatic t_victim_rmw_busy(tb_env env);
+  static task automatic t_victim_rmw_busy(tb_env env);
     int narrow = part_of(env, 1);
     start_up(env);
     env.set_port_part(0, narrow);
@@ -766,7 +771,7 @@ package dh_tb_tests_pkg;
   endtask
 
   // P2: partial writes and atomics to one line from several ports a cycle apart
-  task automatic t_dr01_interlock(tb_env env);
+  static task automatic t_dr01_interlock(tb_env env);
     int saved_gap = int'(env.cfg.valid_gap_max);
     start_up(env);
     env.cfg.valid_gap_max = 0;
@@ -803,7 +808,7 @@ package dh_tb_tests_pkg;
 
   // P3, P4: a hit in the other way group, read-modify-writes and fills of
   // that group meet on its RAM port
-  task automatic t_way_group_retry(tb_env env);
+  static task automatic t_way_group_retry(tb_env env);
     int low = part_of(env, 1);
     int high = part_of(env, 2);
     line_addr_t hit_lines[$];
@@ -852,7 +857,7 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // Flush commands
   // ===========================================================================
-  task automatic t_flush_addr(tb_env env);
+  static task automatic t_flush_addr(tb_env env);
     line_addr_t lines[$];
     mesi_e      states[$];
     start_up(env);
@@ -925,7 +930,7 @@ package dh_tb_tests_pkg;
   endtask
 
   // Preload of flush tests: per partition, lines held S or E and lines held M
-  task automatic preload_part(tb_env env, int read_port, int write_port, int tag, ref line_addr_t lines[$]);
+  static task automatic preload_part(tb_env env, int read_port, int write_port, int tag, ref line_addr_t lines[$]);
     for (int i = 0; i < 16; i++) begin
       line_addr_t line = line_at(env, i % 4, 16 + i / 4, tag);
       eng_op      op;
@@ -937,7 +942,7 @@ package dh_tb_tests_pkg;
 
   // Accesses of one port while a flush runs: hits on its own lines, then
   // misses, a full and a partial write and an atomic on fresh lines
-  task automatic flush_side_traffic(tb_env env, int port, line_addr_t own[$], int tag, bit misses,
+  static task automatic flush_side_traffic(tb_env env, int port, line_addr_t own[$], int tag, bit misses,
                                     ref eng_op ops[$], ref line_addr_t fresh[$], ref eng_op atomic_op);
     for (int i = 0; i < 8; i++) begin
       eng_op op = env.port_agent(port).read_line(own[2 * i], 1, axi_id_t'(port * 16 + 2));
@@ -965,7 +970,7 @@ package dh_tb_tests_pkg;
   endtask
 
   // No allocating request for the flushed lines while the flush was seen busy
-  function automatic void check_noalloc(tb_env env, line_addr_t fresh[$], longint from, longint last_busy,
+  static function automatic void check_noalloc(tb_env env, line_addr_t fresh[$], longint from, longint last_busy,
                                         line_addr_t atomic_line);
     int seen = 0;
     foreach (env.model.req_history[k]) begin
@@ -988,7 +993,7 @@ package dh_tb_tests_pkg;
                                   env.model.req_history[k].req.opcode.name(), env.model.req_history[k].time_sent));
   endfunction
 
-  task automatic t_flush_group(tb_env env, bit all);
+  static task automatic t_flush_group(tb_env env, bit all);
     int          flushed = part_of(env, 1);
     line_addr_t  keep[$];
     line_addr_t  gone[$];
@@ -1084,7 +1089,7 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // Counters
   // ===========================================================================
-  task automatic t_csr_counters(tb_env env);
+  static task automatic t_csr_counters(tb_env env);
     longint      expect_value[8][5];
     int          pa = port_of(env, 0);
     int          pb = port_of(env, 1);
@@ -1185,7 +1190,7 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // GO-I and GO-Err
   // ===========================================================================
-  task automatic t_go_read(tb_env env, go_state_e go);
+  static task automatic t_go_read(tb_env env, go_state_e go);
     start_up(env);
     read_any_on(env, 1);
     for (int i = 0; i < 8; i++) begin
@@ -1215,7 +1220,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_go_err_write(tb_env env);
+  static task automatic t_go_err_write(tb_env env);
     start_up(env);
     for (int i = 0; i < 8; i++) begin
       line_addr_t line = line_at(env, i % 4, 20 + i, 61);
@@ -1246,7 +1251,7 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // Non-allocating accesses
   // ===========================================================================
-  task automatic t_noalloc_read(tb_env env);
+  static task automatic t_noalloc_read(tb_env env);
     logic [3:0] noalloc[8] = '{4'b0000, 4'b0001, 4'b0010, 4'b0011, 4'b0100, 4'b1000, 4'b1101, 4'b1001};
     logic [3:0] alloc[4] = '{4'b0110, 4'b1010, 4'b1110, 4'b1111};
     start_up(env);
@@ -1289,7 +1294,7 @@ package dh_tb_tests_pkg;
     env.finish();
   endtask
 
-  task automatic t_noalloc_write(tb_env env);
+  static task automatic t_noalloc_write(tb_env env);
     start_up(env);
     for (int i = 0; i < 12; i++) begin
       line_addr_t line = line_at(env, i % 4, 8 + i, 63);
@@ -1355,7 +1360,7 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // Atomics
   // ===========================================================================
-  task automatic t_atomics_each(tb_env env);
+  static task automatic t_atomics_each(tb_env env);
     logic [5:0] atops[$];
     int         sizes[$];
     start_up(env);
@@ -1429,7 +1434,7 @@ package dh_tb_tests_pkg;
   // ===========================================================================
   // Selection
   // ===========================================================================
-  task automatic run_group_test(string name, tb_env env);
+  static task automatic run_group_test(string name, tb_env env);
     bit found = 0;
     if (!found) run_merge_test(name, env, found);
     if (!found) run_evict_test(name, env, found);
@@ -1441,7 +1446,7 @@ package dh_tb_tests_pkg;
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
-  task automatic run_test(string name, tb_env env);
+  static task automatic run_test(string name, tb_env env);
     case (name)
       "smoke_rdshared":          t_smoke_rdshared(env);
       "go_before_data":          t_go_data_order(env, 1);
@@ -1479,5 +1484,7 @@ package dh_tb_tests_pkg;
       default:                   run_group_test(name, env);
     endcase
   endtask
+
+  endclass
 
 endpackage

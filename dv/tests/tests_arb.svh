@@ -14,14 +14,14 @@
   // ===========================================================================
   // Shared steps
   // ===========================================================================
-  function automatic bit eight_ports(tb_env env, string test);
+  static function automatic bit eight_ports(tb_env env, string test);
     if (env.cfg.num_ports >= IsolationPorts) return 1;
     env.model.error($sformatf("%s needs %0d ports, built with %0d", test, IsolationPorts, env.cfg.num_ports));
     return 0;
   endfunction
 
   // Deviation in percent of a measured figure from its expected value
-  function automatic real deviation(real seen, real expected);
+  static function automatic real deviation(real seen, real expected);
     real dev;
     if (expected <= 0.0) return 100.0;
     dev = (seen - expected) / expected * 100.0;
@@ -29,13 +29,13 @@
   endfunction
 
   // Slowdown in percent of a latency (higher is worse) or a rate (lower is worse)
-  function automatic real slowdown(real alone, real shared, bit is_rate);
+  static function automatic real slowdown(real alone, real shared, bit is_rate);
     if (alone <= 0.0) return 100.0;
     if (is_rate) return (1.0 - shared / alone) * 100.0;
     return (shared / alone - 1.0) * 100.0;
   endfunction
 
-  function automatic void set_gen(tb_env env, int port, int mode, line_addr_t base, int unsigned lines,
+  static function automatic void set_gen(tb_env env, int port, int mode, line_addr_t base, int unsigned lines,
                                   int unsigned stride);
     env.ports[port].gen_mode      = mode;
     env.ports[port].gen_pct       = 100;
@@ -45,7 +45,7 @@
   endfunction
 
   // Latency samples and completed lines of a group of ports over a window
-  task automatic port_window(tb_env env, int first, int last, int cycles, output real p99, output real rate);
+  static task automatic port_window(tb_env env, int first, int last, int cycles, output real p99, output real rate);
     longint lat[$];
     longint done_before = 0;
     longint done_after = 0;
@@ -65,7 +65,7 @@
   endtask
 
   // Completions of each port over a window against its weighted share
-  task automatic share_window(tb_env env, int first, int last, logic [7:0] weights[8], int cycles,
+  static task automatic share_window(tb_env env, int first, int last, logic [7:0] weights[8], int cycles,
                               string label, output real worst);
     longint start_count[8];
     longint counts[8];
@@ -90,7 +90,7 @@
 
   // Partition A on ports 0 to 5 in way group 0, partition B on ports 6 and 7 in
   // way group 1, B's ports at the isolation weight
-  task automatic isolation_setup(tb_env env);
+  static task automatic isolation_setup(tb_env env);
     logic [7:0] weights[8];
     for (int p = 0; p < 8; p++) weights[p] = (p >= 6) ? IsolationWeight : 8'd1;
     for (int p = 0; p < 6; p++) env.set_port_part(p, 0);
@@ -102,21 +102,21 @@
   endtask
 
   // B's sixteen lines, read once so they sit in B's ways
-  task automatic warm_b(tb_env env);
+  static task automatic warm_b(tb_env env);
     for (int i = 0; i < 16; i++) begin
       eng_op op;
       env.read_line(6 + i % 2, IsolationBase + line_addr_t'(i), 1, op);
     end
   endtask
 
-  task automatic start_b(tb_env env);
+  static task automatic start_b(tb_env env);
     for (int p = 6; p < 8; p++) set_gen(env, p, 3, IsolationBase, 16, 1);
   endtask
 
   // ===========================================================================
   // A3: isolation of partition B from partition A
   // ===========================================================================
-  task automatic t_a3_isolation(tb_env env);
+  static task automatic t_a3_isolation(tb_env env);
     real        p99_alone;
     real        rate_alone;
     real        p99_shared;
@@ -165,7 +165,7 @@
   // ===========================================================================
   // A4: completions per port against the weights
   // ===========================================================================
-  task automatic a4_phase(tb_env env, int ports, logic [7:0] weights[8], bit hits, int cycles,
+  static task automatic a4_phase(tb_env env, int ports, logic [7:0] weights[8], bit hits, int cycles,
                           output real worst);
     string label = $sformatf("a4 %s %s", hits ? "hits" : "misses", ports == 4 ? "4:2:1:1" : "equal");
     env.set_weights(weights);
@@ -182,7 +182,7 @@
     env.wait_quiet(100000);
   endtask
 
-  task automatic t_a4_fairness(tb_env env);
+  static task automatic t_a4_fairness(tb_env env);
     logic [7:0]  equal[8] = '{8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
     logic [7:0]  ratio[8] = '{8'd4, 8'd2, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
     real         phase[4];
@@ -222,7 +222,7 @@
   // Tracker credits taken in weight order
   // ===========================================================================
   // Four ports of one partition at 4:2:1:1 stream misses against eight trackers
-  task automatic t_credit_order(tb_env env);
+  static task automatic t_credit_order(tb_env env);
     logic [7:0] weights[8] = '{8'd1, 8'd1, 8'd4, 8'd2, 8'd1, 8'd1, 8'd1, 8'd1};
     int         part = part_of(env, 3);
     real        worst;
@@ -255,7 +255,7 @@
   // Ports 0 and 1 write parts of the same two lines, so each waits on the
   // other's read-modify-write. Ports 2 to 7 flood the same bank with read hits
   // in the other way group, so only the lookup slot is shared.
-  task automatic t_deficit_reload(tb_env env);
+  static task automatic t_deficit_reload(tb_env env);
     logic [7:0] weights[8] = '{8'd4, 8'd4, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
     line_addr_t pair = line_at(env, 0, 8, 120);
     line_addr_t reads = line_at(env, 0, 16, 121);
@@ -308,7 +308,7 @@
   // with partial-write and atomic misses, then ports 1 to 3 at weight 3 queue
   // for credit with their deficit unspent. The writes must still reach the
   // cache, which frees the credits the other ports wait for.
-  task automatic t_tracker_write_wait(tb_env env);
+  static task automatic t_tracker_write_wait(tb_env env);
     logic [7:0] weights[8] = '{8'd1, 8'd3, 8'd3, 8'd3, 8'd1, 8'd1, 8'd1, 8'd1};
     int         part = part_of(env, 2);
     int         done = 0;
@@ -371,7 +371,7 @@
   // ===========================================================================
   // Partition flush beside another partition's hits
   // ===========================================================================
-  task automatic t_flush_beside_hits(tb_env env);
+  static task automatic t_flush_beside_hits(tb_env env);
     real    p99_alone;
     real    rate_alone;
     real    p99_flush;
@@ -432,7 +432,7 @@
   // ===========================================================================
   // Ports 0 to 4 stay idle from reset, so a round-robin search that wraps
   // short of the top ports never finds a requester.
-  task automatic high_ports_batch(tb_env env, int ports[$], int count, int tag);
+  static task automatic high_ports_batch(tb_env env, int ports[$], int count, int tag);
     eng_op ops[$];
     foreach (ports[i]) begin
       int port = ports[i];
@@ -453,7 +453,7 @@
     foreach (ops[i]) expect_resp(env, ops[i], AxiRespOkay, "request of a high port");
   endtask
 
-  task automatic t_high_ports_only(tb_env env);
+  static task automatic t_high_ports_only(tb_env env);
     int    top = int'(env.cfg.num_ports) - 1;
     int    ports[$];
     if (top < 3) env.finish(0, "built with fewer than four ports");
@@ -493,7 +493,7 @@
   // ===========================================================================
   // Selection
   // ===========================================================================
-  task automatic run_arb_test(string name, tb_env env, output bit found);
+  static task automatic run_arb_test(string name, tb_env env, output bit found);
     found = 1;
     case (name)
       "a3_isolation":       t_a3_isolation(env);

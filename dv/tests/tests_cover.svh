@@ -32,26 +32,26 @@
   // ===========================================================================
   // Shared steps
   // ===========================================================================
-  task automatic expect_reg(tb_env env, logic [11:0] addr, logic [31:0] value, string what);
+  static task automatic expect_reg(tb_env env, logic [11:0] addr, logic [31:0] value, string what);
     logic [31:0] seen;
     env.csr_read(addr, seen);
     if (seen !== value)
       env.model.error($sformatf("%s at 0x%03h reads 0x%08h, expected 0x%08h", what, addr, seen, value));
   endtask
 
-  task automatic apb_access(tb_env env, bit write, logic [11:0] addr, logic [31:0] wdata,
+  static task automatic apb_access(tb_env env, bit write, logic [11:0] addr, logic [31:0] wdata,
                             output logic [31:0] rdata, output logic slverr);
     env.apb.access(write, addr, wdata, rdata, slverr);
   endtask
 
   // Live tracker request of one kind for a line, or null
-  function automatic pin_req live_request(tb_env env, line_addr_t line, d2h_req_opcode_e op);
+  static function automatic pin_req live_request(tb_env env, line_addr_t line, d2h_req_opcode_e op);
     foreach (env.model.reqs[c])
       if (env.model.reqs[c].req.addr == line && env.model.reqs[c].req.opcode == op) return env.model.reqs[c];
     return null;
   endfunction
 
-  task automatic wait_request(tb_env env, line_addr_t line, d2h_req_opcode_e op, output pin_req r);
+  static task automatic wait_request(tb_env env, line_addr_t line, d2h_req_opcode_e op, output pin_req r);
     longint start = env.cycle;
     r = live_request(env, line, op);
     while (r == null) begin
@@ -64,7 +64,7 @@
     end
   endtask
 
-  task automatic send_raw_rsp(tb_env env, h2d_rsp_opcode_e opcode, go_state_e state, cqid_t cqid);
+  static task automatic send_raw_rsp(tb_env env, h2d_rsp_opcode_e opcode, go_state_e state, cqid_t cqid);
     h2d_rsp_t message = '0;
     message.opcode = opcode;
     message.state  = state;
@@ -73,7 +73,7 @@
     while (env.host.raw_rsp_q.size() > 0) env.wait_cycles(1);
   endtask
 
-  task automatic send_raw_data(tb_env env, cqid_t cqid);
+  static task automatic send_raw_data(tb_env env, cqid_t cqid);
     h2d_data_t message = '0;
     message.cqid = cqid;
     message.data = tb_rand::line();
@@ -81,16 +81,16 @@
     while (env.host.raw_data_q.size() > 0) env.wait_cycles(1);
   endtask
 
-  function automatic cqid_t tracker_cqid(int index);
+  static function automatic cqid_t tracker_cqid(int index);
     return cqid_t'(index);
   endfunction
 
-  function automatic cqid_t evict_cqid(int index);
+  static function automatic cqid_t evict_cqid(int index);
     return cqid_t'((1 << (CqidWidth - 1)) | index);
   endfunction
 
   // Clear the strobes below an unaligned start address in the first beat
-  function automatic void trim_first_beat(eng_op op);
+  static function automatic void trim_first_beat(eng_op op);
     int unsigned nbytes = 1 << op.aw.size;
     int unsigned first = int'(op.aw.addr[4:0]) & ~(nbytes - 1);
     for (int unsigned lane = first; lane < int'(op.aw.addr[4:0]); lane++) op.wstrb[0][lane] = 1'b0;
@@ -99,7 +99,7 @@
   // ===========================================================================
   // Register map
   // ===========================================================================
-  task automatic t_csr_map(tb_env env);
+  static task automatic t_csr_map(tb_env env);
     logic [31:0] config_value;
     logic [31:0] value;
     logic        slverr;
@@ -214,7 +214,7 @@
   // ===========================================================================
   // Each request is answered SLVERR and reaches neither the cache nor the
   // host, except the exclusive accesses, which are answered OKAY.
-  task automatic t_unsupported_requests(tb_env env);
+  static task automatic t_unsupported_requests(tb_env env);
     start_up(env);
     for (int round = 0; round < 2; round++) begin
       eng_op      ops[$];
@@ -303,7 +303,7 @@
   // ===========================================================================
   // Host protocol errors
   // ===========================================================================
-  task automatic t_proto_errors(tb_env env);
+  static task automatic t_proto_errors(tb_env env);
     logic [31:0] value;
     line_addr_t  line = line_at(env, 1, 33, 1350);
     line_addr_t  full = line_at(env, 2, 33, 1350);
@@ -377,7 +377,7 @@
   // ===========================================================================
   // Dirty lines dropped on GO-Err
   // ===========================================================================
-  task automatic t_drop_count(tb_env env);
+  static task automatic t_drop_count(tb_env env);
     int          part = part_of(env, 1);
     int          drops;
     logic [31:0] value;
@@ -422,7 +422,7 @@
   // ===========================================================================
   // Partition A thrashes the sets that hold partition B's lines in B's own
   // ways. B's lines stay, and every partition hits them.
-  task automatic t_way_isolation(tb_env env);
+  static task automatic t_way_isolation(tb_env env);
     int          part_a = part_of(env, 1);
     int          part_b = part_of(env, 2);
     int          part_c = part_of(env, 3);
@@ -527,7 +527,7 @@
   // ===========================================================================
   // Partition A's dirty misses in every bank fill the eviction buffer while
   // the host holds the evictions, and B keeps its two reserved entries.
-  task automatic t_evict_reserve(tb_env env);
+  static task automatic t_evict_reserve(tb_env env);
     int         part_a = part_of(env, 1);
     int         part_b = part_of(env, 2);
     int         reserve = 2;
@@ -622,7 +622,7 @@
   // ===========================================================================
   // Burst shapes, ordering per ID and back-pressure
   // ===========================================================================
-  task automatic t_axi_bursts(tb_env env);
+  static task automatic t_axi_bursts(tb_env env);
     line_addr_t page = line_addr_t'(46'h40_0000);
     eng_op      ops[$];
     int         owners[$];
@@ -715,7 +715,7 @@
   // Random traffic across partitions
   // ===========================================================================
   // Partition settings change only between phases, with the ports idle
-  task automatic partition_phase(tb_env env, int phase, ref int part_of_port[8]);
+  static task automatic partition_phase(tb_env env, int phase, ref int part_of_port[8]);
     logic [7:0] masks[4] = '{8'h0f, 8'hf0, 8'h3c, 8'hff};
     logic [7:0] weights[8];
     for (int p = 0; p < 8; p++) begin
@@ -739,7 +739,7 @@
   endtask
 
   // A fresh line written into one way, one bit of it flipped, then read
-  task automatic place_flip(tb_env env, int part, int index, ref line_addr_t placed[$]);
+  static task automatic place_flip(tb_env env, int part, int index, ref line_addr_t placed[$]);
     line_addr_t line = line_at(env, index % 4, 56 + index / 4 % 8, 1900 + index / 32);
     int         way = int'(tb_rand::below(NumWays));
     int         word = int'(tb_rand::below(8));
@@ -760,7 +760,7 @@
     placed.push_back(line);
   endtask
 
-  function automatic void host_errors(tb_env env, bit enable);
+  static function automatic void host_errors(tb_env env, bit enable);
     env.cfg.go_i_pct       = enable ? 3 : 0;
     env.cfg.go_err_pct     = enable ? 2 : 0;
     env.cfg.go_err_own_pct = enable ? 2 : 0;
@@ -768,14 +768,14 @@
     env.cfg.go_err_ev_pct  = enable ? 1 : 0;
   endfunction
 
-  task automatic withhold_credit(tb_env env, int cycles);
+  static task automatic withhold_credit(tb_env env, int cycles);
     int channel = int'(tb_rand::below(3));
     env.host.hold_credit[channel] = 1;
     env.wait_cycles(cycles);
     env.host.hold_credit[channel] = 0;
   endtask
 
-  task automatic t_random_partitions(tb_env env);
+  static task automatic t_random_partitions(tb_env env);
     line_addr_t  base = line_at(env, 0, 0, 1700);
     int unsigned cycles = 24000;
     int          part_of_port[8];
@@ -887,7 +887,7 @@
   // An APB read starts in the cycle the reset input rises and completes once
   // the synchronized release lets PREADY through. The H2D credits come back in
   // consecutive cycles up to the buffer depths, and no further.
-  task automatic t_reset_first_cycle(tb_env env);
+  static task automatic t_reset_first_cycle(tb_env env);
     line_addr_t base = line_at(env, 0, 0, 1600);
     start_up(env);
     for (int round = 0; round < 3; round++) begin
@@ -952,7 +952,7 @@
   // ===========================================================================
   // Selection
   // ===========================================================================
-  task automatic run_cover_test(string name, tb_env env, output bit found);
+  static task automatic run_cover_test(string name, tb_env env, output bit found);
     found = 1;
     case (name)
       "csr_map":              t_csr_map(env);

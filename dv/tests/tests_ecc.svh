@@ -18,13 +18,13 @@
   localparam int EccDataBits = 64;
 
   // Bit k of word w: data bits first, then the word's eight check bits
-  function automatic int ecc_position(int word, int bit_index);
+  static function automatic int ecc_position(int word, int bit_index);
     if (bit_index < EccDataBits) return word * EccDataBits + bit_index;
     return int'(LineWidth) + word * 8 + bit_index - EccDataBits;
   endfunction
 
   // Two distinct bits of one word: 0 both data, 1 data and check, 2 both check
-  function automatic void ecc_two_bits(int kind, output int first, output int second);
+  static function automatic void ecc_two_bits(int kind, output int first, output int second);
     case (kind)
       0: begin
         first  = int'(tb_rand::below(EccDataBits));
@@ -116,7 +116,7 @@
   // Shared steps
   // ===========================================================================
   // Bring a line in as M with the given data, in exactly one way
-  task automatic ecc_place(tb_env env, int port, line_addr_t line, int way, line_t data);
+  static task automatic ecc_place(tb_env env, int port, line_addr_t line, int way, line_t data);
     eng_op op;
     env.set_way_mask(0, 8'(1 << way));
     env.write_bytes(port, line, data, '1, 1, op);
@@ -126,7 +126,7 @@
   endtask
 
   // Flip bits of one word of a quiet line; returns the data bits flipped
-  task automatic ecc_flip(tb_env env, line_addr_t line, int way, int word, int bits[$], output line_t flips);
+  static task automatic ecc_flip(tb_env env, line_addr_t line, int way, int word, int bits[$], output line_t flips);
     string text = "";
     flips = '0;
     foreach (bits[i]) begin
@@ -141,28 +141,28 @@
   // The engine agent takes an R SLVERR beat as a GO-Err and wants all ones on
   // it, so lines read back with an uncorrectable error store all ones. The
   // flipped data bits are the zeros of the written data.
-  function automatic line_t ecc_ones_less(int word, int bits[$]);
+  static function automatic line_t ecc_ones_less(int word, int bits[$]);
     line_t data = '1;
     foreach (bits[i]) if (bits[i] < EccDataBits) data[word*EccDataBits+bits[i]] = 1'b0;
     return data;
   endfunction
 
   // Partial mask with at least one byte of the word and not every byte
-  function automatic mask_t ecc_partial_mask(int word);
+  static function automatic mask_t ecc_partial_mask(int word);
     mask_t mask = mask_t'(tb_rand::next());
     mask[word*8+int'(tb_rand::below(8))] = 1'b1;
     if (mask == '1) mask[(word * 8 + 8) % LineBytes] = 1'b0;
     return mask;
   endfunction
 
-  function automatic int ecc_way(int index);
+  static function automatic int ecc_way(int index);
     return (index * 5) % int'(NumWays);
   endfunction
 
   // ===========================================================================
   // Single-bit errors
   // ===========================================================================
-  task automatic t_ecc_single(tb_env env);
+  static task automatic t_ecc_single(tb_env env);
     ecc_regs regs = new(env);
     start_up(env);
     regs.set_enable(2'b11);
@@ -239,7 +239,7 @@
   // ===========================================================================
   // Double-bit errors on reads
   // ===========================================================================
-  task automatic t_ecc_double_read(tb_env env);
+  static task automatic t_ecc_double_read(tb_env env);
     ecc_regs regs = new(env);
     start_up(env);
     regs.set_enable(2'b00);
@@ -305,7 +305,7 @@
   // ===========================================================================
   // Double-bit errors in read-modify-writes
   // ===========================================================================
-  task automatic t_ecc_double_write(tb_env env);
+  static task automatic t_ecc_double_write(tb_env env);
     ecc_regs regs = new(env);
     start_up(env);
     regs.set_enable(2'b11);
@@ -353,7 +353,7 @@
     env.finish();
   endtask
 
-  task automatic t_ecc_double_atomic(tb_env env);
+  static task automatic t_ecc_double_atomic(tb_env env);
     ecc_regs regs = new(env);
     start_up(env);
     regs.set_enable(2'b11);
@@ -414,12 +414,12 @@
   // Double-bit errors leaving for the host
   // ===========================================================================
   // The host now holds the stored data, which is the line's value from here on
-  task automatic ecc_sent_to_host(tb_env env, line_addr_t line, line_t stored);
+  static task automatic ecc_sent_to_host(tb_env env, line_addr_t line, line_t stored);
     env.model.ecc_flips.delete(line);
     env.model.write_now(line, stored, '1);
   endtask
 
-  task automatic t_ecc_double_snoop(tb_env env);
+  static task automatic t_ecc_double_snoop(tb_env env);
     h2d_snp_opcode_e snoops[3] = '{SnpData, SnpInv, SnpCur};
     ecc_regs         regs = new(env);
     start_up(env);
@@ -469,7 +469,7 @@
     env.finish();
   endtask
 
-  task automatic t_ecc_double_evict(tb_env env);
+  static task automatic t_ecc_double_evict(tb_env env);
     ecc_regs regs = new(env);
     start_up(env);
     regs.set_enable(2'b11);
@@ -529,7 +529,7 @@
   // ===========================================================================
   // Selection
   // ===========================================================================
-  task automatic run_ecc_test(string name, tb_env env, output bit found);
+  static task automatic run_ecc_test(string name, tb_env env, output bit found);
     found = 1;
     case (name)
       "ecc_single":       t_ecc_single(env);

@@ -16,7 +16,7 @@
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  function automatic int trackers_live(tb_env env);
+  static function automatic int trackers_live(tb_env env);
     int n = 0;
     foreach (env.model.reqs[c]) begin
       cqid_fields_t id = c;
@@ -25,12 +25,12 @@
     return n;
   endfunction
 
-  function automatic bit is_pull_write(d2h_req_opcode_e op);
+  static function automatic bit is_pull_write(d2h_req_opcode_e op);
     return op inside {D2hItoMWr, D2hWrCur, D2hWrInv};
   endfunction
 
   // Requests of one kind finished at the pins in [from, to)
-  function automatic int retired_in(tb_env env, bit evictions, longint from, longint to);
+  static function automatic int retired_in(tb_env env, bit evictions, longint from, longint to);
     int n = 0;
     foreach (env.model.req_history[i]) begin
       pin_req r = env.model.req_history[i];
@@ -41,7 +41,7 @@
   endfunction
 
   // Mean hold of one kind at the pins, and mean gap from a free to the reuse of its cqid
-  function automatic void hold_times(tb_env env, bit evictions, longint from, longint to, output real hold,
+  static function automatic void hold_times(tb_env env, bit evictions, longint from, longint to, output real hold,
                                      output real reuse);
     longint freed[cqid_t];
     longint hold_sum = 0;
@@ -66,7 +66,7 @@
   endfunction
 
   // Most requests of one kind live at the pins at once
-  function automatic int peak_live(tb_env env, bit evictions);
+  static function automatic int peak_live(tb_env env, bit evictions);
     pin_req list[$];
     int     peak = 0;
     foreach (env.model.req_history[i]) begin
@@ -86,7 +86,7 @@
   endfunction
 
   // Full-line writes to distinct lines on every port for a number of cycles
-  task automatic stream_writes(tb_env env, bit alloc, int cycles, ref line_addr_t next[8]);
+  static task automatic stream_writes(tb_env env, bit alloc, int cycles, ref line_addr_t next[8]);
     repeat (cycles) begin
       foreach (env.ports[p]) begin
         if (env.ports[p].writes_open() < int'(env.cfg.max_writes)) begin
@@ -99,7 +99,7 @@
     end
   endtask
 
-  task automatic check_rate(tb_env env, string what, bit evictions, longint from, longint to, real limit,
+  static task automatic check_rate(tb_env env, string what, bit evictions, longint from, longint to, real limit,
                             int peak_limit);
     real rate = real'(retired_in(env, evictions, from, to)) / real'(to - from);
     real low  = limit * (1.0 - RateTolerance);
@@ -124,7 +124,7 @@
   // ===========================================================================
   // Snoop data queue
   // ===========================================================================
-  task automatic t_snoop_data_full(tb_env env);
+  static task automatic t_snoop_data_full(tb_env env);
     int         snoop_count = 24;
     line_addr_t owned[$];
     line_addr_t clean[$];
@@ -215,7 +215,7 @@
 
   // Trackers full, GO-E for 16 writes with the data held back, and a SnpInv to
   // each line before its data
-  task automatic t_snoop_data_parked(tb_env env);
+  static task automatic t_snoop_data_parked(tb_env env);
     int         line_count = 16;
     int         reads_per_port;
     line_addr_t lines[$];
@@ -319,7 +319,7 @@
   endtask
 
   // Random traffic with snoop bursts while D2H Data credits are withheld
-  task automatic t_snoop_burst_random(tb_env env);
+  static task automatic t_snoop_burst_random(tb_env env);
     line_addr_t  base = line_at(env, 0, 0, 3);
     int unsigned cycles = 20000;
     void'($value$plusargs("CYCLES=%d", cycles));
@@ -350,7 +350,7 @@
   // ===========================================================================
   // Write-back and write-pull throughput
   // ===========================================================================
-  task automatic t_writeback_rate(tb_env env);
+  static task automatic t_writeback_rate(tb_env env);
     line_addr_t next[8];
     longint     from;
     longint     window = 8000;
@@ -375,7 +375,7 @@
     check_rate(env, "writeback", 1, from, from + window, SpecWritebackRate, SpecEvictEntries);
   endtask
 
-  task automatic t_pull_rate(tb_env env);
+  static task automatic t_pull_rate(tb_env env);
     line_addr_t next[8];
     longint     from;
     longint     window = 8000;
@@ -396,7 +396,7 @@
   // ===========================================================================
   // Selection
   // ===========================================================================
-  task automatic run_evict_test(string name, tb_env env, output bit found);
+  static task automatic run_evict_test(string name, tb_env env, output bit found);
     found = 1;
     case (name)
       "snoop_data_full":    t_snoop_data_full(env);

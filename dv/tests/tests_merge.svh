@@ -5,17 +5,17 @@
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  function automatic int merge_ports(tb_env env, int wanted);
+  static function automatic int merge_ports(tb_env env, int wanted);
     return (int'(env.cfg.num_ports) < wanted) ? int'(env.cfg.num_ports) : wanted;
   endfunction
 
-  function automatic line_t read_value(eng_op op);
+  static function automatic line_t read_value(eng_op op);
     if (op.rdata.size() != 2) return 'x;
     return {op.rdata[1], op.rdata[0]};
   endfunction
 
   // First request of a kind for one line sent at or after a cycle
-  function automatic pin_req first_req(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op);
+  static function automatic pin_req first_req(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op);
     foreach (env.model.req_history[i])
       if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from &&
           env.model.req_history[i].req.opcode == op)
@@ -23,7 +23,7 @@
     return null;
   endfunction
 
-  task automatic wait_req(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op, int limit = 5000);
+  static task automatic wait_req(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op, int limit = 5000);
     longint start = env.cycle;
     while (first_req(env, line, from, op) == null) begin
       env.wait_cycles(1);
@@ -35,7 +35,7 @@
   endtask
 
   // Disjoint byte masks, each with at least one byte
-  function automatic void split_masks(int owners, ref mask_t masks[$]);
+  static function automatic void split_masks(int owners, ref mask_t masks[$]);
     masks.delete();
     for (int k = 0; k < owners; k++) masks.push_back('0);
     for (int b = 0; b < LineBytesTb; b++) begin
@@ -45,7 +45,7 @@
   endfunction
 
   // Each byte holds one of the writes that cover it, or the prior value
-  function automatic void check_merged_line(tb_env env, string what, line_t seen, line_t prior, line_t datas[$],
+  static function automatic void check_merged_line(tb_env env, string what, line_t seen, line_t prior, line_t datas[$],
                                             mask_t masks[$]);
     for (int b = 0; b < LineBytesTb; b++) begin
       bit legal = 0;
@@ -67,7 +67,7 @@
   // Every tracker must be free again: as many distinct-line misses as there
   // are trackers all reach the host before its first GO, and no request of
   // the partition waits for a tracker credit.
-  task automatic check_trackers_free(tb_env env, line_addr_t base);
+  static task automatic check_trackers_free(tb_env env, line_addr_t base);
     int          trackers = int'(env.cfg.num_trackers);
     int          first = env.model.req_history.size();
     longint      first_go = Never;
@@ -106,7 +106,7 @@
   // ===========================================================================
   // Reads of one missing line
   // ===========================================================================
-  task automatic t_merge_reads(tb_env env);
+  static task automatic t_merge_reads(tb_env env);
     int ports = int'(env.cfg.num_ports);
     start_up(env);
     env.model.strict_merge = 1;
@@ -145,7 +145,7 @@
   // Merged reads give their credit back when they merge and are served by
   // the tracker without one, so they complete while the partition's other
   // credits are all held by requests the host answers late
-  task automatic t_merge_credit(tb_env env);
+  static task automatic t_merge_credit(tb_env env);
     int part = part_of(env, 1);
     if (env.cfg.num_ports < 4 || env.cfg.num_partitions < 2) begin
       env.model.error("merge_credit needs four ports and two partitions");
@@ -211,7 +211,7 @@
   // ===========================================================================
   // Writes
   // ===========================================================================
-  task automatic t_merge_writes(tb_env env);
+  static task automatic t_merge_writes(tb_env env);
     int ports = merge_ports(env, 8);
     start_up(env);
     env.model.strict_merge   = 1;
@@ -265,7 +265,7 @@
   // A read merged into RdOwnNoData must not see the way before the write
   // fills it. A one-way partition makes that way hold another line's data,
   // and its readers share the partition so that they merge.
-  task automatic t_merge_nodata_read(tb_env env);
+  static task automatic t_merge_nodata_read(tb_env env);
     int narrow = part_of(env, 1);
     int readers = merge_ports(env, 8) - 1;
     if (readers < 1) begin
@@ -320,7 +320,7 @@
 
   // A write to a line whose RdShared is out waits for the release, then
   // upgrades with a request of its own
-  task automatic t_merge_park_rdshared(tb_env env);
+  static task automatic t_merge_park_rdshared(tb_env env);
     start_up(env);
     env.model.strict_merge = 1;
     env.cfg.lat_min = 120;
@@ -376,7 +376,7 @@
   // ===========================================================================
   // The snoop reaches the tracker before its fill, so only the primary is
   // performed ahead of it, and the merged writes go back to their ports.
-  task automatic t_merge_snoop(tb_env env);
+  static task automatic t_merge_snoop(tb_env env);
     int ports = merge_ports(env, 4);
     if (ports < 2) begin
       env.model.error("merge_snoop needs two ports");
@@ -450,7 +450,7 @@
   // ===========================================================================
   // GO-I and GO-Err on a merged read
   // ===========================================================================
-  task automatic t_merge_go_read(tb_env env, go_state_e go);
+  static task automatic t_merge_go_read(tb_env env, go_state_e go);
     int ports = merge_ports(env, 4);
     start_up(env);
     env.model.strict_merge = 1;
@@ -505,7 +505,7 @@
   // ===========================================================================
   // The tracker writes the line through to the host with WrInv for a partial
   // write and ItoMWr for a full line, under its own cqid.
-  task automatic t_go_i_rdown_write(tb_env env);
+  static task automatic t_go_i_rdown_write(tb_env env);
     start_up(env);
     env.host.hold_own_cycles = 80;
     for (int round = 0; round < 9; round++) begin
@@ -581,7 +581,7 @@
   // ===========================================================================
   // Selection
   // ===========================================================================
-  task automatic run_merge_test(string name, tb_env env, output bit found);
+  static task automatic run_merge_test(string name, tb_env env, output bit found);
     found = 1;
     case (name)
       "merge_reads":         t_merge_reads(env);

@@ -22,7 +22,7 @@
   // Live tracker requests for a set of lines. A write counts until its pull
   // reaches the block, because the block frees the pull slot before the pull
   // data leaves and may send the next write in the same cycle.
-  function automatic int tracker_reqs_of(tb_env env, bit lines[line_addr_t], bit writes_only);
+  static function automatic int tracker_reqs_of(tb_env env, bit lines[line_addr_t], bit writes_only);
     int count = 0;
     foreach (env.model.reqs[c]) begin
       pin_req r = env.model.reqs[c];
@@ -36,7 +36,7 @@
   endfunction
 
   // Sent time of the request for a line, or -1 while none was sent
-  function automatic longint sent_at(tb_env env, line_addr_t line, longint from);
+  static function automatic longint sent_at(tb_env env, line_addr_t line, longint from);
     foreach (env.model.req_history[i])
       if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from)
         return env.model.req_history[i].time_sent;
@@ -44,7 +44,7 @@
   endfunction
 
   // Earliest completion of the requests sent since a cycle, or Never
-  function automatic longint first_done(tb_env env, longint from);
+  static function automatic longint first_done(tb_env env, longint from);
     longint earliest = Never;
     foreach (env.model.req_history[i])
       if (env.model.req_history[i].time_sent >= from && env.model.req_history[i].time_done >= 0 &&
@@ -54,7 +54,7 @@
   endfunction
 
   // Earliest GO or GO_WritePull of the requests sent since a cycle, or Never
-  function automatic longint first_go(tb_env env, longint from);
+  static function automatic longint first_go(tb_env env, longint from);
     longint earliest = Never;
     foreach (env.model.req_history[i])
       if (env.model.req_history[i].time_sent >= from && env.model.req_history[i].time_go >= 0 &&
@@ -63,7 +63,7 @@
     return earliest;
   endfunction
 
-  task automatic wait_sent(tb_env env, line_addr_t lines[$], longint from, int limit, output bit all_sent);
+  static task automatic wait_sent(tb_env env, line_addr_t lines[$], longint from, int limit, output bit all_sent);
     longint start = env.cycle;
     all_sent = 0;
     while (env.cycle - start <= longint'(limit)) begin
@@ -78,7 +78,7 @@
   endtask
 
   // Reset between cases whose first error must reach PROTO_ERR_LOG
-  task automatic fresh_epoch(tb_env env);
+  static task automatic fresh_epoch(tb_env env);
     env.wait_quiet();
     env.wait_cycles(20);
     env.reset_dut(4);
@@ -86,7 +86,7 @@
     env.csr_write(CoverRegIrqEnable, 32'h1 << CoverIrqProto);
   endtask
 
-  task automatic expect_proto(tb_env env, proto_err_e code, cqid_t cqid, string what);
+  static task automatic expect_proto(tb_env env, proto_err_e code, cqid_t cqid, string what);
     logic [31:0] value;
     env.wait_cycles(20);
     expect_reg(env, CoverRegProtoCount, 32'd1, {what, ": PROTO_ERR_COUNT"});
@@ -97,7 +97,7 @@
   endtask
 
   // Completed lines of a group of ports over a window
-  task automatic lines_window(tb_env env, int first, int last, int cycles, output longint counts[8]);
+  static task automatic lines_window(tb_env env, int first, int last, int cycles, output longint counts[8]);
     longint start_count[8];
     for (int p = first; p <= last; p++) start_count[p] = env.ports[p].lines_done;
     env.wait_cycles(cycles);
@@ -111,7 +111,7 @@
   // Partition A on ports 0 to 5 holds every pool tracker while the host holds
   // its reads. B reserves four trackers, gets them at once, and its fifth and
   // sixth reads wait for the pool.
-  task automatic t_tracker_reserve(tb_env env);
+  static task automatic t_tracker_reserve(tb_env env);
     int          part_a = part_of(env, 1);
     int          part_b = part_of(env, 2);
     int          pool = int'(env.cfg.num_trackers) - RulesTrackerReserve;
@@ -216,7 +216,7 @@
   // Partition A on ports 0 to 3 sends non-allocating full-line writes, each
   // holding a pull slot until the host pulls 600 cycles later. B reserves four
   // slots, gets them at once, and its fifth and sixth writes wait.
-  task automatic t_pull_reserve(tb_env env);
+  static task automatic t_pull_reserve(tb_env env);
     int          part_a = part_of(env, 1);
     int          part_b = part_of(env, 2);
     int          shared_slots = int'(NumPullSlots) - RulesPullReserve;
@@ -312,7 +312,7 @@
   // ===========================================================================
   // One case per reset, so each is the first error in PROTO_ERR_LOG. A read
   // tracker completes as with GO-I, and any other message is dropped.
-  task automatic t_proto_go_state(tb_env env);
+  static task automatic t_proto_go_state(tb_env env);
     eng_op      op;
     pin_req     r;
     int         narrow = part_of(env, 1);
@@ -424,7 +424,7 @@
   // The host sends data first and holds the GO, and a second data message
   // with other contents arrives in between. It is dropped, so the engine sees
   // the first data only.
-  task automatic t_proto_data_twice(tb_env env);
+  static task automatic t_proto_data_twice(tb_env env);
     eng_op  op;
     pin_req r;
     start_up(env);
@@ -464,7 +464,7 @@
   // that leaves it set, event and clear meet in one cycle, so irq must not
   // drop at all. Were the clear to win that cycle, the first set case would
   // be an event one cycle after the clear, with irq low for a cycle.
-  task automatic t_irq_clear_same_cycle(tb_env env);
+  static task automatic t_irq_clear_same_cycle(tb_env env);
     bit          watching = 1;
     int          tick = 0;
     bit          irq_at[$];
@@ -563,7 +563,7 @@
   // The tracker-full counter of a partition capped at one tracker moves once
   // per cycle while a second read waits. A carry into the high word is not
   // reached: the counters are read-only and this one would need 2^32 cycles.
-  task automatic t_counter_latch(tb_env env);
+  static task automatic t_counter_latch(tb_env env);
     int          part = part_of(env, 3);
     int          port = port_of(env, 3);
     logic [11:0] low_addr = 12'('h400 + 64 * part + 8 * CountFull);
@@ -620,7 +620,7 @@
   // The host holds every answer, so no line request of the port completes
   // before its 32 line requests are accepted. The next address must wait on
   // its channel until the first of them completes.
-  task automatic t_port_full(tb_env env);
+  static task automatic t_port_full(tb_env env);
     start_up(env);
     env.cfg.valid_gap_max = 0;
     env.host.hold_shared_cycles = 400;
@@ -687,7 +687,7 @@
   // ===========================================================================
   // The line is installed M with the host's data: reads and writes hit, a
   // snoop forwards it, and as a victim it leaves as DirtyEvict.
-  task automatic t_rdany_go_m(tb_env env);
+  static task automatic t_rdany_go_m(tb_env env);
     int part = part_of(env, 1);
     start_up(env);
     read_any_on(env, 1);
@@ -754,7 +754,7 @@
   // ===========================================================================
   // Four ports write-hit lines of one bank. The port at weight 0 must take the
   // share of a port at weight 1, once in each weight register.
-  task automatic t_weight_zero(tb_env env);
+  static task automatic t_weight_zero(tb_env env);
     logic [7:0] phase_weights[2][8] = '{'{8'd0, 8'd1, 8'd2, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1},
                                        '{8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd2, 8'd1, 8'd0}};
     int         zero_port[2] = '{0, 7};
@@ -811,7 +811,7 @@
   // moves Y to the eviction buffer while a SnpInv to Y arrives, swept over
   // the cycles around the move. Y's data must reach the host once. Then two
   // reads of one line a cycle apart must share one request.
-  task automatic t_dr03_victim_snoop(tb_env env);
+  static task automatic t_dr03_victim_snoop(tb_env env);
     int narrow = part_of(env, 1);
     start_up(env);
     env.cfg.valid_gap_max = 0;
@@ -878,7 +878,7 @@
   // The fill must still find the slot kept for the next line, a snoop to the
   // missed line is answered without the engine, and the burst completes once
   // RREADY rises.
-  task automatic t_dr04_burst_slots(tb_env env);
+  static task automatic t_dr04_burst_slots(tb_env env);
     start_up(env);
     env.cfg.valid_gap_max = 0;
     env.cfg.lat_min = 30;
@@ -927,7 +927,7 @@
   // sets, one port per bank, and reads each new line twice. A's lines must
   // never miss, and B's second read must hit.
   // One port of partition B misses in the sets of one bank, reading each line twice
-  task automatic tag_write_stream(tb_env env, int bank, longint from);
+  static task automatic tag_write_stream(tb_env env, int bank, longint from);
     for (int j = 0; j < 128; j++) begin
       line_addr_t line = line_at(env, bank, j % 16, 3400 + j / 16);
       eng_op      op;
@@ -939,7 +939,7 @@
     end
   endtask
 
-  task automatic t_dr05_tag_lookup(tb_env env);
+  static task automatic t_dr05_tag_lookup(tb_env env);
     int         part_a = part_of(env, 1);
     int         part_b = part_of(env, 2);
     line_addr_t resident[$];
@@ -997,7 +997,7 @@
   // into way group 1 of the same bank, where each miss writes a tag. A miss
   // takes two lookups (the miss and the read re-presented after the fill).
   // Port 7 has weight 8, so that about a quarter of the cycles write a tag.
-  task automatic t_dr17_tag_write_rate(tb_env env);
+  static task automatic t_dr17_tag_write_rate(tb_env env);
     logic [7:0] miss_weight[8] = '{8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd8};
     int         part_a = part_of(env, 1);
     int         part_b = part_of(env, 2);
@@ -1054,7 +1054,7 @@
   // ===========================================================================
   // Selection
   // ===========================================================================
-  task automatic run_rules_test(string name, tb_env env, output bit found);
+  static task automatic run_rules_test(string name, tb_env env, output bit found);
     found = 1;
     case (name)
       "tracker_reserve":       t_tracker_reserve(env);

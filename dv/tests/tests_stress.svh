@@ -102,7 +102,7 @@
   endclass
 
   // Loaded counter values must step by one from the start value
-  function automatic void check_counters(tb_env env, merge_traffic traffic, logic [63:0] start[line_addr_t],
+  static function automatic void check_counters(tb_env env, merge_traffic traffic, logic [63:0] start[line_addr_t],
                                          ref int performed[line_addr_t]);
     logic [63:0] loaded[line_addr_t][$];
     foreach (traffic.counter_ops[i]) begin
@@ -123,7 +123,7 @@
     end
   endfunction
 
-  task automatic t_random_merge(tb_env env);
+  static task automatic t_random_merge(tb_env env);
     int unsigned  cycles = 30000;
     int           count = 8 + int'(tb_rand::below(9));
     line_addr_t   base = line_at(env, 0, 48, 1210);
@@ -197,7 +197,7 @@
   // ===========================================================================
   // Selection
   // ===========================================================================
-  task automatic run_stress_test(string name, tb_env env, output bit found);
+  static task automatic run_stress_test(string name, tb_env env, output bit found);
     found = 1;
     case (name)
       "random_merge": t_random_merge(env);
