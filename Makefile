@@ -6,8 +6,6 @@ BUILD      ?= build
 TOP_F      := rtl/dh_top.f
 CHK_F      := rtl/dh_chk.f
 JOBS       ?= $(shell nproc)
-VFLAGS     := --timing --assert -Wall --x-initial unique --x-assign unique \
-              -O2 --output-split 20000 -j $(JOBS)
 UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 SYNTH_UNITS   ?= dh_port dh_arb dh_tag dh_data dh_mshr dh_d2hreq dh_h2drx dh_snp \
                  dh_evict dh_csr

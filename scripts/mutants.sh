@@ -9,8 +9,9 @@ cd "$(dirname "$0")/.."
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 joined=${MUTANT_JOINED:-dv/mutants/joined.txt}
 waived=dv/mutants/waived.txt
-build=${BUILD:-build}/mutants
-parallel=${MUTANT_JOBS:-4}
+base=${BUILD:-build}
+build=$base/mutants
+jobs=${JOBS:-$(nproc)}
 
 # Fault operators, tried in this order on a drawn line
 control_ops=('==/!=' '!=/==' '&&/||' '||/&&' "1'b1/1'b0" "1'b0/1'b1" ' < / <= ' ' > / >= ' '(!/(')
@@ -94,7 +95,8 @@ text = open(path).read().split('\n')
 text[line - 1] = new
 open(path, 'w').write('\n'.join(text))
 PY
-  (cd "$dir" && BUILD=build JOBS=2 timeout 1800 scripts/run_tests.sh "${test%%:*}" "${test#*:}" >run.log 2>&1)
+  # up to the first failing seed, in the job slots of this run
+  (cd "$dir" && BUILD=build FIRST_FAIL=1 scripts/run_tests.sh "${test%%:*}" "${test#*:}" >run.log 2>&1)
   # any failing seed kills; a build error or a wall-clock time-out decides nothing
   if grep -q "build.log)" "$dir/run.log"; then
     echo "mutant $id ($f:$at): does not build"
@@ -114,12 +116,24 @@ run() {
   mkdir -p "$build"
   local out=$build/results.txt
   : >"$out"
+
+  # one job limit for every copy, and the objects of the unmutated builds
+  if [ -z "${DH_JOBSERVER:-}" ]; then
+    export DH_JOBSERVER=$build/jobserver
+    rm -f "$DH_JOBSERVER"
+    mkfifo "$DH_JOBSERVER"
+    exec 9<>"$DH_JOBSERVER"
+    printf '%*s' "$jobs" '' | tr ' ' '+' >&9
+  fi
+  mkdir -p "$base/ccache"
+  export CCACHE_DIR=${CCACHE_DIR:-$(cd "$base/ccache" && pwd)}
+
+  # top-level rows build longest, so they start first
   while IFS=$'\t' read -r id f n cls old new test; do
     [ "$id" = id ] && continue
     grep -qx "${test#*:}" "$joined" 2>/dev/null || { echo "mutant $id: not joined ($test)" >>"$out"; continue; }
     run_one "$id" "$f" "$n" "$cls" "$old" "$new" "$test" >>"$out" &
-    while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
-  done <"$table"
+  done < <(awk -F'\t' 'NR > 1 { print ($7 ~ /^unit:/) "\t" $0 }' "$table" | sort -s -k1,1n | cut -f2-)
   wait
   sort -t' ' -k2n "$out"
   local killed survived other

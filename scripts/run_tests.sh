@@ -2,65 +2,131 @@
 # -----------------------------------------------------------------------------
 # run_tests.sh : build and run unit and top-level tests
 # -----------------------------------------------------------------------------
+# unit [name] | top [name] | params [config[:test]] | all
 set -u
 mode=${1:-all}
 only=${2:-}
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
-vflags=(--binary --timing --assert -Wall --x-initial unique --x-assign unique
-        -O2 --output-split 20000 -j "$jobs")
+first_fail=${FIRST_FAIL:-0}
+vflags=(--main --exe --timing --assert -Wall --x-initial unique --x-assign unique
+        -O2 --output-split 20000 --output-split-cfuncs 2000)
 known=dv/tests/known_fail.txt
-results=$(mktemp -d)
+work=$(mktemp -d)
+results=$work/results
+mkdir -p "$results" "$build"
 
+# =============================================================================
+# Job slots
+# =============================================================================
+# Every build and simulation holds one slot, and the slots are the tokens of a
+# GNU make jobserver, so the C++ compiles of all builds share the same limit.
+# A caller can hand in its own jobserver fifo to share one limit across scripts.
+if [ -z "${DH_JOBSERVER:-}" ]; then
+  DH_JOBSERVER=$work/jobserver
+  mkfifo "$DH_JOBSERVER"
+  exec 9<>"$DH_JOBSERVER"
+  printf '%*s' "$jobs" '' | tr ' ' '+' >&9
+else
+  exec 9<>"$DH_JOBSERVER"
+fi
+export MAKEFLAGS="-j --jobserver-auth=fifo:$DH_JOBSERVER"
+
+# objects of identical C++ files are shared between builds and mutant copies
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
+  objcache=(OBJCACHE=ccache)
+else
+  objcache=()
+fi
+
+slot_take() { read -r -n 1 -u 9 _; }
+slot_give() { printf '+' >&9; }
+
+# =============================================================================
+# Results
+# =============================================================================
 is_known() { [ -f "$known" ] && grep -qx "$1" <(sed 's/[[:space:]]*#.*//' "$known"); }
 
-record() {  # name status log
-  local name=$1 status=$2 log=$3 word=$2
+record() {  # name status log [seconds]
+  local name=$1 status=$2 log=$3 word=$2 took=${4:+ ($4 s)}
   [ "$status" = fail ] && is_known "$name" && word=known
   case $word in
-    pass) echo "PASS  $name" ;;
-    known) echo "KNOWN $name (listed known failure; log $log)" ;;
-    *) echo "FAIL  $name (log $log)" ;;
+    pass) echo "PASS  $name$took" ;;
+    known) echo "KNOWN $name$took (listed known failure; log $log)" ;;
+    *) echo "FAIL  $name$took (log $log)" ;;
   esac
   echo "$word" >"$results/$(echo "$name" | tr '/:' '__')"
+  [ "$status" = pass ]
 }
 
 # One simulation of a built testbench; a run past the wall-clock limit says so
 run_sim() {  # label sim log plusargs...
-  local label=$1 sim=$2 log=$3 status
+  local label=$1 sim=$2 log=$3 status start
   shift 3
+  slot_take
+  start=$SECONDS
   timeout 900 "$sim" "$@" +verilator+rand+reset+2 >"$log" 2>&1
   status=$?
+  slot_give
   if [ $status -eq 0 ] && grep -q "TEST PASSED" "$log"; then
-    record "$label" pass "$log"
+    record "$label" pass "$log" $((SECONDS - start))
   elif [ $status -eq 124 ]; then
-    record "$label" fail "$log, wall-clock time-out"
+    record "$label" fail "$log, wall-clock time-out" $((SECONDS - start))
   else
-    record "$label" fail "$log"
+    record "$label" fail "$log" $((SECONDS - start))
   fi
 }
 
-# Top-level testbench build, with -G overrides for other configurations
+# Verilate in one slot, then compile under the jobserver
+build_sim() {  # out top args...
+  local out=$1 top=$2 status
+  shift 2
+  mkdir -p "$out"
+  slot_take
+  {
+    verilator "${vflags[@]}" --top-module "$top" "$@" -Mdir "$out" -o sim &&
+      make -C "$out" -f "V$top.mk" "${objcache[@]}"
+  } >"$out/build.log" 2>&1
+  status=$?
+  slot_give
+  return $status
+}
+
 build_tb() {  # out gargs...
   local out=$1
   shift
-  mkdir -p "$out"
-  verilator "${vflags[@]}" --top-module tb_top +define+DH_RAM_BACKDOOR "$@" -f rtl/dh_top.f -f rtl/dh_chk.f \
-    -f dv/tb/files.f -Mdir "$out" -o sim >"$out/build.log" 2>&1
+  build_sim "$out" tb_top +define+DH_RAM_BACKDOOR "$@" -f rtl/dh_top.f -f rtl/dh_chk.f \
+    -f dv/tb/files.f
 }
 
-throttle() { while [ "$(jobs -rp | wc -l)" -ge "$1" ]; do wait -n; done; }
+# Runs of one build in the background, or one after another up to the first
+# failing seed when FIRST_FAIL is set
+run_list() {  # label_prefix out "name seed args"...
+  local prefix=$1 out=$2 name seed args
+  shift 2
+  for entry in "$@"; do
+    read -r name seed args <<<"$entry"
+    if [ "$first_fail" = 1 ]; then
+      # shellcheck disable=SC2086
+      run_sim "$prefix$name/$seed" "$out/sim" "$out/$name.$seed.log" "+TEST=$name" "+SEED=$seed" $args ||
+        break
+    else
+      # shellcheck disable=SC2086
+      run_sim "$prefix$name/$seed" "$out/sim" "$out/$name.$seed.log" "+TEST=$name" "+SEED=$seed" $args &
+    fi
+  done
+  wait
+}
 
 # =============================================================================
 # Unit tests
 # =============================================================================
 run_unit() {
   local unit=$1 dir=dv/unit/$1 out=$build/unit/$1 extra=() top=tb_$1
-  mkdir -p "$out"
   [ -f "$dir/top" ] && top=$(cat "$dir/top")
   [ -f "$dir/extra_args.txt" ] && mapfile -t extra < <(sed 's/[[:space:]]*#.*//;/^$/d' "$dir/extra_args.txt")
-  if ! verilator "${vflags[@]}" -j 2 --top-module "$top" -f "$dir/files.f" "${extra[@]}" \
-       -Mdir "$out" -o sim >"$out/build.log" 2>&1; then
+  if ! build_sim "$out" "$top" -f "$dir/files.f" "${extra[@]}"; then
     record "unit:$unit" fail "$out/build.log"
     return
   fi
@@ -70,7 +136,6 @@ run_unit() {
 run_units() {
   for f in dv/unit/*/files.f; do
     run_unit "$(basename "$(dirname "$f")")" &
-    throttle $(((jobs + 1) / 2))
   done
   wait
 }
@@ -79,65 +144,68 @@ run_units() {
 # Top-level tests
 # =============================================================================
 run_top() {
-  local out=$build/top list=dv/tests/list.txt
+  local out=$build/top list=dv/tests/list.txt entries=()
+  mapfile -t entries < <(sed 's/[[:space:]]*#.*//;/^$/d' "$list" |
+    awk -v only="$only" 'only == "" || $1 == only')
   if ! build_tb "$out"; then
-    while read -r name seed _; do
-      [ -n "$name" ] && record "$name/$seed" fail "$out/build.log"
-    done < <(sed 's/[[:space:]]*#.*//;/^$/d' "$list")
+    for entry in "${entries[@]}"; do
+      read -r name seed _ <<<"$entry"
+      record "$name/$seed" fail "$out/build.log"
+    done
     return
   fi
-  while read -r name seed args; do
-    [ -z "$name" ] && continue
-    [ -n "$only" ] && [ "$name" != "$only" ] && continue
-    # shellcheck disable=SC2086
-    run_sim "$name/$seed" "$out/sim" "$out/$name.$seed.log" "+TEST=$name" "+SEED=$seed" $args &
-    throttle "$jobs"
-  done < <(sed 's/[[:space:]]*#.*//;/^$/d' "$list")
-  wait
+  run_list "" "$out" "${entries[@]}"
 }
 
 # =============================================================================
-# Reduced configurations
+# Reduced and wide configurations
 # =============================================================================
-# only, if given, is config:test, e.g. wide:high_ports_only
+# only, if given, is config or config:test, e.g. wide:high_ports_only
+run_config() {  # head tests
+  local head=$1 tests=$2 cfg out entries=() t
+  cfg=$(echo "$head" | awk '{print $1}')
+  out=$build/$cfg
+  for t in ${tests//,/ }; do
+    [[ $only == *:* ]] && [ "${t%%:*}" != "${only#*:}" ] && continue
+    entries+=("${t%%:*} ${t#*:}")
+  done
+  # shellcheck disable=SC2046
+  if ! build_tb "$out" $(echo "$head" | cut -d' ' -f2-); then
+    record "$cfg" fail "$out/build.log"
+    return
+  fi
+  run_list "$cfg:" "$out" "${entries[@]}"
+}
+
 run_params() {
-  local params=dv/tests/params.txt
+  local params=dv/tests/params.txt cfg
   [ -f "$params" ] || return 0
   while IFS='|' read -r head tests; do
-    local cfg out
     cfg=$(echo "$head" | awk '{print $1}')
     [ -z "$cfg" ] || [ "$cfg" = default ] && continue
     [ -n "$only" ] && [ "$cfg" != "${only%%:*}" ] && continue
-    out=$build/$cfg
-    # shellcheck disable=SC2046
-    if ! build_tb "$out" $(echo "$head" | cut -d' ' -f2-); then
-      record "$cfg" fail "$out/build.log"
-      continue
-    fi
-    for t in ${tests//,/ }; do
-      [ -n "$only" ] && [ "${t%%:*}" != "${only#*:}" ] && continue
-      run_sim "$cfg:${t%%:*}/${t#*:}" "$out/sim" "$out/${t%%:*}.${t#*:}.log" "+TEST=${t%%:*}" "+SEED=${t#*:}" &
-      throttle "$jobs"
-    done
-    wait
+    run_config "$head" "$tests" &
   done < <(sed 's/[[:space:]]*#.*//;/^$/d' "$params")
+  wait
 }
 
+# The default testbench builds longest, so it starts first
 case $mode in
   unit) if [ -n "$only" ]; then run_unit "$only"; else run_units; fi ;;
   top) run_top ;;
   params) run_params ;;
   all)
-    run_units
-    run_top
-    run_params ;;
-  *) echo "usage: $0 unit|top|params|all [name | config:test]"; exit 2 ;;
+    run_top &
+    run_params &
+    run_units &
+    wait ;;
+  *) echo "usage: $0 unit|top|params|all [name | config[:test]]"; exit 2 ;;
 esac
 
 passed=$(grep -lx pass "$results"/* 2>/dev/null | wc -l)
 failed=$(grep -lx fail "$results"/* 2>/dev/null | wc -l)
 knownf=$(grep -lx known "$results"/* 2>/dev/null | wc -l)
-rm -rf "$results"
+rm -rf "$work"
 [ "$knownf" -gt 0 ] && echo "$knownf known failures (listed in $known)"
 if [ $((passed + failed)) -eq 0 ]; then
   echo "no test ran"
