@@ -99,29 +99,30 @@ with its figure in the known issues of the README.
      - Seven merged partial writes spaced by the interlock finish 44 cycles after the
        primary, past the 40-cycle snoop bound.
      - high
-     - No merge in this build; with merging, only the primary is performed while a snoop
-       waits.
-     - top-level ``a2_snoop_latency``
+     - Only the primary is performed while a snoop waits on its tracker, and the merged
+       requests go back to their ports as new requests.
+     - top-level ``a2_snoop_latency``, ``merge_snoop``
    * - DR-12
      - Partition A's fills, victim reads, RMW writes and tag writes take B's bank slots
        and RAM cycles, raising B's p99 hit latency past 10%.
      - high
      - Fill lane beside the lookup lane, two way groups with separate RAM ports, 1R1W
        tags; A3 runs A and B in different way groups.
-     - top-level ``a3_isolation`` (fails; README known issues)
+     - top-level ``a3_isolation``
    * - DR-13
      - Four ports with 32 outstanding each use exactly 128 trackers, so weights decide
        nothing in A4's miss run.
      - high
      - The miss run caps the partition at 48 trackers; the hit run contends one bank's
        RAM port with partial-write hits.
-     - top-level ``a4_fairness`` (fails; README known issues)
+     - top-level ``a4_fairness``
    * - DR-14
      - D3 holds alignment, the 64-bit ALU and the SECDED encoder in series, about 2.6 ns
        against 1.739 ns.
      - high
      - Alignment in D2, ALU in D3, merge and encode in D4, RAM write in D5.
      - ``make unit-timing UNIT=dh_data`` meets the period; the whole design is not timed
+       in one run
    * - DR-15
      - A host that grants E to reads makes every victim a CleanEvict, and streaming reads
        fall to 0.11 lines per cycle.
@@ -135,7 +136,7 @@ with its figure in the known issues of the README.
      - medium
      - None: 16 entries is the required figure. The limits are stated in the
        specification.
-     - limit stated in the specification; not measured
+     - top-level ``writeback_rate``, ``pull_rate``
    * - DR-17
      - Scheduling tag writes on a single-port tag RAM costs about 0.2 bubbles per bank
        per cycle.
