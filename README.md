@@ -80,8 +80,9 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with slang, and for `make model` the rumur
-package (`apt-get install rumur`). The test command is
+The tools are Verilator 5.052, slang, Yosys with slang, ccache (optional, used when
+found), and for `make model` the rumur package (`apt-get install rumur`). The test
+command is
 
 ```
 .ci/run
@@ -89,6 +90,14 @@ package (`apt-get install rumur`). The test command is
 
 which runs `make lint`, `make elab`, `make test` and `make mutants` and closes with a
 line `N passed, N failed`. The targets are listed in the table below.
+
+Every build and simulation of `.ci/run` holds one slot of a single job limit (`JOBS`,
+by default the number of cores), which is a GNU make jobserver shared with the C++
+compiles of the Verilator builds. The default, reduced and wide testbenches build at
+once, and each build's tests start as soon as it is ready. Lint and elab run beside
+them. The mutants follow and take their unmutated objects from ccache, so a copy
+recompiles only the files its fault changed, and a mutant's test stops at its first
+failing seed.
 
 | Target | What it runs |
 | --- | --- |
