@@ -552,6 +552,7 @@ class eng_agent;
     logic [127:0] result;
     line_t        new_line = '0;
     mask_t        new_mask = '0;
+    if (op.amo_known) op.amo_old = model.atomic_base(line, op.t_start, op.amo_old);
     for (int unsigned k = 0; k < vbytes; k++) begin
       old_value[k*8+:8] = op.amo_old[(off+k)*8+:8];
       operand[k*8+:8]   = op.wdata[0][(lane+k)*8+:8];

@@ -141,6 +141,9 @@ class dh_ref_model;
 
   // data bits flipped in the stored words of lines with an uncorrectable error
   line_t     ecc_flips[line_addr_t];
+  // last DirtyEvict of each line answered GO-Err: when it was sent and answered
+  longint    drop_sent[line_addr_t];
+  longint    drop_time[line_addr_t];
   // merge groups: accesses of other ports that meet a live tracker request
   pin_req    live_req[line_addr_t];
   int        line_reqs[line_addr_t];
@@ -238,12 +241,25 @@ class dh_ref_model;
   function void write_end(int wid, int outcome, longint fin);
     write_rec w;
     line_hist h;
+    longint   after;
+    longint   lost_at;
     if (!writes.exists(wid)) begin
       tb_error($sformatf("write %0d ended twice", wid));
       return;
     end
     w = writes[wid];
     h = get_hist(w.line);
+    after   = w.start;
+    lost_at = Never;
+
+    // A write that began before its line was dropped on GO-Err either left
+    // with the dropped data or was performed on the line fetched again
+    if (outcome == 0 && drop_time.exists(w.line) && drop_time[w.line] > w.start) begin
+      longint refetch = refetched_at(w.line);
+      if (refetch >= 0) after = refetch;
+      else if (!requested_since(w.line, drop_sent[w.line])) lost_at = drop_time[w.line];
+    end
+
     for (int b = 0; b < LineBytesTb; b++) begin
       if (!w.mask[b]) continue;
       for (int i = 0; i < h.byte_hist[b].size(); i++) begin
@@ -253,12 +269,14 @@ class dh_ref_model;
           break;
         end
         h.byte_hist[b][i].fin = fin;
-        if (outcome == 0) begin
+        if (lost_at != Never) begin
+          h.byte_hist[b][i].dropped = lost_at;
+        end else if (outcome == 0) begin
           for (int j = 0; j < h.byte_hist[b].size(); j++) begin
             if (j == i) continue;
             if (h.byte_hist[b][j].dropped != Never) continue;
             if (h.byte_hist[b][j].fin == Never) continue;
-            if (h.byte_hist[b][j].fin <= w.start) h.byte_hist[b][j].dropped = fin;
+            if (h.byte_hist[b][j].fin <= after) h.byte_hist[b][j].dropped = fin;
           end
         end
         break;
@@ -266,6 +284,63 @@ class dh_ref_model;
       collect(h, b);
     end
     writes.delete(wid);
+  endfunction
+
+  // ===========================================================================
+  // Dirty lines dropped on GO-Err
+  // ===========================================================================
+  // The host takes memory as the line's value when it decides the GO-Err, so
+  // ahead of the GO at the pins. Writes performed before the DirtyEvict that
+  // ended since then went with the dropped data.
+  function void dirty_dropped(line_addr_t line, longint sent);
+    line_hist h = get_hist(line);
+    drop_sent[line] = sent;
+    drop_time[line] = now;
+    for (int b = 0; b < LineBytesTb; b++) begin
+      bit host_value = 0;
+      foreach (h.byte_hist[b][i])
+        if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
+            h.byte_hist[b][i].start >= sent)
+          host_value = 1;
+      if (!host_value) continue;
+      foreach (h.byte_hist[b][i])
+        if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
+            h.byte_hist[b][i].start < sent)
+          h.byte_hist[b][i].dropped = now;
+    end
+  endfunction
+
+  // Cycle of the request that fetched a dropped line again for the writes in
+  // flight, or -1. A write or atomic is known to follow the drop only when
+  // every one in flight on the line joined a request sent after the DirtyEvict.
+  function longint refetched_at(line_addr_t line);
+    longint first = Never;
+    if (!drop_sent.exists(line) || !inflight.exists(line)) return -1;
+    foreach (inflight[line][i]) begin
+      eng_access a = inflight[line][i];
+      if (!a.is_write && !a.is_atomic) continue;
+      if (a.group == null || a.group.time_sent <= drop_sent[line]) return -1;
+      if (a.group.time_sent < first) first = a.group.time_sent;
+    end
+    return first == Never ? -1 : first;
+  endfunction
+
+  function bit requested_since(line_addr_t line, longint from);
+    for (int i = req_history.size() - 1; i >= 0 && req_history[i].time_sent > from; i--)
+      if (req_history[i].req.addr == line &&
+          req_history[i].req.opcode inside {D2hRdShared, D2hRdAny, D2hRdOwn, D2hRdOwnNoData, D2hItoMWr, D2hWrCur,
+                                            D2hWrInv})
+        return 1;
+    return 0;
+  endfunction
+
+  // Old value of an atomic that began before its line was dropped and was
+  // performed on the line fetched again. It read the host's value, which may
+  // be older than the value it was issued against.
+  function line_t atomic_base(line_addr_t line, longint start, line_t issued);
+    line_t value;
+    if (!drop_time.exists(line) || drop_time[line] <= start || refetched_at(line) < 0) return issued;
+    return current(line, value) ? value : issued;
   endfunction
 
   // Instant write by the host CPU or a line reverting to memory
@@ -358,6 +433,8 @@ class dh_ref_model;
     end
     inflight.delete();
     dev.delete();
+    drop_sent.delete();
+    drop_time.delete();
     reqs.delete();
     live_req.delete();
     line_taken.delete();
@@ -413,6 +490,12 @@ class dh_ref_model;
         if (a.is_atomic || written_through(line, a.t_begin) || d.given_up >= a.t_begin) d.maybe_dirty = 1;
         else d.dirty = 1;
       end
+    end
+    // A write or atomic aborted on an uncorrectable data error still takes
+    // the line from E to M, as the state is decided before the data is checked
+    if (!performed && (a.is_write || a.is_atomic)) begin
+      dev_line d = get_dev(line);
+      if (d.state == MesiE) d.maybe_dirty = 1;
     end
   endfunction
 
@@ -722,6 +805,7 @@ class dh_ref_model;
       r.time_go  = now;
       if (r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) d.ev_go = 1;
       else d.snooped = 0;
+      if (r.req.opcode == D2hDirtyEvict && rsp.state == GoErr) dirty_dropped(r.req.addr, r.time_sent);
       case (r.req.opcode)
         D2hRdShared, D2hRdAny: begin
           case (rsp.state)
