@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tests_ecc.svh : top-level SECDED data error tests
+// tests_ecc.svh : top-level data error and eviction counter tests
 // -----------------------------------------------------------------------------
 
   // ===========================================================================
@@ -411,6 +411,182 @@
   endtask
 
   // ===========================================================================
+  // Double-bit errors beside a partial write or atomic
+  // ===========================================================================
+  // Bring a line in as E from the host, in exactly one way
+  static task automatic ecc_place_clean(tb_env env, int port, line_addr_t line, int way);
+    eng_op  op;
+    pin_req r;
+    env.cfg.allow_rdany = 1;
+    env.cfg.rdany_s_pct = 0;
+    env.set_policy(0, 1, 0);
+    env.set_way_mask(0, 8'(1 << way));
+    env.read_line(port, line, 1, op);
+    env.set_way_mask(0, 8'hff);
+    env.set_policy(0, 0, 0);
+    expect_resp(env, op, AxiRespOkay, "clean line set-up");
+    r = last_req(env, line, D2hRdAny);
+    if (r == null || !r.go_seen || r.go_state != GoE)
+      env.model.error($sformatf("clean line set-up: line 0x%0h not granted E", line));
+    env.wait_cycles(20);
+  endtask
+
+  // Partial mask that leaves every byte of the word alone
+  static function automatic mask_t ecc_mask_beside(int word);
+    mask_t mask = mask_t'(tb_rand::next());
+    mask[word*8+:8] = '0;
+    if (mask == '0) mask[((word + 1) % EccWords) * 8] = 1'b1;
+    return mask;
+  endfunction
+
+  // The aborted access still made the E line M, so a snoop finds it dirty
+  static task automatic ecc_snoop_dirty(tb_env env, ecc_regs regs, line_addr_t line, line_t stored, string what);
+    host_txn t = env.host.snoop(line, SnpData);
+    expect_snoop(env, t, MesiM, MesiS, 1, {"SnpData after ", what});
+    if (t.got_data && t.data.data !== stored)
+      env.model.error($sformatf("SnpData after %s: forwarded data differs from the stored data in bits %s", what,
+                                hex_line(t.data.data ^ stored)));
+    regs.saw_ue(line);
+    regs.check({"SnpData after ", what});
+    ecc_sent_to_host(env, line, stored);
+  endtask
+
+  static task automatic t_ecc_double_write_beside(tb_env env);
+    ecc_regs regs = new(env);
+    start_up(env);
+    regs.set_enable(2'b11);
+    for (int i = 0; i < 12; i++) begin
+      int         bank = i % 4;
+      int         way = ecc_way(i + 5);
+      int         port = port_of(env, i);
+      line_addr_t line = line_at(env, bank, 12 + i / 4, 1300 + i);
+      bit         clean = (i % 3 == 2);
+      line_t      data = clean ? initial_line(line) : tb_rand::line();
+      int         word = int'(tb_rand::below(EccWords));
+      int         bits[$];
+      int         first;
+      int         second;
+      line_t      flips;
+      mask_t      mask = ecc_mask_beside(word);
+      eng_op      op;
+      string      what;
+      ecc_two_bits(i % 3, first, second);
+      bits = '{first, second};
+      what = $sformatf("%s line 0x%0h way %0d with bits %0d and %0d of word %0d flipped, mask 0x%016h",
+                       clean ? "E" : "M", line, way, first, second, word, mask);
+      if (clean) ecc_place_clean(env, port, line, way);
+      else ecc_place(env, port, line, way, data);
+      ecc_flip(env, line, way, word, bits, flips);
+      env.model.ecc_flips[line] = flips;
+
+      env.write_bytes(port, line, tb_rand::line(), mask, 1, op);
+      expect_resp(env, op, AxiRespSlvErr, {"partial write beside the bad word of ", what});
+      regs.saw_ue(line);
+      regs.check({"partial write beside the bad word of ", what});
+
+      // nothing of the line was written
+      env.read_line(port, line, 1, op);
+      expect_resp(env, op, AxiRespSlvErr, {"read after the aborted write to ", what});
+      regs.saw_ue(line);
+      regs.check({"read after the aborted write to ", what});
+
+      if (clean) begin
+        ecc_snoop_dirty(env, regs, line, data ^ flips, {"the aborted write to ", what});
+      end else if (i % 2 == 1) begin
+        env.write_bytes(port, line, tb_rand::line(), '1, 1, op);
+        expect_resp(env, op, AxiRespOkay, {"full-line write over ", what});
+        env.model.ecc_flips.delete(line);
+        env.read_line(port, line, 1, op);
+        expect_resp(env, op, AxiRespOkay, {"read after a full-line write over ", what});
+        regs.check({"full-line write over ", what});
+      end
+    end
+    env.finish();
+  endtask
+
+  static task automatic t_ecc_double_atomic_beside(tb_env env);
+    ecc_regs regs = new(env);
+    start_up(env);
+    regs.set_enable(2'b11);
+    for (int i = 0; i < 12; i++) begin
+      int           bank = i % 4;
+      int           way = ecc_way(i + 6);
+      int           port = port_of(env, i);
+      line_addr_t   line = line_at(env, bank, 15 + i / 4, 1400 + i);
+      bit           clean = (i % 3 == 1);
+      line_t        data = clean ? initial_line(line) : tb_rand::line();
+      int           kind = i % 4;
+      int           word = int'(tb_rand::below(EccWords));
+      int           target;
+      int           bits[$];
+      int           first;
+      int           second;
+      int           size = 3;
+      int unsigned  value_bytes;
+      logic [5:0]   atop;
+      logic [127:0] returned = '0;
+      logic [127:0] stored_value = '0;
+      line_t        flips;
+      eng_op        op;
+      string        what;
+      logic [PaddrWidth-1:0] addr;
+
+      // the operand words never include the bad word
+      case (kind)
+        0: atop = {2'b01, 1'b0, 3'(tb_rand::below(8))};
+        1: atop = {2'b10, 1'(tb_rand::below(2)), 3'(tb_rand::below(8))};
+        2: atop = 6'b110000;
+        default: begin
+          atop = 6'b110001;
+          size = 4;
+        end
+      endcase
+      if (size == 4) target = ((word / 2 + 1 + int'(tb_rand::below(3))) % 4) * 2;
+      else target = (word + 1 + int'(tb_rand::below(EccWords - 1))) % EccWords;
+      value_bytes = (atop == 6'b110001) ? 8 : 1 << size;
+      addr = paddr_of(line) + PaddrWidth'(target * 8);
+      ecc_two_bits(i % 3, first, second);
+      bits = '{first, second};
+      what = $sformatf("%s line 0x%0h way %0d with bits %0d and %0d of word %0d flipped, atomic on word %0d",
+                       clean ? "E" : "M", line, way, first, second, word, target);
+      if (clean) ecc_place_clean(env, port, line, way);
+      else ecc_place(env, port, line, way, data);
+      ecc_flip(env, line, way, word, bits, flips);
+      env.model.ecc_flips[line] = flips;
+
+      op = env.port_agent(port).atomic(addr, atop, size, {tb_rand::next(), tb_rand::next()},
+                                       {tb_rand::next(), tb_rand::next()}, axi_id_t'(152 + kind));
+      run_op(env, port, op);
+      expect_resp(env, op, AxiRespSlvErr, {"atomic beside the bad word of ", what});
+
+      // R carries the old value as stored
+      if (op.need_r) begin
+        for (int unsigned k = 0; k < value_bytes; k++) begin
+          returned[k*8+:8]     = op.rdata[0][(int'(addr[4:0])+k)*8+:8];
+          stored_value[k*8+:8] = data[(target*8+k)*8+:8];
+        end
+        if (op.rresp[0] != AxiRespSlvErr)
+          env.model.error($sformatf("atomic beside the bad word of %s: %s answered R %s, expected SLVERR", what,
+                                    op.name(), op.rresp[0].name()));
+        else if (returned !== stored_value)
+          env.model.error($sformatf("atomic beside the bad word of %s: R returned 0x%0h, stored 0x%0h", what,
+                                    returned, stored_value));
+      end
+      regs.saw_ue(line);
+      regs.check({"atomic beside the bad word of ", what});
+
+      // nothing of the line was written
+      env.read_line(port, line, 1, op);
+      expect_resp(env, op, AxiRespSlvErr, {"read after the aborted atomic on ", what});
+      regs.saw_ue(line);
+      regs.check({"read after the aborted atomic on ", what});
+
+      if (clean) ecc_snoop_dirty(env, regs, line, data ^ flips, {"the aborted atomic on ", what});
+    end
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Double-bit errors leaving for the host
   // ===========================================================================
   // The host now holds the stored data, which is the line's value from here on
@@ -527,6 +703,57 @@
   endtask
 
   // ===========================================================================
+  // Eviction counters
+  // ===========================================================================
+  // Two partitions share way 0 only, so each miss of one takes the way from a
+  // dirty line of the other, which counts for the line's owner
+  static task automatic t_evict_counter_owner(tb_env env);
+    int     part_a = part_of(env, 2);
+    int     part_b = part_of(env, 3);
+    int     port_a = port_of(env, 0);
+    int     port_b = port_of(env, 1);
+    int     expect_evictions[8] = '{default: 0};
+    longint from;
+    eng_op  op;
+    start_up(env);
+    if (part_a == part_b || port_a == port_b) begin
+      env.model.error("evict_counter_owner needs two ports and two partitions");
+      env.finish();
+    end
+    env.set_port_part(port_a, part_a);
+    env.set_port_part(port_b, part_b);
+    env.set_way_mask(part_a, 8'h01);
+    env.set_way_mask(part_b, 8'h01);
+
+    for (int k = 0; k < 5; k++) begin
+      bit         b_first = (k < 3);
+      int         owner_port = b_first ? port_b : port_a;
+      int         taker_port = b_first ? port_a : port_b;
+      line_addr_t victim = line_at(env, k % 4, 20 + k, 1500 + k);
+      line_addr_t taker = line_at(env, k % 4, 20 + k, 1600 + k);
+      from = env.cycle;
+      env.write_bytes(owner_port, victim, tb_rand::line(), '1, 1, op);
+      expect_resp(env, op, AxiRespOkay, "write of the owner's line");
+      env.write_bytes(taker_port, taker, tb_rand::line(), '1, 1, op);
+      expect_resp(env, op, AxiRespOkay, "write that takes the owner's way");
+      env.wait_quiet();
+      if (reqs_on(env, victim, from, D2hDirtyEvict) != 1)
+        env.model.error($sformatf("line 0x%0h of port %0d: %0d DirtyEvict after port %0d's miss in its set", victim,
+                                  owner_port, reqs_on(env, victim, from, D2hDirtyEvict), taker_port));
+      expect_evictions[b_first ? part_b : part_a]++;
+    end
+
+    for (int n = 0; n < int'(env.cfg.num_partitions); n++) begin
+      longint value;
+      env.read_counter(n, CountEvictions, value);
+      if (value != longint'(expect_evictions[n]))
+        env.model.error($sformatf("partition %0d evictions counter %0d, expected %0d", n, value,
+                                  expect_evictions[n]));
+    end
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
   static task automatic run_ecc_test(string name, tb_env env, output bit found);
@@ -538,6 +765,9 @@
       "ecc_double_atomic": t_ecc_double_atomic(env);
       "ecc_double_snoop": t_ecc_double_snoop(env);
       "ecc_double_evict": t_ecc_double_evict(env);
+      "ecc_double_write_beside": t_ecc_double_write_beside(env);
+      "ecc_double_atomic_beside": t_ecc_double_atomic_beside(env);
+      "evict_counter_owner": t_evict_counter_owner(env);
       default: found = 0;
     endcase
   endtask
