@@ -134,8 +134,8 @@ T2     P+3    ``dh_tag``        decision with bypass of the allocations, evictio
                                 releases made ahead of the op; state and PLRU written, tag
                                 registered for its write at P+4; data RAM access issued;
                                 full-line write hit written
-D1     P+4    ``dh_data``       data RAM out
-D2     P+5    ``dh_data``       SECDED syndrome and correction, atomic operand aligned
+D1     P+4    ``dh_data``       data RAM out, SECDED syndrome
+D2     P+5    ``dh_data``       correction, atomic operand aligned
 D3     P+6    ``dh_data``       line to port slot, eviction entry or snoop queue; ALU
 D4     P+7    ``dh_data``       write bytes or atomic result merged, check bits encoded
 D5     P+8    ``dh_data``       RAM write of a read-modify-write or atomic
@@ -581,6 +581,77 @@ Trackers, port tables                                                flops
 
 The tag array is 1R1W so that tag writes, made one cycle after T2, never collide with
 the lookups at I.
+
+Data array
+----------
+
+Each bank has one single-port RAM per way group, and each RAM row holds one line as a
+576-bit code word. A line is placed as given in the table below, where ``set`` is
+``paddr[7+SetWidth:8]`` and ``way`` the way that holds the line.
+
+============== ==========================================================================
+Item           Placement
+============== ==========================================================================
+Bank           ``paddr[7:6]``
+Way group      ``way[2]`` (ways 0 to 3 in group 0, ways 4 to 7 in group 1)
+RAM row        ``{set, way[1:0]}``, which is 0 to 255 at 128 KiB
+Data bits      line byte ``k`` in code-word bits ``[8k+7:8k]``, so the line is bits
+               ``[511:0]``
+Check bits     code-word bits ``[575:512]``
+Macro columns  bits ``[255:0]`` in the first fakeram7_256x256, ``[511:256]`` in the second
+               and ``[575:512]`` in the fakeram_256x64
+Macro row      ``row[7:0]`` addresses the macros. At 256 KiB the row has 9 bits and
+               ``row[8]`` selects one of two rows of macros
+============== ==========================================================================
+
+The macros are used only in the ASAP7 flow. Simulation uses the behavioural model of
+``dh_ram_sp``, one array entry per RAM row with the same bit order, and the testbench
+flips code-word bits there.
+
+The line is coded as eight SECDED (72,64) words, as given in the table below for word
+``w`` (0 to 7).
+
+================ ======================================================================
+Part             Code-word bits
+================ ======================================================================
+Data bit ``i``   ``64w + i``, in line bytes ``8w`` to ``8w+7`` (``paddr[5:3]`` = ``w``)
+Check bit ``j``  ``512 + 8w + j``
+================ ======================================================================
+
+The code is a Hsiao code. Each data bit has an 8-bit column, and check bit ``j`` is the
+XOR of the data bits whose column has bit ``j`` set, so every check bit covers 26 data
+bits. Data bits 0 to 55 take the 56 values of weight three in increasing order, and bits
+56 to 63 take 0x1F rotated left by 0 to 7 places. The columns are listed in the table
+below.
+
+========== ==== ==== ==== ==== ==== ==== ==== ====
+Data bits  +0   +1   +2   +3   +4   +5   +6   +7
+========== ==== ==== ==== ==== ==== ==== ==== ====
+0 to 7     0x07 0x0B 0x0D 0x0E 0x13 0x15 0x16 0x19
+8 to 15    0x1A 0x1C 0x23 0x25 0x26 0x29 0x2A 0x2C
+16 to 23   0x31 0x32 0x34 0x38 0x43 0x45 0x46 0x49
+24 to 31   0x4A 0x4C 0x51 0x52 0x54 0x58 0x61 0x62
+32 to 39   0x64 0x68 0x70 0x83 0x85 0x86 0x89 0x8A
+40 to 47   0x8C 0x91 0x92 0x94 0x98 0xA1 0xA2 0xA4
+48 to 55   0xA8 0xB0 0xC1 0xC2 0xC4 0xC8 0xD0 0xE0
+56 to 63   0x1F 0x3E 0x7C 0xF8 0xF1 0xE3 0xC7 0x8F
+========== ==== ==== ==== ==== ==== ==== ==== ====
+
+The syndrome of a word is its stored check bits XOR the check bits computed from its
+stored data. It is decoded as given in the table below.
+
+========================================= ============================================
+Syndrome                                  Result
+========================================= ============================================
+0                                         no error
+the column of data bit ``i``              correctable, data bit ``i`` inverted
+one bit ``j`` set                         correctable, error in check bit ``j``, data
+                                          used as stored
+any other value                           uncorrectable, data used as stored
+========================================= ============================================
+
+Every column has odd weight, so two flipped bits in one word always give a nonzero
+syndrome of even weight and are reported as uncorrectable.
 
 Pipeline model
 ==============

@@ -728,13 +728,7 @@ GO-Err on RdOwn write or atomic    SLVERR, nothing written           none
 GO-I on RdOwn atomic               SLVERR, no update                 none
 GO-Err on a non-allocating write   B SLVERR                          none
 GO-Err on DirtyEvict               none (no engine waits)            DROP_COUNT, IRQ bit 4
-Uncorrectable ECC on a read        R SLVERR with the stored data     ECC_UE_COUNT, first
-                                                                     address, IRQ bit 0
-Uncorrectable ECC in a partial     B or R SLVERR, write aborted, the same as above
-write or atomic                    stored code word kept
-Uncorrectable ECC in a victim or   none; the line is sent with its   same as above
-snooped line                       stored data
-Correctable ECC                    none; data corrected              ECC_CE_COUNT, IRQ bit 1
+Data RAM error                     as in Data errors                 ECC_*, IRQ bit 0 or 1
 Host protocol error                as in Host protocol errors        PROTO_ERR_*, IRQ bit 2
 FIXED burst                        SLVERR on every R beat or on B    none
 Unsupported atomic                 SLVERR (R and B where the         none
@@ -745,6 +739,49 @@ Exclusive access                   OKAY, exclusive write not         none
                                    performed
 APB address at or above 0x800      PSLVERR                           none
 ================================== ================================= =======================
+
+Data errors
+-----------
+
+Each 64-bit word of a line in the data RAM carries its own SECDED (72,64) code, so an
+error in one bit of a word is corrected and an error in two bits is uncorrectable. Every
+access that reads a line from the RAM checks all eight words of the line, whichever
+bytes it uses. A full-line write does not read the line. It replaces the data and check
+bits of every word, so it sees no error and removes any error the line held.
+
+A partial write or an atomic rewrites the whole line with new check bits. It is aborted
+when any word of the line holds an uncorrectable error, including a word that its byte
+mask or its operand does not touch, because writing the line back would give the
+corrupted word valid check bits. The engine receives SLVERR (on B, and also on R for an
+atomic that returns data, which carries the old value as stored), nothing of the line
+is written and the stored code words are kept. The error is counted and logged as for a
+read. A later read of the line therefore finds the same uncorrectable error and is again
+answered SLVERR and counted. The line state is decided before the data is checked, so
+an aborted write or atomic still changes a line held E to M.
+
+The results for each kind of access are given in the table below.
+
+=================== =========================================== ===========================================
+Access              Correctable error only                      Uncorrectable error in any word
+=================== =========================================== ===========================================
+Read                R OKAY with corrected data                  R SLVERR, the bad word as stored and the
+                                                                other words corrected
+Partial write       B OKAY, the corrected line written with     B SLVERR, nothing written
+                    the new bytes
+Atomic              OKAY, the corrected line written with the   B SLVERR (and R SLVERR with the old value),
+                    result unless a compare fails               nothing written
+Victim or snoop     line sent corrected                         line sent with the bad word as stored
+data
+Full-line write     no check, line replaced                     no check, line replaced
+=================== =========================================== ===========================================
+
+A read, a victim or a snoop does not write the corrected line back, so a later access
+finds a correctable error again. An access counts at most one correctable and one
+uncorrectable error, however many words are affected. A correctable error increments
+ECC_CE_COUNT and sets IRQ bit 1. An uncorrectable error increments ECC_UE_COUNT, sets
+IRQ bit 0 and, if ECC_UE_ADDR is not yet valid, logs the line address there. The log
+then holds until reset, and when two banks report in one cycle the lower bank's line is
+logged.
 
 There is no poison path in this build. A line with an uncorrectable error that is
 forwarded to the host or written back carries the stored data, and nothing marks it.
