@@ -623,7 +623,10 @@ ways of its PART_WAYMASK (a mask of 0 makes all its accesses non-allocating). Hi
 served in any way. A partition may hold its reserved trackers plus trackers from the
 shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. Eviction
 entries and write-pull slots are handed out the same way from their reserves and the
-unreserved rest. A request with no tracker credit waits in the arbiter and counts one
+unreserved rest. An eviction entry is charged to the partition that owns the victim
+line, which is not the requester when partitions share ways. A cacheable miss with an
+E or M victim therefore waits until that owner can take an entry, whatever the
+requester holds. A write-pull slot is charged to the requesting partition. A request with no tracker credit waits in the arbiter and counts one
 tracker-full cycle per cycle. Weights take effect for the next arbitration round, and a
 weight of 0 is treated as 1. Settings must
 be changed only while the affected ports are idle, and the result of changing them under
@@ -631,7 +634,10 @@ traffic is not specified.
 
 Counters count per partition of the requester for hits and misses, of the line's owner
 (the partition that allocated it) for snoops and evictions, and per partition for
-tracker-full cycles. They saturate at the maximum value.
+tracker-full cycles. An eviction is an E or M line moved to the eviction buffer, as the
+victim of a miss or by a flush, and an S line that is dropped is not counted. A miss
+that evicts a line of another partition counts the miss for the requester and the
+eviction for the owner. The counters saturate at the maximum value.
 
 Arbitration
 -----------

@@ -47,14 +47,17 @@ module dh_csr_counters
       for (int unsigned k = 0; k < NumKinds; k++) begin
         delta_d[n][k] = '0;
       end
+      // Requester for hits and misses, line owner for snoops and evictions.
+      // A miss and the eviction of its victim arrive in one event and may
+      // count against two partitions.
       for (int unsigned b = 0; b < NumBanks; b++) begin
         if (tag_csr_perf_t3[b].part == part_idx_t'(n)) begin
           delta_d[n][KindHit]   = delta_d[n][KindHit] + DeltaWidth'(tag_csr_perf_t3[b].hit);
           delta_d[n][KindMiss]  = delta_d[n][KindMiss] + DeltaWidth'(tag_csr_perf_t3[b].miss);
-          delta_d[n][KindEvict] = delta_d[n][KindEvict] + DeltaWidth'(tag_csr_perf_t3[b].evict);
         end
         if (tag_csr_perf_t3[b].snoop_part == part_idx_t'(n)) begin
           delta_d[n][KindSnoop] = delta_d[n][KindSnoop] + DeltaWidth'(tag_csr_perf_t3[b].snoop);
+          delta_d[n][KindEvict] = delta_d[n][KindEvict] + DeltaWidth'(tag_csr_perf_t3[b].evict);
         end
       end
       delta_d[n][KindFull] = DeltaWidth'(arb_csr_trk_full[n]);
@@ -85,17 +88,21 @@ module dh_csr_counters
       localparam logic [2:0] Kind = k;
 
       logic [CounterWidth-1:0] count_q;
+      logic [  CounterWidth:0] sum;
       logic [HiWidth-1:0]      hi_latch_q;
       logic                    latch_en;
 
       assign latch_en = regs_counters_latch && !regs_counters_hi && regs_counters_part == Part &&
                         regs_counters_kind == Kind;
 
+      // Saturating count
+      assign sum = {1'b0, count_q} + (CounterWidth + 1)'(delta_q[n][k]);
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= '0;
         end else if (delta_q[n][k] != '0) begin
-          count_q <= count_q + CounterWidth'(delta_q[n][k]);
+          count_q <= sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
         end
       end
 

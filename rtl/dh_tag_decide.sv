@@ -100,6 +100,7 @@ module dh_tag_decide
   logic      go_cacheable;
   logic      go_lost;
   way_idx_t  flush_way;
+  way_idx_t  owner_way;
   mesi_e     prior;
   mesi_e     final_state;
 
@@ -125,6 +126,9 @@ module dh_tag_decide
     trk_ok = trk_offer.valid && op.credit;
     pull_ok = pull_offer.valid && pull_offer.part_ok[op.part];
     flush_way = (op.kind == OpFlushWay) ? op.flush_way : hit_way;
+    // Snoops and evictions count against the line's owner, and the perf
+    // event carries that partition in snoop_part for both
+    owner_way = (op.kind inside {OpSnoop, OpFlushWay, OpFlushAddr}) ? flush_way : victim_way;
     go_cacheable  = trk_lookup.go_seen &&
                     ((trk_lookup.go_state == GoS) || (trk_lookup.go_state == GoE) ||
                      (trk_lookup.go_state == GoM));
@@ -167,6 +171,7 @@ module dh_tag_decide
     outcome.uqid           = op.uqid;
     perf                   = '0;
     perf.part              = op.part;
+    perf.snoop_part        = way_owner[owner_way];
     data_op                = '0;
     data_op.set            = set;
     data_op.addr           = op.addr;
@@ -407,7 +412,6 @@ module dh_tag_decide
               outcome.fwd_data   = (prior == MesiM);
               state_new[hit_way] = final_state;
               perf.snoop         = 1'b1;
-              perf.snoop_part    = way_owner[hit_way];
               if (prior == MesiM) begin
                 data_op.valid = 1'b1;
                 data_op.kind  = DataSnoop;
@@ -441,7 +445,6 @@ module dh_tag_decide
             end else begin
               state_new[flush_way] = MesiI;
               perf.evict           = 1'b1;
-              perf.part            = way_owner[flush_way];
               evict_alloc.valid    = 1'b1;
               evict_alloc.evict    = evict_offer.evict;
               evict_alloc.addr     = way_addr[flush_way];

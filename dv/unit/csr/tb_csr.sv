@@ -273,10 +273,15 @@ module tb_csr;
         perf_event_t event_now;
         event_now = '0;
         if (perf_mode == EventsRandom) begin
-          event_now.hit        = 1'($urandom_range(1));
-          event_now.miss       = !event_now.hit && $urandom_range(2) == 0;
-          event_now.evict      = event_now.miss && $urandom_range(1) == 0;
-          event_now.snoop      = $urandom_range(3) == 0;
+          // one event per bank and cycle, as a T2 decision gives
+          case ($urandom_range(5))
+            0: event_now.hit = 1'b1;
+            1: event_now.miss = 1'b1;
+            2: {event_now.miss, event_now.evict} = 2'b11;
+            3: event_now.evict = 1'b1;
+            4: event_now.snoop = 1'b1;
+            default: ;
+          endcase
           event_now.part       = part_idx_t'($urandom_range(NumPartitions - 1));
           event_now.snoop_part = part_idx_t'($urandom_range(NumPartitions - 1));
         end else if (perf_mode == EventsDirected && perf_directed_left != 0 && b == 0) begin
@@ -287,7 +292,7 @@ module tb_csr;
         if (event_now.hit) model_count[event_now.part][0]++;
         if (event_now.miss) model_count[event_now.part][1]++;
         if (event_now.snoop) model_count[event_now.snoop_part][2]++;
-        if (event_now.evict) model_count[event_now.part][3]++;
+        if (event_now.evict) model_count[event_now.snoop_part][3]++;
         tag_csr_perf_t3[b] <= event_now;
       end
       for (int n = 0; n < NumPartitions; n++) begin
@@ -990,6 +995,19 @@ module tb_csr;
     apb_read(12'(hdr_counter_hi(2, int'(cnt_misses))), hi);
     check(hi == 32'h0000_0001, "high word holds until the next low read");
     check_counters("after high word change");
+
+    // saturation at the top of the 48-bit range
+    force u_dut.u_counters.gen_part[1].gen_kind[1].count_q = 48'hFFFF_FFFF_FFFD;
+    @(posedge clk);
+    release u_dut.u_counters.gen_part[1].gen_kind[1].count_q;
+    perf_directed_part = 1;
+    perf_directed_left = 8;
+    perf_mode          = EventsDirected;
+    while (perf_directed_left != 0) @(posedge clk);
+    perf_mode = EventsOff;
+    repeat (4) @(posedge clk);
+    model_count[1][cnt_misses] = 64'h0000_FFFF_FFFF_FFFF;
+    check_counters("after saturation");
   endtask
 
   // ===========================================================================

@@ -397,6 +397,8 @@ module tb_pipe;
     bit         s_fwd;
     bit         s_invalidate;
     int         s_evict;
+    bit         snoop;
+    int         owner;
   } expect_t;
 
   pipe_op_t pipe_i   [NumBanks];
@@ -430,6 +432,7 @@ module tb_pipe;
   int          count_hits;
   int          count_allocs;
   int          count_evicts;
+  int          count_evicts_other;
   int          count_snoops;
   int          count_park_set;
   int          count_retry_groups;
@@ -618,6 +621,7 @@ module tb_pipe;
                 x.e_addr  = ref_line[b][set][vw];
                 x.e_state = vstate;
                 x.e_part  = ref_owner[b][set][vw];
+                x.owner   = x.e_part;
                 x.d_valid = 1;
                 x.d_kind  = DataVictim;
                 x.d_way   = vw;
@@ -686,6 +690,8 @@ module tb_pipe;
           x.prior = MesiI;
           x.final_state = MesiI;
           if (hw >= 0) begin
+            x.snoop = 1;
+            x.owner = ref_owner[b][set][hw];
             x.prior = ref_state[b][set][hw];
             x.final_state = snoop_table(op.snp_opcode, x.prior, x.fwd);
             ref_state[b][set][hw] = x.final_state;
@@ -722,6 +728,7 @@ module tb_pipe;
               x.e_addr = ref_line[b][set][fw];
               x.e_state = ref_state[b][set][fw];
               x.e_part = ref_owner[b][set][fw];
+              x.owner = x.e_part;
               x.e_flush = 1;
               x.d_valid = 1;
               x.d_kind = DataVictim;
@@ -816,8 +823,9 @@ module tb_pipe;
   endtask
 
   task automatic check_t3(int b, pipe_op_t op, expect_t x);
-    outcome_t o;
-    string    who;
+    outcome_t    o;
+    perf_event_t perf;
+    string       who;
     o = tag_outcome_t3[b];
     who = $sformatf("bank %0d op %s addr %h src %0d port %0d", b, op.kind.name(), op.addr, op.src,
                     op.port);
@@ -844,6 +852,18 @@ module tb_pipe;
            ));
     if (o.src !== op.src || o.port !== op.port || o.addr !== op.addr)
       fail($sformatf("%s: outcome echo", who));
+
+    // Counter events: requester for hits and misses, owner for snoops and evictions
+    perf = tag_csr_perf_t3[b];
+    if (perf.hit !== x.hit || perf.miss !== x.miss || perf.evict !== x.e_valid ||
+        perf.snoop !== x.snoop)
+      fail($sformatf("%s: perf event hit %0b miss %0b evict %0b snoop %0b exp %0b %0b %0b %0b", who,
+                     perf.hit, perf.miss, perf.evict, perf.snoop, x.hit, x.miss, x.e_valid, x.snoop));
+    if ((x.hit || x.miss) && int'(perf.part) != int'(op.part))
+      fail($sformatf("%s: perf partition %0d exp requester %0d", who, perf.part, op.part));
+    if ((x.e_valid || x.snoop) && int'(perf.snoop_part) != x.owner)
+      fail($sformatf("%s: perf owner %0d exp %0d", who, perf.snoop_part, x.owner));
+    if (x.e_valid && x.miss && x.owner != int'(op.part)) count_evicts_other++;
   endtask
 
   // ===========================================================================
@@ -2343,7 +2363,9 @@ module tb_pipe;
       $display("  port %0d completions %0d", p, port_done_count[p]);
     $display("  merges %0d, writes re-issued after GO-I %0d", count_merges, count_reissues);
     $display("  merged reads sent back %0d, settles %0d", count_merge_backs, count_settles);
+    $display("  misses evicting another partition's line %0d", count_evicts_other);
     if (count_reissues == 0) fail("no write re-issued in the random mix");
+    if (count_evicts_other == 0) fail("no miss evicted another partition's line in the random mix");
   endtask
 
   // Ports 0 and 3 share partition 0, so their misses to one line merge
