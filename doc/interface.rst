@@ -626,11 +626,11 @@ entries and write-pull slots are handed out the same way from their reserves and
 unreserved rest. An eviction entry is charged to the partition that owns the victim
 line, which is not the requester when partitions share ways. A cacheable miss with an
 E or M victim therefore waits until that owner can take an entry, whatever the
-requester holds. A write-pull slot is charged to the requesting partition. A request with no tracker credit waits in the arbiter and counts one
-tracker-full cycle per cycle. Weights take effect for the next arbitration round, and a
-weight of 0 is treated as 1. Settings must
-be changed only while the affected ports are idle, and the result of changing them under
-traffic is not specified.
+requester holds. A write-pull slot is charged to the requesting partition. A request
+with no tracker credit waits in the arbiter and counts one tracker-full cycle per cycle.
+Weights take effect for the next arbitration round, and a weight of 0 is treated as 1.
+Settings must be changed only while the affected ports are idle, and the result of
+changing them under traffic is not specified.
 
 Counters count per partition of the requester for hits and misses, of the line's owner
 (the partition that allocated it) for snoops and evictions, and per partition for
