@@ -55,7 +55,7 @@ module dh_csr_counters
           delta_d[n][KindHit]   = delta_d[n][KindHit] + DeltaWidth'(tag_csr_perf_t3[b].hit);
           delta_d[n][KindMiss]  = delta_d[n][KindMiss] + DeltaWidth'(tag_csr_perf_t3[b].miss);
         end
-        if (tag_csr_perf_t3[b].snoop_part == part_idx_t'(n)) begin
+        if (tag_csr_perf_t3[b].owner_part == part_idx_t'(n)) begin
           delta_d[n][KindSnoop] = delta_d[n][KindSnoop] + DeltaWidth'(tag_csr_perf_t3[b].snoop);
           delta_d[n][KindEvict] = delta_d[n][KindEvict] + DeltaWidth'(tag_csr_perf_t3[b].evict);
         end

@@ -665,7 +665,7 @@ package dh_pkg;
     logic      snoop;
     logic      evict;
     part_idx_t part;
-    part_idx_t snoop_part;
+    part_idx_t owner_part;
   } perf_event_t;
 
   typedef struct packed {

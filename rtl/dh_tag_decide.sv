@@ -126,8 +126,7 @@ module dh_tag_decide
     trk_ok = trk_offer.valid && op.credit;
     pull_ok = pull_offer.valid && pull_offer.part_ok[op.part];
     flush_way = (op.kind == OpFlushWay) ? op.flush_way : hit_way;
-    // Snoops and evictions count against the line's owner, and the perf
-    // event carries that partition in snoop_part for both
+    // snoops and evictions count against the line's owner
     owner_way = (op.kind inside {OpSnoop, OpFlushWay, OpFlushAddr}) ? flush_way : victim_way;
     go_cacheable  = trk_lookup.go_seen &&
                     ((trk_lookup.go_state == GoS) || (trk_lookup.go_state == GoE) ||
@@ -171,7 +170,7 @@ module dh_tag_decide
     outcome.uqid           = op.uqid;
     perf                   = '0;
     perf.part              = op.part;
-    perf.snoop_part        = way_owner[owner_way];
+    perf.owner_part        = way_owner[owner_way];
     data_op                = '0;
     data_op.set            = set;
     data_op.addr           = op.addr;

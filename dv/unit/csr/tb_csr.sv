@@ -283,7 +283,7 @@ module tb_csr;
             default: ;
           endcase
           event_now.part       = part_idx_t'($urandom_range(NumPartitions - 1));
-          event_now.snoop_part = part_idx_t'($urandom_range(NumPartitions - 1));
+          event_now.owner_part = part_idx_t'($urandom_range(NumPartitions - 1));
         end else if (perf_mode == EventsDirected && perf_directed_left != 0 && b == 0) begin
           event_now.miss = 1'b1;
           event_now.part = part_idx_t'(perf_directed_part);
@@ -291,8 +291,8 @@ module tb_csr;
         end
         if (event_now.hit) model_count[event_now.part][0]++;
         if (event_now.miss) model_count[event_now.part][1]++;
-        if (event_now.snoop) model_count[event_now.snoop_part][2]++;
-        if (event_now.evict) model_count[event_now.snoop_part][3]++;
+        if (event_now.snoop) model_count[event_now.owner_part][2]++;
+        if (event_now.evict) model_count[event_now.owner_part][3]++;
         tag_csr_perf_t3[b] <= event_now;
       end
       for (int n = 0; n < NumPartitions; n++) begin

@@ -861,8 +861,8 @@ module tb_pipe;
                      perf.hit, perf.miss, perf.evict, perf.snoop, x.hit, x.miss, x.e_valid, x.snoop));
     if ((x.hit || x.miss) && int'(perf.part) != int'(op.part))
       fail($sformatf("%s: perf partition %0d exp requester %0d", who, perf.part, op.part));
-    if ((x.e_valid || x.snoop) && int'(perf.snoop_part) != x.owner)
-      fail($sformatf("%s: perf owner %0d exp %0d", who, perf.snoop_part, x.owner));
+    if ((x.e_valid || x.snoop) && int'(perf.owner_part) != x.owner)
+      fail($sformatf("%s: perf owner %0d exp %0d", who, perf.owner_part, x.owner));
     if (x.e_valid && x.miss && x.owner != int'(op.part)) count_evicts_other++;
   endtask
 
