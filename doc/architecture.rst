@@ -83,6 +83,14 @@ oldest segment that is owed on R and needs a slot, so the R channel always progr
 A segment that needs no slot, such as an unsupported burst answered SLVERR, does not
 take the reserve's place, because it can leave R without one.
 
+The port counts the line requests it holds. An accepted burst counts every entry it
+will take from its address handshake on, one per line it touches and one more for the
+wrapped beats of a WRAP read that starts inside a line. An entry stops counting when it
+is freed. With 32 counted, ``awready`` and ``arready`` are low. The later lines of a
+burst accepted below 32 wait for free entries, and for a write ``wready`` stays low
+meanwhile. A write takes the last free entry in the cycle after it was refused one,
+because reads are held off in that cycle so that the two cannot take the same entry.
+
 An idle read is presented in the cycle after its AR handshake, because the new segment
 bypasses the table into the presentation register. The same-line compare of the AR
 address against the table is the longest path of the unit, so it drives only that

@@ -85,6 +85,7 @@ module dh_port
   // ===========================================================================
   // Units
   // ===========================================================================
+  logic                      table_room;
   logic                      table_rd_ok;
   port_slot_t                table_rd_idx;
   logic                      table_rd_keep;
@@ -92,9 +93,11 @@ module dh_port
   port_slot_t                table_wr_idx;
   logic                      rd_alloc_valid;
   ent_alloc_t                rd_alloc;
+  burst_lines_t              rd_lines_new;
   logic                      wr_alloc_valid;
   ent_alloc_t                wr_alloc;
   logic                      wr_alloc_want;
+  burst_lines_t              wr_lines_new;
   wr_finish_t                wr_finish;
   logic                      ram_we;
   port_slot_t                ram_waddr;
@@ -120,11 +123,13 @@ module dh_port
       .eng_arvalid   (eng_arvalid),
       .eng_ar        (eng_ar),
       .eng_arready   (eng_arready),
+      .table_room    (table_room),
       .table_rd_ok   (table_rd_ok),
       .table_rd_idx  (table_rd_idx),
       .table_rd_keep (table_rd_keep),
       .rd_alloc_valid(rd_alloc_valid),
-      .rd_alloc      (rd_alloc)
+      .rd_alloc      (rd_alloc),
+      .rd_lines_new  (rd_lines_new)
   );
 
   dh_port_wr u_wr (
@@ -137,8 +142,10 @@ module dh_port
       .eng_wvalid    (eng_wvalid),
       .eng_w         (eng_w),
       .eng_wready    (eng_wready),
+      .table_room    (table_room),
       .table_wr_ok   (table_wr_ok),
       .table_wr_idx  (table_wr_idx),
+      .wr_lines_new  (wr_lines_new),
       .wr_alloc_valid(wr_alloc_valid),
       .wr_alloc      (wr_alloc),
       .wr_alloc_want (wr_alloc_want),
@@ -155,6 +162,7 @@ module dh_port
       .clk                (clk),
       .rst_n              (rst_n),
       .alive              (alive_q),
+      .table_room         (table_room),
       .table_rd_ok        (table_rd_ok),
       .table_rd_idx       (table_rd_idx),
       .table_rd_keep      (table_rd_keep),
@@ -166,6 +174,8 @@ module dh_port
       .wr_alloc           (wr_alloc),
       .wr_alloc_want      (wr_alloc_want),
       .wr_finish          (wr_finish),
+      .rd_lines_new       (rd_lines_new),
+      .wr_lines_new       (wr_lines_new),
       .port_arb_req_valid (port_arb_req_valid),
       .port_arb_req       (port_arb_req),
       .arb_port_req_ready (arb_port_req_ready),

@@ -47,7 +47,9 @@ module dh_port_chk
     input logic                             b_start_valid,
     input port_slot_t                       b_start_idx,
     input logic                             w_handshake,
-    input logic                             w_burst_end
+    input logic                             w_burst_end,
+    input held_count_t                      held,
+    input logic                             bursts_open
 );
 
   localparam port_idx_t PortId = port_idx_t'(PortIndex);
@@ -112,8 +114,10 @@ module dh_port_chk
   logic                       outcome_stray;
   logic                       data_stray;
   logic        [NumBanks-1:0] data_mine;
+  int unsigned                valid_entries;
 
   always_comb begin
+    valid_entries  = 0;
     free_any       = 1'b0;
     held_slots     = 0;
     free_slots     = 0;
@@ -122,6 +126,9 @@ module dh_port_chk
     b_out_of_order = 1'b0;
     for (int unsigned e = 0; e < PortOutstanding; e++) begin
       free_any |= (ent[e].state == EntIdle);
+      if (ent[e].state != EntIdle) begin
+        valid_entries++;
+      end
       if (ent[e].has_slot) begin
         held_slots++;
       end
@@ -164,6 +171,15 @@ module dh_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_alloc_valid |-> (ent[wr_idx].state == EntIdle) && (!rd_alloc_valid || free_two))
   else $error("write allocated into a full table");
+
+  a_held_covers_table :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(held) >= int'(valid_entries))
+  else $error("more entries in the table than line requests held");
+
+  a_held_settles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !bursts_open |-> (int'(held) == int'(valid_entries)))
+  else $error("line requests held do not match the table with no burst open");
 
   a_one_line_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice)
@@ -255,5 +271,7 @@ bind dh_port dh_port_chk #(
     .b_start_valid      (b_start.valid),
     .b_start_idx        (u_table.b_idx),
     .w_handshake        (u_wr.w_handshake),
-    .w_burst_end        (u_wr.burst_end)
+    .w_burst_end        (u_wr.burst_end),
+    .held               (u_table.held_q),
+    .bursts_open        (u_wr.cur_valid_q || u_wr.pend_valid_q || u_rd.busy_q)
 );

@@ -13,12 +13,16 @@ package dh_port_pkg;
   localparam int unsigned MaxAxiSize = LaneWidth;
   localparam int unsigned RamWidth = LineWidth + LineBytes;
   localparam int unsigned PageLineWidth = 6;
+  localparam int unsigned BurstLineWidth = 8;
+  localparam int unsigned HeldWidth = BurstLineWidth + 2;
 
   typedef logic [RetSlotWidth-1:0] ret_slot_t;
   typedef logic [BeatCountWidth-1:0] beat_count_t;
   typedef logic [LineOffsetWidth-1:0] line_offset_t;
   typedef logic [AxiStrbWidth-1:0] lane_mask_t;
   typedef logic [PortOutstanding-1:0] entry_vec_t;
+  typedef logic [BurstLineWidth-1:0] burst_lines_t;
+  typedef logic [HeldWidth-1:0] held_count_t;
 
   // ===========================================================================
   // Entry types
@@ -201,6 +205,16 @@ package dh_port_pkg;
     line_one = 1;
     low      = addr[PageLineWidth-1:0] + line_one;
     return {addr[LineAddrWidth-1:PageLineWidth], (addr[PageLineWidth-1:0] & ~mask) | (low & mask)};
+  endfunction
+
+  // Lines touched by a burst; a WRAP counts its whole region
+  function automatic burst_lines_t burst_lines(axi_burst_e burst, logic [7:0] len, logic [2:0] size,
+                                               line_offset_t offset);
+    logic [15:0] start;
+    logic [15:0] last_byte;
+    start     = (burst == AxiBurstWrap) ? '0 : 16'(align_offset(offset, size));
+    last_byte = start + ((16'(len) + 16'd1) << size) - 16'd1;
+    return burst_lines_t'(last_byte >> LineOffsetWidth) + burst_lines_t'(1);
   endfunction
 
   function automatic burst_info_t burst_decode(axi_burst_e burst, logic [7:0] len, logic [2:0] size,

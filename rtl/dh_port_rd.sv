@@ -5,19 +5,21 @@ module dh_port_rd
   import dh_pkg::*;
   import dh_port_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic       eng_arvalid,
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         eng_arvalid,
     // Exclusive reads are served as normal reads, and ARPROT is not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  axi_ar_t    eng_ar,
+    input  axi_ar_t      eng_ar,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       eng_arready,
-    input  logic       table_rd_ok,
-    input  port_slot_t table_rd_idx,
-    input  logic       table_rd_keep,
-    output logic       rd_alloc_valid,
-    output ent_alloc_t rd_alloc
+    output logic         eng_arready,
+    input  logic         table_room,
+    input  logic         table_rd_ok,
+    input  port_slot_t   table_rd_idx,
+    input  logic         table_rd_keep,
+    output logic         rd_alloc_valid,
+    output ent_alloc_t   rd_alloc,
+    output burst_lines_t rd_lines_new
 );
 
   // ===========================================================================
@@ -44,6 +46,7 @@ module dh_port_rd
   logic                             ar_alloc;
   logic                             ar_wrap_back;
   logic                             ar_handshake;
+  burst_lines_t                     ar_lines;
 
   assign ar_offset    = eng_ar.addr[LineOffsetWidth-1:0];
   assign ar_info      = burst_decode(eng_ar.burst, eng_ar.len, eng_ar.size, ar_offset);
@@ -55,9 +58,15 @@ module dh_port_rd
 
   // A WRAP that starts inside a line comes back to its first line, whose
   // return slot it keeps, so only one such burst is taken at a time.
-  assign eng_arready  = !busy_q && table_rd_ok && !table_rd_keep;
+  assign eng_arready  = !busy_q && table_room && table_rd_ok && !table_rd_keep;
   assign ar_handshake = eng_arvalid && eng_arready;
 
+  // Table entries of the burst. The wrapped beats of the first line take an
+  // entry of their own.
+  assign ar_lines     = ar_info.err ? burst_lines_t'(1) :
+                        burst_lines(eng_ar.burst, eng_ar.len, eng_ar.size, ar_offset) +
+                        burst_lines_t'(ar_wrap_back);
+  assign rd_lines_new = ar_handshake ? ar_lines : '0;
 
   // ===========================================================================
   // Continuation segment

@@ -11,6 +11,7 @@ module dh_port_table
     input  logic           rst_n,
     input  logic           alive,
     // allocation
+    output logic           table_room,
     output logic           table_rd_ok,
     output port_slot_t     table_rd_idx,
     output logic           table_rd_keep,
@@ -22,6 +23,8 @@ module dh_port_table
     input  ent_alloc_t     wr_alloc,
     input  logic           wr_alloc_want,
     input  wr_finish_t     wr_finish,
+    input  burst_lines_t   rd_lines_new,
+    input  burst_lines_t   wr_lines_new,
     // presentation
     output logic           port_arb_req_valid,
     output port_req_t      port_arb_req,
@@ -121,6 +124,19 @@ module dh_port_table
     return idx;
   endfunction
 
+  function automatic held_count_t entry_count(entry_vec_t vec);
+    held_count_t sum[Entries];
+    for (int unsigned e = 0; e < Entries; e++) begin
+      sum[e] = held_count_t'(vec[e]);
+    end
+    for (int unsigned width = Entries / 2; width > 0; width = width / 2) begin
+      for (int unsigned e = 0; e < width; e++) begin
+        sum[e] = sum[2*e] + sum[2*e+1];
+      end
+    end
+    return sum[0];
+  endfunction
+
   function automatic logic slot_two(slot_vec_t vec);
     return (vec & (vec - slot_vec_t'(1))) != '0;
   endfunction
@@ -169,6 +185,7 @@ module dh_port_table
   logic             wr_starve_q;
   logic       [2:0] tick_q;
   logic             idle_q;
+  held_count_t      held_q;
 
   // ===========================================================================
   // Entry summaries
@@ -250,7 +267,9 @@ module dh_port_table
   assign table_rd_ok   = alive && free_any && !wr_starve_q;
   assign table_rd_idx  = rd_idx;
   assign table_rd_keep = |keep_vec;
-  assign table_wr_ok   = alive && free_two;
+  // A write takes the last free entry only in the cycle after it was refused,
+  // when reads are held off
+  assign table_wr_ok   = alive && (free_two || (free_any && wr_starve_q));
   assign table_wr_idx  = wr_idx;
   assign rd_new_vec    = rd_alloc_valid ? entry_vec_t'(1) << rd_idx : '0;
   assign wr_new_vec    = wr_alloc_valid ? entry_vec_t'(1) << wr_idx : '0;
@@ -540,6 +559,17 @@ module dh_port_table
   assign wr_line_wait = same_line || (|(wr_line_match & ~line_done_vec));
   assign wr_r_wait = same_read_id || (|(wr_r_match & ~r_leave_vec));
   assign wr_b_wait = |(wr_b_match & ~b_leave_vec);
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+  // An accepted burst counts every entry it will take, so the port is full at
+  // 32 line requests even while their W beats or later lines are still to come.
+  held_count_t held_d;
+
+  assign held_d     = held_q + held_count_t'(rd_lines_new) + held_count_t'(wr_lines_new) -
+                      entry_count(free_vec);
+  assign table_room = alive && (held_q < held_count_t'(Entries));
 
   // ===========================================================================
   // Entry next state
@@ -858,6 +888,7 @@ module dh_port_table
       wr_starve_q  <= 1'b0;
       tick_q       <= '0;
       idle_q       <= 1'b1;
+      held_q       <= '0;
       port_mshr_back <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
@@ -879,6 +910,7 @@ module dh_port_table
       end
       tick_q      <= tick_q + 3'd1;
       idle_q      <= !(|valid_vec);
+      held_q      <= held_d;
     end
   end
 

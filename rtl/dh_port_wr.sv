@@ -17,8 +17,10 @@ module dh_port_wr
     input  axi_w_t                    eng_w,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      eng_wready,
+    input  logic                      table_room,
     input  logic                      table_wr_ok,
     input  port_slot_t                table_wr_idx,
+    output burst_lines_t              wr_lines_new,
     output logic                      wr_alloc_valid,
     output ent_alloc_t                wr_alloc,
     output logic                      wr_alloc_want,
@@ -136,14 +138,21 @@ module dh_port_wr
   // ===========================================================================
   // Burst queue
   // ===========================================================================
-  wr_burst_t cur_q;
-  logic      cur_valid_q;
-  wr_burst_t pend_q;
-  logic      pend_valid_q;
-  logic      aw_handshake;
+  wr_burst_t    cur_q;
+  logic         cur_valid_q;
+  wr_burst_t    pend_q;
+  logic         pend_valid_q;
+  logic         aw_handshake;
+  burst_lines_t aw_lines;
 
-  assign eng_awready  = alive && !pend_valid_q;
+  assign eng_awready  = alive && !pend_valid_q && table_room;
   assign aw_handshake = eng_awvalid && eng_awready;
+
+  // Table entries of the burst
+  assign aw_lines     = (aw_burst.mode == WrLine) ?
+                        burst_lines(eng_aw.burst, eng_aw.len, eng_aw.size, aw_offset) :
+                        burst_lines_t'(1);
+  assign wr_lines_new = aw_handshake ? aw_lines : '0;
 
   // ===========================================================================
   // Segment state

@@ -566,6 +566,7 @@ module tb_port;
 
   always @(posedge clk) begin
     if (eng_awvalid && eng_awready) begin
+      aw_cur.aw_cycle = now;
       eng_awvalid <= 1'b0;
       aw_cur = null;
       aw_gap = random_gap();
@@ -1554,6 +1555,76 @@ module tb_port;
     end
   endtask
 
+  // Nothing is accepted downstream, so the port fills. Write bursts count all
+  // of their lines from the AW on, and the ops after the 32nd line wait.
+  task automatic directed_port_full();
+    axi_txn ops  [$];
+    int     lines[$];
+    int     accepted;
+    hits_only     = 1'b1;
+    noise_on      = 1'b0;
+    valid_gap_pct = 0;
+    arb_ready_pct = 0;
+
+    // Four-line write bursts, then one-line writes and a read
+    for (int k = 0; k < 7; k++) begin
+      ops.push_back(make_txn(1'b1, 8'h70 + 8'(k % 4), BaseLow + 52'h8000 + paddr_t'(k * 256), 7, 5,
+                             AxiBurstIncr));
+      lines.push_back(4);
+    end
+    for (int k = 0; k < 6; k++) begin
+      ops.push_back(make_txn(k != 5, 8'h74 + 8'(k % 2), BaseLow + 52'h9000 + paddr_t'(k * 64), 1,
+                             5, AxiBurstIncr));
+      lines.push_back(1);
+    end
+    foreach (ops[k]) begin
+      issue(ops[k]);
+    end
+    repeat (300) @(posedge clk);
+    accepted = 0;
+    foreach (ops[k]) begin
+      if ((ops[k].ar_cycle >= 0) || (ops[k].aw_cycle >= 0)) begin
+        accepted += lines[k];
+      end
+    end
+    if (accepted != int'(PortOutstanding)) begin
+      $fatal(1, "write bursts: %0d line requests accepted with nothing completing, expected %0d",
+             accepted, PortOutstanding);
+    end
+    arb_ready_pct = 100;
+    wait_all("port full with write bursts");
+    $display("port full with write bursts: %0d line requests accepted", accepted);
+
+    // A burst taken at 30 line requests holds the W beats of its later lines
+    ops.delete();
+    arb_ready_pct = 0;
+    for (int k = 0; k < 30; k++) begin
+      ops.push_back(make_txn(1'b0, 8'h78 + 8'(k % 4), BaseLow + 52'hA000 + paddr_t'(k * 64), 0, 5,
+                             AxiBurstIncr));
+      issue(ops[k]);
+    end
+    repeat (100) @(posedge clk);
+    ops.push_back(make_txn(1'b1, 8'h7C, BaseLow + 52'hB000, 7, 5, AxiBurstIncr));
+    issue(ops[30]);
+    repeat (100) @(posedge clk);
+    if (ops[30].aw_cycle < 0) begin
+      $fatal(1, "write burst refused with 30 line requests held");
+    end
+    if (!eng_wvalid || eng_wready) begin
+      $fatal(1, "W of a write burst past 32 line requests not held");
+    end
+    ops.push_back(make_txn(1'b0, 8'h7D, BaseLow + 52'hB400, 0, 5, AxiBurstIncr));
+    issue(ops[31]);
+    repeat (100) @(posedge clk);
+    if (ops[31].ar_cycle >= 0) begin
+      $fatal(1, "read accepted with the port full");
+    end
+    arb_ready_pct = 100;
+    wait_all("port full with a write burst at 30");
+    default_controls();
+    $display("port full with a write burst taken at 30 line requests: done");
+  endtask
+
   // Reset in mid-traffic: the engine side is reset with the block, and lost
   // writes make the model memory the new reference
   task automatic directed_mid_reset();
@@ -1637,6 +1708,7 @@ module tb_port;
     directed_bursts();
     directed_wrap_lines();
     directed_atomics();
+    directed_port_full();
     directed_mid_reset();
 
     random_phase(RandomTxns / 2);

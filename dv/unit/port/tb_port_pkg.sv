@@ -43,6 +43,7 @@ package tb_port_pkg;
     line_strb_t        foot_mask     [$];
 
     longint            ar_cycle;
+    longint            aw_cycle;
     longint            first_r_cycle;
     longint            last_r_cycle;
 
@@ -54,6 +55,7 @@ package tb_port_pkg;
       has_r         = 1'b0;
       has_b         = 1'b0;
       ar_cycle      = -1;
+      aw_cycle      = -1;
       first_r_cycle = -1;
       last_r_cycle  = -1;
       exp_bresp     = AxiRespOkay;
