@@ -136,6 +136,9 @@ module dh_h2drx
         end else if (has_go && evict_go_seen) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoGoTwice;
+        end else if (has_go && !(h2d_rsp.state inside {GoI, GoErr})) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoGoState;
         end else begin
           evict_d.valid = 1'b1;
         end

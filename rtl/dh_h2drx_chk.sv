@@ -106,6 +106,13 @@ module dh_h2drx_chk
   ))
   else $error("dh_h2drx: data delivered to an idle or answered tracker");
 
+  a_evict_go_state :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
+                   h2drx_evict_rsp.opcode != H2dWritePull |->
+                   h2drx_evict_rsp.state inside {GoI, GoErr})
+  else $error("dh_h2drx: GO state other than I or Err delivered to an eviction entry");
+
   a_pull_write :
   assert property (@(posedge clk) disable iff (!check_q)
                    h2drx_evict_rsp.valid && h2drx_evict_rsp.to_tracker |->
