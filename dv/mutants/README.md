@@ -14,3 +14,6 @@ reads a bit select past the end of a vector at the index modulo a power-of-two w
 where the language gives X. In an eight-port build its wrapped round-robin index
 therefore still names the right port, and only a non-power-of-two port count shows the
 fault.
+
+A row follows its line when the line moves. Where a unit is split or edited above the
+line, the row's file and line number are updated and its fault stays as drawn.
