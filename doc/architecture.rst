@@ -102,8 +102,8 @@ because reads are held off in that cycle so that the two cannot take the same en
 
 An idle read is presented in the cycle after its AR handshake, because the new segment
 bypasses the table into the presentation register. The same-line compare of the AR
-address against the table is a long path, so it drives only that register and the new
-entry. Return slot grants to completions and merge wakes do not
+address against the table is the longest path of the unit, so it drives only that
+register and the new entry. Return slot grants to completions and merge wakes do not
 depend on it. A new read bypasses only in a cycle with no completion or merge wake for
 the port, and otherwise it waits in the table for the next pick.
 
