@@ -83,15 +83,6 @@ oldest segment that is owed on R and needs a slot, so the R channel always progr
 A segment that needs no slot, such as an unsupported burst answered SLVERR, does not
 take the reserve's place, because it can leave R without one.
 
-The scheduler (``dh_port_sched``) grants slots in the order pick, tracker completion,
-merge wake. The completion and merge grants count a slot for the pick whenever an
-eligible entry needs one and keep the reserve even when the pick is the oldest line, so
-they are made from the registered free vector and the eligible entries alone. The next
-R line is the oldest complete entry, found from registered state. A line whose data
-completion arrives from the bank in the same cycle starts instead when no complete
-entry is older, with its first beat taken straight from the completion. A tracker
-completion writes its return slot and the line starts from the slot one cycle later.
-
 The port counts the line requests it holds. An accepted burst counts every entry it
 will take from its address handshake on, one per line it touches and one more for the
 wrapped beats of a WRAP read that starts inside a line. An entry stops counting when it

@@ -261,16 +261,16 @@ module dh_port_sched
     r_start       = '0;
     r_start.valid = r_take && (data_first || (|r_ready_vec));
     r_start.idx   = r_idx;
+    r_start.seg   = ent_q[r_idx].seg;
+    r_start.slot  = ent_q[r_idx].slot;
+    r_start.resp  = ent_q[r_idx].resp;
     if (data_first) begin
       r_start.src  = RSrcData;
-      r_start.seg  = ent_q[data_idx].seg;
-      r_start.slot = ent_q[data_idx].slot;
       r_start.resp = resp_merge(ent_q[data_idx].resp, data_cpl.resp);
+    end else if (ent_q[r_oldest_idx].has_slot) begin
+      r_start.src = RSrcSlot;
     end else begin
-      r_start.src  = ent_q[r_oldest_idx].has_slot ? RSrcSlot : RSrcZero;
-      r_start.seg  = ent_q[r_oldest_idx].seg;
-      r_start.slot = ent_q[r_oldest_idx].slot;
-      r_start.resp = ent_q[r_oldest_idx].resp;
+      r_start.src = RSrcZero;
     end
   end
 
