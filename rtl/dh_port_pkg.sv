@@ -21,7 +21,6 @@ package dh_port_pkg;
   typedef logic [LineOffsetWidth-1:0] line_offset_t;
   typedef logic [AxiStrbWidth-1:0] lane_mask_t;
   typedef logic [PortOutstanding-1:0] entry_vec_t;
-  typedef logic [PortReturnSlots-1:0] slot_vec_t;
   typedef logic [BurstLineWidth-1:0] burst_lines_t;
   typedef logic [HeldWidth-1:0] held_count_t;
 
@@ -124,7 +123,8 @@ package dh_port_pkg;
   typedef enum logic [1:0] {
     RSrcSlot = 2'd0,
     RSrcData = 2'd1,
-    RSrcZero = 2'd2
+    RSrcMshr = 2'd2,
+    RSrcZero = 2'd3
   } r_src_e;
 
   typedef struct packed {
@@ -155,52 +155,6 @@ package dh_port_pkg;
     line_offset_t             wrap_mask;
     logic [PageLineWidth-1:0] line_mask;
   } burst_info_t;
-
-  // ===========================================================================
-  // Entry and slot vectors
-  // ===========================================================================
-  function automatic port_slot_t entry_encode(entry_vec_t onehot);
-    port_slot_t idx;
-    idx = '0;
-    for (int unsigned e = 0; e < PortOutstanding; e++) begin
-      if (onehot[e]) begin
-        idx |= port_slot_t'(e);
-      end
-    end
-    return idx;
-  endfunction
-
-  function automatic ret_slot_t slot_lowest(slot_vec_t vec);
-    ret_slot_t idx;
-    idx = '0;
-    for (int s = int'(PortReturnSlots) - 1; s >= 0; s--) begin
-      if (vec[s]) begin
-        idx = ret_slot_t'(s);
-      end
-    end
-    return idx;
-  endfunction
-
-  function automatic ret_slot_t slot_highest(slot_vec_t vec);
-    ret_slot_t idx;
-    idx = '0;
-    for (int unsigned s = 0; s < PortReturnSlots; s++) begin
-      if (vec[s]) begin
-        idx = ret_slot_t'(s);
-      end
-    end
-    return idx;
-  endfunction
-
-  function automatic logic slot_two(slot_vec_t vec);
-    return (vec & (vec - slot_vec_t'(1))) != '0;
-  endfunction
-
-  function automatic logic slot_three(slot_vec_t vec);
-    slot_vec_t rest;
-    rest = vec & (vec - slot_vec_t'(1));
-    return (rest & (rest - slot_vec_t'(1))) != '0;
-  endfunction
 
   // ===========================================================================
   // Burst helpers

@@ -49,8 +49,8 @@ module dh_port_table
     // responses
     input  logic           r_take,
     output r_start_t       r_start,
-    input  logic           r_line_done,
-    input  port_slot_t     r_line_idx,
+    input  logic           r_done_valid,
+    input  port_slot_t     r_done_idx,
     input  logic           b_take,
     output b_start_t       b_start,
     output logic           slot_data_we,
@@ -63,10 +63,23 @@ module dh_port_table
   localparam int unsigned Entries = PortOutstanding;
   localparam port_idx_t PortId = port_idx_t'(PortIndex);
 
+  typedef logic [PortReturnSlots-1:0] slot_vec_t;
+
 
   // ===========================================================================
   // Helpers
   // ===========================================================================
+  function automatic port_slot_t entry_encode(entry_vec_t onehot);
+    port_slot_t idx;
+    idx = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (onehot[e]) begin
+        idx |= port_slot_t'(e);
+      end
+    end
+    return idx;
+  endfunction
+
   function automatic port_slot_t entry_lowest(entry_vec_t vec);
     port_slot_t idx;
     idx = '0;
@@ -89,6 +102,28 @@ module dh_port_table
     return idx;
   endfunction
 
+  function automatic ret_slot_t slot_lowest(slot_vec_t vec);
+    ret_slot_t idx;
+    idx = '0;
+    for (int s = int'(PortReturnSlots) - 1; s >= 0; s--) begin
+      if (vec[s]) begin
+        idx = ret_slot_t'(s);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic ret_slot_t slot_highest(slot_vec_t vec);
+    ret_slot_t idx;
+    idx = '0;
+    for (int unsigned s = 0; s < PortReturnSlots; s++) begin
+      if (vec[s]) begin
+        idx = ret_slot_t'(s);
+      end
+    end
+    return idx;
+  endfunction
+
   function automatic held_count_t entry_count(entry_vec_t vec);
     held_count_t sum[Entries];
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -100,6 +135,16 @@ module dh_port_table
       end
     end
     return sum[0];
+  endfunction
+
+  function automatic logic slot_two(slot_vec_t vec);
+    return (vec & (vec - slot_vec_t'(1))) != '0;
+  endfunction
+
+  function automatic logic slot_three(slot_vec_t vec);
+    slot_vec_t rest;
+    rest = vec & (vec - slot_vec_t'(1));
+    return (rest & (rest - slot_vec_t'(1))) != '0;
   endfunction
 
   function automatic entry_t new_entry(ent_alloc_t alloc_req);
@@ -132,6 +177,11 @@ module dh_port_table
   entry_t           ent_d           [Entries];
   entry_vec_t       older_q         [Entries];
   entry_vec_t       older_d         [Entries];
+  slot_vec_t        slot_free_q;
+  slot_vec_t        slot_free_d;
+  logic             pres_valid_q;
+  port_slot_t       pres_idx_q;
+  port_req_t        pres_req_q;
   logic             wr_starve_q;
   logic       [2:0] tick_q;
   logic             idle_q;
@@ -235,6 +285,7 @@ module dh_port_table
   entry_vec_t                wake_hit;
   entry_vec_t                merge_hit;
   entry_vec_t                data_hit;
+  logic                      mshr_mine;
   port_slot_t                mshr_idx;
 
   always_comb begin
@@ -260,7 +311,8 @@ module dh_port_table
     end
   end
 
-  assign mshr_idx = mshr_port_cpl.slot;
+  assign mshr_mine = mshr_port_cpl.valid && (mshr_port_cpl.port == PortId);
+  assign mshr_idx  = mshr_port_cpl.slot;
 
   function automatic logic release_of(trk_idx_t trk);
     logic hit;
@@ -272,90 +324,190 @@ module dh_port_table
   endfunction
 
   // ===========================================================================
-  // Scheduler
+  // Presentation pick
   // ===========================================================================
+  slot_vec_t  slot_free;
+  logic       slot_any;
+  logic       slot_pair;
+  logic       slot_triple;
+  ret_slot_t  slot_low;
+  entry_vec_t eligible_vec;
+  entry_vec_t replay_vec;
+  entry_vec_t cand_vec;
+  entry_vec_t pick_vec;
   logic       accept;
   logic       withdraw;
-  port_slot_t pres_idx_q;
+  logic       pres_load;
   logic       pick_any;
-  entry_vec_t pick_vec;
+  port_slot_t pick_idx;
   logic       pick_take;
+  logic       new_grant;
+  logic       new_hold;
   logic       pick_new;
-  ret_slot_t  slot_low;
-  logic       mshr_accept;
-  logic       mshr_take;
-  ret_slot_t  mshr_slot;
+
+  assign slot_free = slot_free_q;
+  assign slot_any  = |slot_free;
+  assign slot_pair = slot_two(slot_free);
+  assign slot_triple = slot_three(slot_free);
+  assign slot_low  = slot_lowest(slot_free);
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      eligible_vec[e] = (ent_q[e].state == EntWait) && !ent_q[e].line_wait &&
+                        (!slot_need_vec[e] || (slot_any && (head_vec[e] ||
+                        ((!head_needs || slot_pair) && (!keep_owed || slot_triple)))));
+      replay_vec[e] = eligible_vec[e] && ent_q[e].replay;
+    end
+    cand_vec = (|replay_vec) ? replay_vec : eligible_vec;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      pick_vec[e] = cand_vec[e] && !(|(cand_vec & older_q[e]));
+    end
+  end
+
+  // A held non-replay request gives way to a replay, because the tracker
+  // waiting for that replay may hold the credit the held request needs.
+  assign accept = pres_valid_q && arb_port_req_ready;
+  assign withdraw = pres_valid_q && !arb_port_req_ready && !pres_req_q.replay && (|replay_vec);
+  assign pres_load = !pres_valid_q || arb_port_req_ready || withdraw;
+  assign pick_any = pres_load && (|cand_vec);
+  assign pick_idx = entry_encode(pick_vec);
+  assign pick_take = pick_any && slot_need_vec[pick_idx];
+  // A new read bypasses only when no completion or merge wake of this port
+  // takes a slot this cycle. The slot grants then never wait on the
+  // same-line compare of the AR address.
+  assign new_grant = slot_any && (!head_needs || slot_pair) && (!keep_owed || slot_triple) &&
+                     !mshr_mine &&
+                     !(mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortId]);
+  assign pick_new  = pres_load && !(|cand_vec) && rd_alloc_valid && rd_alloc.line_req &&
+                     !new_hold && new_grant;
+
+  assign ram_re = pick_any;
+  assign ram_raddr = pick_idx;
+
+  // ===========================================================================
+  // Completion from dh_mshr
+  // ===========================================================================
+  slot_vec_t slot_after_pick;
+  logic      head_needs_after;
+  logic      mshr_needs;
+  logic      mshr_grant;
+  logic      mshr_accept;
+  logic      mshr_take;
+  ret_slot_t mshr_slot;
+
+  assign slot_after_pick  = slot_free & ~((pick_take ? slot_vec_t'(1) : '0) << slot_low);
+  assign head_needs_after = slot_stuck || (head_wait && !(pick_take && head_vec[pick_idx]));
+  assign mshr_needs = slot_need_vec[mshr_idx];
+  assign mshr_grant = (|slot_after_pick) && (head_vec[mshr_idx] ||
+                      ((!head_needs_after || slot_two(slot_after_pick)) &&
+                       (!keep_owed || slot_three(slot_after_pick))));
+  assign port_mshr_cpl_ready = !mshr_needs || mshr_grant;
+  assign mshr_accept = mshr_mine && port_mshr_cpl_ready && (ent_q[mshr_idx].state == EntOwned);
+  assign mshr_take = mshr_accept && mshr_needs;
+  assign mshr_slot = slot_highest(slot_after_pick);
+
+  // ===========================================================================
+  // Merge wake
+  // ===========================================================================
+  // A woken read takes its return slot now. Without one it goes back as a new
+  // request, so that no tracker waits on the engine's R channel.
+  slot_vec_t  slot_after_mshr;
+  logic       head_needs_mshr;
+  logic       merge_any;
+  port_slot_t merge_idx;
+  logic       merge_needs;
+  logic       merge_grant;
   logic       merge_take;
   logic       merge_back;
   ret_slot_t  merge_slot;
-  entry_vec_t r_leave_vec;
-  entry_vec_t b_leave_vec;
-  logic       new_hold;
-  slot_vec_t  slot_release;
 
-  dh_port_sched #(
-      .PortIndex(PortIndex)
-  ) u_sched (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ent_q               (ent_q),
-      .older_q             (older_q),
-      .slot_need_vec       (slot_need_vec),
-      .head_vec            (head_vec),
-      .follower_of_vec     (follower_of_vec),
-      .merge_hit           (merge_hit),
-      .slot_stuck          (slot_stuck),
-      .head_needs          (head_needs),
-      .keep_owed           (keep_owed),
-      .slot_release        (slot_release),
-      .rd_alloc_valid      (rd_alloc_valid),
-      .rd_alloc            (rd_alloc),
-      .rd_idx              (rd_idx),
-      .new_hold            (new_hold),
-      .port_arb_req_valid  (port_arb_req_valid),
-      .port_arb_req        (port_arb_req),
-      .arb_port_req_ready  (arb_port_req_ready),
-      .ram_re              (ram_re),
-      .ram_raddr           (ram_raddr),
-      .accept              (accept),
-      .withdraw            (withdraw),
-      .pres_idx_q          (pres_idx_q),
-      .pick_any            (pick_any),
-      .pick_vec            (pick_vec),
-      .pick_take           (pick_take),
-      .pick_new            (pick_new),
-      .slot_low            (slot_low),
-      .data_cpl_valid      (data_cpl_valid),
-      .data_cpl            (data_cpl),
-      .mshr_port_cpl       (mshr_port_cpl),
-      .mshr_port_merge_wake(mshr_port_merge_wake),
-      .port_mshr_cpl_ready (port_mshr_cpl_ready),
-      .port_mshr_back      (port_mshr_back),
-      .mshr_accept         (mshr_accept),
-      .mshr_take           (mshr_take),
-      .mshr_slot           (mshr_slot),
-      .merge_take          (merge_take),
-      .merge_back          (merge_back),
-      .merge_slot          (merge_slot),
-      .r_take              (r_take),
-      .r_line_done         (r_line_done),
-      .r_line_idx          (r_line_idx),
-      .r_start             (r_start),
-      .r_leave_vec         (r_leave_vec),
-      .b_take              (b_take),
-      .b_start             (b_start),
-      .b_leave_vec         (b_leave_vec),
-      .slot_data_we        (slot_data_we),
-      .slot_data_idx       (slot_data_idx),
-      .slot_mshr_we        (slot_mshr_we),
-      .slot_mshr_idx       (slot_mshr_idx)
-  );
+  assign slot_after_mshr = slot_after_pick & ~((mshr_take ? slot_vec_t'(1) : '0) << mshr_slot);
+  assign head_needs_mshr = slot_stuck || (head_needs_after && !(mshr_take && head_vec[mshr_idx]));
+  assign merge_any = |merge_hit;
+  assign merge_idx = entry_encode(merge_hit);
+  assign merge_needs = merge_any && !mshr_port_merge_wake.retry && slot_need_vec[merge_idx];
+  assign merge_grant = (|slot_after_mshr) && (head_vec[merge_idx] ||
+                       ((!head_needs_mshr || slot_two(slot_after_mshr)) &&
+                        (!keep_owed || slot_three(slot_after_mshr))));
+  assign merge_take = merge_needs && merge_grant;
+  assign merge_back = merge_needs && !merge_grant;
+  assign merge_slot = slot_lowest(slot_after_mshr);
+
+  // ===========================================================================
+  // R and B picks
+  // ===========================================================================
+  entry_vec_t r_cand_vec;
+  entry_vec_t r_data_vec;
+  entry_vec_t r_mshr_vec;
+  entry_vec_t r_pick_vec;
+  port_slot_t r_idx;
+  entry_vec_t b_cand_vec;
+  entry_vec_t b_pick_vec;
+  port_slot_t b_idx;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      logic r_open;
+      r_open = ent_q[e].uses_r && !ent_q[e].r_sent && !ent_q[e].r_wait && !ent_q[e].slot_wait;
+      r_data_vec[e] = r_open && data_hit[e];
+      r_mshr_vec[e] = r_open && mshr_accept && (mshr_idx == port_slot_t'(e));
+      r_cand_vec[e] = r_open && ((ent_q[e].state == EntComplete) || r_data_vec[e] || r_mshr_vec[e]);
+      b_cand_vec[e] = (ent_q[e].state == EntComplete) && ent_q[e].uses_b && !ent_q[e].b_sent &&
+                      !ent_q[e].b_wait && ent_q[e].split_done && !follower_of_vec[e];
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      r_pick_vec[e] = r_take && r_cand_vec[e] && !(|(r_cand_vec & older_q[e]));
+      b_pick_vec[e] = b_take && b_cand_vec[e] && !(|(b_cand_vec & older_q[e]));
+    end
+  end
+
+  assign r_idx = entry_encode(r_pick_vec);
+  assign b_idx = entry_encode(b_pick_vec);
+
+  always_comb begin
+    r_start       = '0;
+    r_start.valid = |r_pick_vec;
+    r_start.idx   = r_idx;
+    r_start.seg   = ent_q[r_idx].seg;
+    r_start.slot  = ent_q[r_idx].slot;
+    r_start.resp  = ent_q[r_idx].resp;
+    if (r_data_vec[r_idx]) begin
+      r_start.src  = RSrcData;
+      r_start.resp = resp_merge(ent_q[r_idx].resp, data_cpl.resp);
+    end else if (r_mshr_vec[r_idx]) begin
+      r_start.src  = RSrcMshr;
+      r_start.resp = resp_merge(ent_q[r_idx].resp, mshr_port_cpl.resp);
+      if (mshr_take) begin
+        r_start.slot = mshr_slot;
+      end
+    end else if (ent_q[r_idx].has_slot) begin
+      r_start.src = RSrcSlot;
+    end else begin
+      r_start.src = RSrcZero;
+    end
+  end
+
+  always_comb begin
+    b_start       = '0;
+    b_start.valid = |b_pick_vec;
+    b_start.id    = ent_q[b_idx].seg.id;
+    b_start.resp  = ent_q[b_idx].resp;
+  end
+
+  // Completion data into the return slots
+  assign slot_data_we  = data_cpl_valid && (ent_q[data_cpl.slot].state == EntDone) &&
+                         ent_q[data_cpl.slot].has_slot;
+  assign slot_data_idx = ent_q[data_cpl.slot].slot;
+  assign slot_mshr_we = mshr_accept && ent_q[mshr_idx].needs_slot;
+  assign slot_mshr_idx = mshr_take ? mshr_slot : ent_q[mshr_idx].slot;
 
   // ===========================================================================
   // Ordering links of new entries
   // ===========================================================================
   entry_vec_t line_done_vec;
   entry_vec_t outcome_done_vec;
+  entry_vec_t r_leave_vec;
+  entry_vec_t b_leave_vec;
   entry_vec_t free_vec;
   entry_vec_t fold_vec;
   entry_vec_t rd_line_match;
@@ -396,6 +548,8 @@ module dh_port_table
     end
   end
 
+  assign r_leave_vec = r_done_valid ? entry_vec_t'(1) << r_done_idx : '0;
+  assign b_leave_vec = b_pick_vec;
   assign same_line = rd_alloc_valid && wr_alloc_valid && rd_alloc.line_req && wr_alloc.line_req &&
                         (rd_alloc.addr == wr_alloc.addr);
   assign same_read_id = rd_alloc_valid && wr_alloc_valid && wr_alloc.uses_r && (rd_alloc.seg.id == wr_alloc.seg.id);
@@ -418,38 +572,19 @@ module dh_port_table
   assign table_room = alive && (held_q < held_count_t'(Entries));
 
   // ===========================================================================
-  // Return slot release
-  // ===========================================================================
-  // A read gives up its slot when it parks or is owned, and when its R line
-  // leaves unless it keeps the slot for wrapped beats. None of these falls in
-  // the cycle the entry takes a slot, so the registered slot is the one freed.
-  entry_vec_t drop_vec;
-
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      drop_vec[e] = (outcome_hit[e] && (ent_q[e].kind == OpRead) &&
-                     (outcome_kind[e] inside {OutOwned, OutParkTrk, OutParkEvict, OutParkSet,
-                                              OutParkCredit, OutParkSlot})) ||
-                    (r_leave_vec[e] && !ent_q[e].keep_slot);
-    end
-    for (int unsigned s = 0; s < PortReturnSlots; s++) begin
-      entry_vec_t owner_vec;
-      for (int unsigned e = 0; e < Entries; e++) begin
-        owner_vec[e] = ent_q[e].has_slot && (ent_q[e].slot == ret_slot_t'(s));
-      end
-      slot_release[s] = |(drop_vec & owner_vec);
-    end
-  end
-
-  // ===========================================================================
   // Entry next state
   // ===========================================================================
+  slot_vec_t slot_release;
+
   always_comb begin
+    slot_release = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       entry_t cur;
       entry_t nxt;
-      cur = ent_q[e];
-      nxt = cur;
+      logic   drop_slot;
+      cur       = ent_q[e];
+      nxt       = cur;
+      drop_slot = 1'b0;
 
       if (rd_new_vec[e]) begin
         // New read segment
@@ -521,6 +656,7 @@ module dh_port_table
             OutOwned: begin
               nxt.state    = EntOwned;
               nxt.park_trk = outcome_trk[e];
+              drop_slot    = (cur.kind == OpRead);
               if (wake_hit[e]) begin
                 nxt.state  = EntWait;
                 nxt.replay = !mshr_port_wake.retry;
@@ -530,19 +666,24 @@ module dh_port_table
             OutParkTrk: begin
               nxt.state    = release_of(outcome_trk[e]) ? EntWait : EntParkTrk;
               nxt.park_trk = outcome_trk[e];
+              drop_slot    = (cur.kind == OpRead);
             end
             OutParkEvict: begin
               nxt.state = evict_rel.valid ? EntWait : EntParkEvict;
+              drop_slot = (cur.kind == OpRead);
             end
             OutParkSet: begin
               nxt.state     = mshr_rel_trk[cur.addr[BankWidth-1:0]].valid ? EntWait : EntParkSet;
               nxt.park_tick = 1'b0;
+              drop_slot     = (cur.kind == OpRead);
             end
             OutParkCredit: begin
               nxt.state = csr_port_flush_done ? EntWait : EntParkCredit;
+              drop_slot = (cur.kind == OpRead);
             end
             OutParkSlot: begin
               nxt.state = EntWait;
+              drop_slot = (cur.kind == OpRead);
             end
             OutRetry: begin
               nxt.state       = EntWait;
@@ -636,6 +777,7 @@ module dh_port_table
         // Responses sent
         if (r_leave_vec[e]) begin
           nxt.r_sent = 1'b1;
+          drop_slot  = !cur.keep_slot;
         end
         if (slot_take_vec[e]) begin
           nxt.slot_wait = 1'b0;
@@ -657,8 +799,10 @@ module dh_port_table
           nxt.state = EntIdle;
         end
 
-        if (drop_vec[e]) begin
+        // A line started from a completion this cycle frees the slot it just took
+        if (drop_slot && nxt.has_slot) begin
           nxt.has_slot = 1'b0;
+          slot_release[nxt.slot] = 1'b1;
         end
       end
 
@@ -691,30 +835,87 @@ module dh_port_table
   end
 
   // ===========================================================================
+  // Return slots
+  // ===========================================================================
+  always_comb begin
+    slot_free_d = slot_after_mshr;
+    if (merge_take) begin
+      slot_free_d[merge_slot] = 1'b0;
+    end
+    if (pick_new) begin
+      slot_free_d[slot_low] = 1'b0;
+    end
+    slot_free_d |= slot_release;
+  end
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
+  port_req_t pres_req_d;
+
+  always_comb begin
+    pres_req_d = pres_req_q;
+    if (pick_any) begin
+      pres_req_d             = '0;
+      pres_req_d.kind        = ent_q[pick_idx].kind;
+      pres_req_d.addr        = ent_q[pick_idx].addr;
+      pres_req_d.alloc       = ent_q[pick_idx].alloc;
+      pres_req_d.full        = ent_q[pick_idx].full;
+      pres_req_d.amo         = ent_q[pick_idx].amo;
+      pres_req_d.slot        = pick_idx;
+      pres_req_d.replay      = ent_q[pick_idx].replay;
+      pres_req_d.trk         = ent_q[pick_idx].trk;
+      pres_req_d.both_groups = ent_q[pick_idx].both_groups;
+    end else if (pick_new) begin
+      pres_req_d       = '0;
+      pres_req_d.kind  = OpRead;
+      pres_req_d.addr  = rd_alloc.addr;
+      pres_req_d.alloc = rd_alloc.alloc;
+      pres_req_d.slot  = rd_idx;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned e = 0; e < Entries; e++) begin
         ent_q[e]   <= '0;
         older_q[e] <= '0;
       end
+      slot_free_q  <= '1;
+      pres_valid_q <= 1'b0;
+      pres_idx_q   <= '0;
+      pres_req_q   <= '0;
       wr_starve_q  <= 1'b0;
       tick_q       <= '0;
       idle_q       <= 1'b1;
       held_q       <= '0;
+      port_mshr_back <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         ent_q[e]   <= ent_d[e];
         older_q[e] <= older_d[e];
       end
+      slot_free_q <= slot_free_d;
+      if (pres_load) begin
+        pres_valid_q <= pick_any || pick_new;
+      end
+      if (pick_any || pick_new) begin
+        pres_idx_q <= pick_any ? pick_idx : rd_idx;
+        pres_req_q <= pres_req_d;
+      end
       wr_starve_q <= wr_alloc_want;
+      port_mshr_back.valid <= merge_back;
+      if (merge_back) begin
+        port_mshr_back.trk <= mshr_port_merge_wake.trk;
+      end
       tick_q      <= tick_q + 3'd1;
       idle_q      <= !(|valid_vec);
       held_q      <= held_d;
     end
   end
 
+  assign port_arb_req_valid = pres_valid_q;
+  assign port_arb_req       = pres_req_q;
   assign port_arb_idle      = idle_q;
 
 endmodule

@@ -39,7 +39,6 @@ rtl/dh_mshr_table.sv
 rtl/dh_port.sv
 rtl/dh_port_rd.sv
 rtl/dh_port_rsp.sv
-rtl/dh_port_sched.sv
 rtl/dh_port_table.sv
 rtl/dh_port_wr.sv
 rtl/dh_ram_1r1w.sv
