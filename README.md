@@ -126,7 +126,7 @@ or the specification's figure.
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
 | A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.81 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | 27 cycles | `a2_snoop_latency` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | 32 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 31 cycles | `quota_snoops` |
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 7 cycles | `snoop_data_parked` |
 | A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 31 to 31 cycles (0%), bandwidth -0.87% | `a3_isolation` |
@@ -138,19 +138,12 @@ or the specification's figure.
 | Message model, one line, exhaustive with liveness | no error | 23,316 states, 2 s | `make model` |
 | Message model, two lines in one way, depth 21 | no error | 7,935,797 states, 297 s | `make model` |
 | Bank pipeline model, one bank, exhaustive | no error | 3,058,401 states, 189 s | `make model` |
-| One-line RTL faults in `dv/mutants/table.tsv` (deliberate test bugs, run on copies) | every row killed, at most two waived | 36 killed, 2 waived (rows 2 and 30), of 38 (see below) | `make mutants` |
+| One-line RTL faults in `dv/mutants/table.tsv` (deliberate test bugs, run on copies) | every row killed, at most two waived | 36 killed, 2 waived (rows 2 and 30), of 38 | `make mutants` |
 
-Mutant row 2 (the reset value of the read-modify-write busy window in `dh_tag_bank`) is
-waived. It passed unit `pipe` and 21 top-level tests, and a probe in a copy of the pipe
-bench showed no operation reaching T1 before the fourth clock edge after reset, when the
-four-stage window has shifted out. The reason in `dv/mutants/waived.txt` holds for every
-input. On the final RTL the 17 rows on units changed since the previous full run were
-run again with `scripts/mutants.sh run` on a table of those rows: 16 killed and row 2
-waived. Rows 6 (top-level `a1_stream`) and 22 (wide build), which need their own
-testbench builds, reached the script's 30-minute limit on the loaded machine and are
-undecided in this run; both were killed in the previous full run. The other 19 rows,
-on `dh_csr`, `dh_csr_flush`, `dh_amo` and `dh_data`, whose units and unit benches have
-not changed, were killed in the previous full run.
+Mutant rows 2 and 30 are waived, each with a reason in `dv/mutants/waived.txt` that holds
+for every input. Row 2 sets the read-modify-write busy window of `dh_tag_bank` at reset,
+and no miss reaches T1 before the window has shifted out. Row 30 only lengthens the
+settling wait at the end of a flush walk by two cycles.
 
 The model times were measured on a machine running several other builds at once. The
 depth-bounded run of the two-line message model came within 3 s of the script's
@@ -160,47 +153,47 @@ depth-bounded run of the two-line message model came within 3 s of the script's
 Per-unit timing at the slow corner against the 1739 ps period was measured with
 `make unit-timing UNIT=<unit>` (the OpenROAD flow to floorplan with timing repair, 30% of
 the period as maximum input and output delay). Each row was measured after the unit's
-last change.
+last change. `dh_evict` was run twice on its final RTL, with the same result.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
 | `dh_data` (24 macros) | 171,460 | +742 ps |
-| `dh_csr` | 21,810 | +485 ps |
-| `dh_snp` | 20,795 | +323 ps |
-| `dh_h2drx` (128 trackers) | 4,479 | +505 ps |
+| `dh_h2drx` (128 trackers) | 4,477 | +487 ps |
+| `dh_csr` | 23,976 | +468 ps |
 | `dh_amo` | 11,213 | +457 ps |
+| `dh_snp` | 20,795 | +323 ps |
 | `dh_d2hreq` | 790 | +237 ps |
-| `dh_evict` (36 macros) | 45,148 | +2 ps |
 | `dh_arb` | 149,994 | +23 ps |
-| `dh_tag` (24 macros) | 91,003 | +11 ps |
-| `dh_port` (one of eight) | 109,805 | -898 ps (fails) |
+| `dh_evict` (36 macros) | 45,148 | +2 ps |
+| `dh_tag` (24 macros) | 91,740 | +1 ps |
+| `dh_mshr` (128 trackers, 20 macros) | 336,910 | -85.6 ps (fails) |
+| `dh_port` (one of eight) | 110,511 | -836 ps (fails) |
 
-`dh_mshr` at 128 trackers has no figure (see the known issues). H2D Rsp and H2D Data
-are decoded from the input pins without a register stage, because `dh_h2drx` keeps
-+505 ps through its tracker-status multiplexer with the full input delay (+112 ps after
-placement, before its data-line register was given its own enable).
+H2D Rsp and H2D Data are decoded from the input pins without a register stage, because
+`dh_h2drx` keeps +487 ps through its tracker-status multiplexer with the full input
+delay.
 
 `make synth` synthesizes each unit on its own at the default size. The units below were
-synthesized after their last change.
+synthesized after their last change. `dh_mshr` took 18 min 25 s on a machine that was
+running other builds.
 
 | Unit | Instances | Cells each | Flops each | Macros each |
 | --- | --- | --- | --- | --- |
+| `dh_mshr` | 1 | 259,251 | 26,611 | 20 |
 | `dh_data` | 1 | 143,466 | 24,256 | 24 |
-| `dh_port` | 8 | 87,904 | 9,122 | 9 |
-| `dh_evict` | 1 | 40,468 | 4,470 | 36 |
-| `dh_tag` | 1 | 74,531 | 11,792 | 24 |
 | `dh_arb` | 1 | 113,004 | 15,585 | 0 |
+| `dh_port` | 8 | 88,232 | 9,132 | 9 |
+| `dh_tag` | 1 | 73,742 | 11,792 | 24 |
+| `dh_evict` | 1 | 40,468 | 4,470 | 36 |
+| `dh_csr` | 1 | 19,952 | 4,432 | 0 |
 | `dh_snp` | 1 | 18,248 | 2,020 | 0 |
-| `dh_csr` | 1 | 18,080 | 4,432 | 0 |
-| `dh_h2drx` | 1 | 4,149 | 590 | 0 |
+| `dh_h2drx` | 1 | 4,094 | 590 | 0 |
 | `dh_d2hreq` | 1 | 475 | 73 | 0 |
 
-`dh_mshr` at 128 trackers synthesized in 52 minutes before its last changes
-(257,942 cells, 26,181 flops, 20 macros) and has not been synthesized since. The whole
-design has not been synthesized in one run, and `make pnr` has not been run.
+The whole design has not been synthesized in one run, and `make pnr` has not been run.
 
-Besides the acceptance tests, `make test` runs eleven unit tests and the directed and
-random top-level tests of `dv/tests/list.txt` in the default build, 27 of them again in a
+Besides the acceptance tests, `make test` runs eleven unit tests and the 105 directed and
+random top-level runs of `dv/tests/list.txt` in the default build, 27 of them again in a
 reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and ten in a wide build
 (5 ports, 96 trackers, 256 KiB, 3 partitions). The reference model checks every read
 value, every D2H message and every snoop answer, and the bound checkers hold the AXI,
@@ -209,62 +202,63 @@ by flipping stored bits of the data RAM model from the testbench. `make lint` is
 and `make elab` finds no latch, loop, undriven or multiply driven net and gives no
 warning.
 
+`.ci/run` was timed in a fresh clone with an empty HOME. With all eight cores
+(`env -i HOME=<empty folder> PATH=$PATH .ci/run`) it took 12 min 29 s for 156 passed
+checks, while a unit layout run and a synthesis shared the machine. Limited to two cores
+(`env -i HOME=<empty folder> PATH=$PATH JOBS=2 taskset -c 0,1 .ci/run`) it took
+29 min 23 s. That run was made on an earlier commit, before the reference-model fix, the
+owner eviction counter, the eviction-entry GO check, the port's line count and three
+tests were added. Most of that time is the three testbench builds: the tests
+are static methods of one class, so Verilator emits each as its own function, and
+`--output-split-cfuncs` keeps the generated functions small enough for the C++ compiler.
+The 105 default-build runs take about 12 minutes of processor time together, of which
+`a4_fairness` takes about 4.5.
+
 ## Known issues
 
 The items below are open. Failing tests among them are listed in
-`dv/tests/known_fail.txt`.
+`dv/tests/known_fail.txt`, which lists none at present.
 
-- `random_partitions` fails on seeds 1 and 2 (seeds 3 and 4 pass). In both, a DirtyEvict
-  of the line that atomics of several ports share is answered GO-Err, which drops the
-  line as the specification says, and a later atomic on that line reads the host's older
-  value (cycles 80,479 and 12,189), while the reference model still expects the dropped
-  data. This points at the model's handling of a dropped line for atomics, but it has
-  not been confirmed inside the model. The earlier stops of this test were two
-  reference-model faults and two design faults (a flush-all that never ended while engine
-  writes held write-pull slots, and an eviction entry left E after a SnpData), all fixed.
-- `proto_go_state` fails. A GO-E sent to a live DirtyEvict entry is a disallowed GO
-  state, which the specification counts and drops, but the entry is then left without
-  its pull data after its GO_WritePull, so it never completes and traffic never drains
-  (cycle 1,811). The earlier cases of the test (RdShared with GO-E and GO-M, RdCurr with
-  a GO, RdOwn with GO-S, ItoMWr with GO-S ahead of its GO_WritePull) pass.
-- `port_full` fails. With 32 one-line writes of a port in flight, the 33rd AW is
-  accepted and only its W beats are held, while the specification deasserts awready
-  once the port holds 32 line requests (cycle 1,015). Reads and read bursts are held at
-  exactly 32.
-- `dh_port` misses 575 MHz by 898 ps after its floorplan timing repair, with 3,020
-  violating endpoints (it missed by 946 ps before its AR path was restructured). The AR
-  channel input is off the failing paths, since the same-line compare no longer feeds
-  the return-slot grants. The worst paths now run from the port's request table through
-  the R start selection and the return-slot logic (worst endpoint a return-slot free
-  flag), which is where the next pipelining step belongs.
-- `dh_mshr` at 128 trackers has no timing figure. Its `make unit-timing` run on the final
-  RTL was still in synthesis after 125 minutes when the figures were gathered, on a
-  machine that was running the test builds at the same time. At 32 trackers, before its
-  replay frees, settles, completion-queue pushes and merge wakes were registered, it
-  missed by 129 ps (a partial run), and static timing of the 32-tracker netlist showed
-  those queue writes as the only failing paths.
+- `dh_port` misses 575 MHz by 836 ps with 3,306 violating endpoints after floorplan
+  timing repair (`make unit-timing UNIT=dh_port`). The worst paths run from the request
+  table through the R start selection and the return-slot logic, and the worst endpoint
+  is a return-slot free flag. A split of the port's
+  scheduler from its request table, which picked R lines and granted return slots from
+  registered state, measured -73 ps with 4 violating endpoints (all on the new line
+  count), but with it `random_partitions` seeds 2 and 3 returned read data outside the
+  reference model's window (seed 2, cycle 34,632, port 5, line 0x6aa03 byte 33: 0xe4
+  seen, 0x77 or 0xbe expected). The cause was not found, so the split is not in this
+  build.
+- `dh_mshr` at 128 trackers misses 575 MHz by 85.6 ps after floorplan timing repair
+  (`make unit-timing UNIT=dh_mshr`, 336,910 cells after synthesis, 16 violating
+  endpoints). Every failing endpoint is a GO state or GO-seen bit of the T2 lookup
+  result, on the path from the H2D GO through a per-tracker decode and the match
+  multiplexer. Comparing the GO's tracker index once with the index the address search
+  found removes that decode; it passed the tracker tests but could not be timed in the
+  time available, so it is not in this build. The flow's own synthesis of the unit took
+  83 minutes.
 - The whole design has not been synthesized in one run, and `make pnr` has not been run.
-  `dh_mshr` at 128 trackers has not been synthesized by `make synth` since its last
-  changes.
-- `writeback_rate` passes at 0.100 write-backs per cycle with the test's lower bound at
-  0.099. About 8 of the 9 cycles between an entry's pull data and its next request are
-  spent waiting for the D2H Req channel, which `dh_d2hreq` shares round-robin with the
-  trackers' requests.
+- Write-backs reach 0.100 per cycle (`writeback_rate`) against the specification's
+  stated limit of 0.11. An entry is reused about 9.9 cycles after its pull data: 2.0
+  cycles from the release to the next allocation, 6.5 cycles queued for the eviction
+  table's single request register, because entries free and reallocate in bursts, and
+  0.9 cycles waiting for D2H Req. Giving eviction requests priority on D2H Req raised
+  the rate to 0.102 but lengthened the worst snoop answer of `a2_snoop_latency` from 27
+  to 33 cycles, so it was not kept.
+- `dh_tag` meets 575 MHz by 1 ps and `dh_evict` by 2 ps, so neither has margin for a
+  later change or for the whole-design flow.
 - A port held by the same-line interlock keeps its bandwidth share (`deficit_reload`),
   but no test bounds or reports its latency. With the arbiter before its request stage,
   its p99 rose from 125 to 171 cycles.
-- The specification does not say which partition an eviction entry counts against. The
-  design charges the owner of the victim line, and checks that partition's headroom. On
-  a cacheable miss the eviction counter is incremented for the requesting partition,
-  while the specification counts evictions against the line's owner.
 - The specification gives no bound on how often a merged request can be sent back to
   its port (after GO-I, a waiting snoop, or no free return slot), and no bound on how
   late a victim's eviction request may leave after its allocation (53 cycles were seen
   with D2H credits withheld).
-- The specification does not give where a line sits in the data RAM, the SECDED word
-  layout, or whether an uncorrectable error in a word that a partial write does not
-  touch aborts the write. The data-error tests take the first two from the data unit
-  bench and always touch the bad word.
+- The engine agent does not compare the bytes of a WRAP read below the burst's start
+  address, so the data of the wrapped beats of a WRAP read that starts inside its wrap
+  window is not checked (`random_mixed`, `axi_bursts`).
+- The reference model keeps a read history for every line ever read, so `a4_fairness`
+  peaks at about 5.9 GB of memory.
 - The carry of a 48-bit counter into its high half has no top-level test. The counters
   are read-only and the fastest moves once per cycle, so a carry takes 2^32 cycles;
   `counter_latch` checks the latch and the count without a carry.
