@@ -64,15 +64,16 @@ pnr:
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS)
 
-# one unit to floorplan with timing repair, e.g. UNIT=dh_mshr PARAMS="NumTrackers 32"
-unit-timing:
+# one unit to floorplan with timing repair, e.g. UNIT=dh_mshr PARAMS="NumTrackers 32";
+# NETLIST=1 hands the flow the netlist of make synth-<unit> (default size only)
+UNIT_FLOW = TMPDIR=/tmp $(MAKE) -C $(BUILD)/timing/$(UNIT) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/unit.mk DH_UNIT=$(UNIT) DH_PARAMS="$(PARAMS)" \
+	  NUM_CORES=$(JOBS) $(if $(NETLIST),SYNTH_NETLIST_FILES=$(abspath $(BUILD))/synth/$(UNIT)/netlist.v)
+
+unit-timing: $(if $(NETLIST),synth-$(UNIT))
 	mkdir -p $(BUILD)/timing/$(UNIT)
-	TMPDIR=/tmp $(MAKE) -C $(BUILD)/timing/$(UNIT) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/unit.mk DH_UNIT=$(UNIT) DH_PARAMS="$(PARAMS)" \
-	  NUM_CORES=$(JOBS) floorplan
-	TMPDIR=/tmp $(MAKE) -C $(BUILD)/timing/$(UNIT) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/unit.mk DH_UNIT=$(UNIT) DH_PARAMS="$(PARAMS)" \
-	  run RUN_SCRIPT=$(CURDIR)/syn/report.tcl | tee $(BUILD)/timing/$(UNIT)/report.txt
+	$(UNIT_FLOW) floorplan
+	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl | tee $(BUILD)/timing/$(UNIT)/report.txt
 
 mutants:
 	scripts/mutants.sh run

@@ -117,8 +117,6 @@ module dh_mshr_cam
   // release decided in this cycle shows from the next one, together with its
   // broadcast, so a park decided now is always followed by a wake.
   trk_lookup_t lookup_base[NumBanks];
-  logic [NumTrackers-1:0] go_now;
-  go_state_e go_state_now[NumTrackers];
   logic [NumTrackers-1:0] hit_vec_t2[NumBanks];
   logic [NumBanks-1:0] recent_hit_t2;
 
@@ -130,17 +128,6 @@ module dh_mshr_cam
   end
 
   always_comb begin
-    for (int unsigned t = 0; t < NumTrackers; t++) begin
-      go_now[t]       = table_go_seen[t];
-      go_state_now[t] = table_go_state[t];
-      if (h2drx_mshr_go.valid && h2drx_mshr_go.trk == TrkIdxWidth'(t)) begin
-        go_now[t]       = 1'b1;
-        go_state_now[t] = h2drx_mshr_go.state;
-      end
-    end
-  end
-
-  always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       logic     [NumTrackers-1:0] hit_vec;
       logic                       recent_hit;
@@ -148,6 +135,7 @@ module dh_mshr_cam
       logic     [            3:0] kind;
       logic     [            2:0] state;
       logic                       go_seen;
+      logic                       go_here;
 
       hit_vec    = hit_vec_t2[b];
       recent_hit = recent_hit_t2[b];
@@ -159,9 +147,17 @@ module dh_mshr_cam
         if (hit_vec[t]) begin
           trk     = trk | TrkIdxWidth'(t);
           kind    = kind | 4'(table_kind[t]);
-          state   = state | 3'(go_state_now[t]);
-          go_seen = go_seen | go_now[t];
+          state   = state | 3'(table_go_state[t]);
+          go_seen = go_seen | table_go_seen[t];
         end
+      end
+
+      // A GO of this cycle is matched once against the tracker found, which
+      // keeps the late GO index off the per-tracker decode.
+      go_here = h2drx_mshr_go.valid && |hit_vec && h2drx_mshr_go.trk == trk;
+      if (go_here) begin
+        go_seen = 1'b1;
+        state   = 3'(h2drx_mshr_go.state);
       end
 
       lookup_base[b].hit           = key_valid_t2_q[b] && (recent_hit || |hit_vec);

@@ -54,13 +54,23 @@ check -assert
 # =============================================================================
 # Mapping
 # =============================================================================
-dfflibmap -liberty $seq_lib
+# The flow's own cell restrictions, so the netlist can be handed to it
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set dont_use_args {}
+foreach cell $dont_use {
+  lappend dont_use_args -dont_use $cell
+}
+dfflibmap -liberty $seq_lib {*}$dont_use_args
 set abc_args {}
 foreach lib $cell_libs {
   lappend abc_args -liberty $lib
 }
-abc {*}$abc_args -D $period
+abc {*}$abc_args {*}$dont_use_args -D $period
+setundef -zero
+splitnets
 opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+insbuf -buf BUFx2_ASAP7_75t_R A Y
 
 # =============================================================================
 # Reports
@@ -71,6 +81,7 @@ foreach lib [concat $cell_libs $macro_libs] {
 }
 tee -o [file join $out stat.txt] stat {*}$stat_args
 tee -q -o [file join $out stat.json] stat -json {*}$stat_args
+write_verilog -noexpr -noattr -nohex -nodec [file join $out netlist.v]
 
 foreach lib $cell_libs {
   if {$lib ne $seq_lib} {
