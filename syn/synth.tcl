@@ -65,7 +65,15 @@ set abc_args {}
 foreach lib $cell_libs {
   lappend abc_args -liberty $lib
 }
-abc {*}$abc_args {*}$dont_use_args -D $period
+# One round of the flow's speed recipe, with its fanout buffering and sizing,
+# so the netlist needs no buffering before placement
+set constr [file join $out abc.constr]
+set fd [open $constr w]
+puts $fd "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $fd "set_load 3.898"
+close $fd
+abc -script [file join $root syn abc_map.script] -constr $constr {*}$abc_args {*}$dont_use_args \
+  -D $period
 setundef -zero
 splitnets
 opt_clean -purge
