@@ -7,6 +7,7 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${MODEL_BUILD:-$root/build/model}
 limit=${MODEL_TIME_LIMIT:-300}
+threads=${MODEL_THREADS:-3}
 mkdir -p "$build"
 
 if ! command -v rumur > /dev/null; then
@@ -23,7 +24,7 @@ run_model() {
   shift 2
   local log=$build/$name.log
 
-  if ! rumur --quiet --output "$build/$name.c" "$source" "$@"; then
+  if ! rumur --quiet --threads "$threads" --output "$build/$name.c" "$source" "$@"; then
     echo "FAIL $name: rumur rejected the model"
     failures=$((failures + 1))
     return
@@ -52,7 +53,15 @@ run_model() {
   fi
 }
 
-# Variant of a model with its constants replaced and liveness removed.
+# Copy of a model with its constants replaced
+resize() {
+  local source=$1
+  local target=$2
+  shift 2
+  sed "$@" "$source" > "$target"
+}
+
+# Variant of a model with its constants replaced and liveness removed
 variant() {
   local source=$1
   local target=$2
@@ -67,10 +76,22 @@ run_model msg_line "$root/dv/model/dh_msg.m"
 variant "$root/dv/model/dh_msg.m" "$build/dh_msg_set.m" \
   -e 's/^  NumAddr *: 1;/  NumAddr     : 2;/' \
   -e 's/^  OutsideMiss *: true;/  OutsideMiss : false;/'
-run_model msg_set "$build/dh_msg_set.m" --bound 21
+run_model msg_set "$build/dh_msg_set.m" --bound MSG_BOUND
 
-# Bank pipeline model, exhaustive
+# Bank pipeline model: merges and a snoop, exhaustive with liveness
 run_model pipe "$root/dv/model/dh_pipe.m" --deadlock-detection off
+
+# Two entries per port and one credit, so a replay meets a head waiting for it
+resize "$root/dv/model/dh_pipe.m" "$build/dh_pipe_stage.m" \
+  -e 's/^  NumEntries *: 1;/  NumEntries  : 2;/' \
+  -e 's/^  SnoopBudget *: 1;/  SnoopBudget : 0;/' \
+  -e 's/^  CreditCap *: 2;/  CreditCap   : 1;/'
+run_model pipe_stage "$build/dh_pipe_stage.m" --deadlock-detection off
+
+# GO-I and GO-Err answers
+resize "$root/dv/model/dh_pipe.m" "$build/dh_pipe_fail.m" \
+  -e 's/^  FailBudget *: 0;/  FailBudget  : 1;/'
+run_model pipe_fail "$build/dh_pipe_fail.m" --deadlock-detection off
 
 if [ "$failures" -ne 0 ]; then
   echo "model: $failures failure(s)"
