@@ -664,31 +664,79 @@ syndrome of even weight and are reported as uncorrectable.
 Pipeline model
 ==============
 
-``dv/model/dh_pipe.m`` models one bank cycle by cycle: I, T1 and T2 of the lookup lane,
-the read-modify-write queue up to D5, the fill lane to F2, two trackers, one eviction
-entry, one set of three ways (way 0 in group 0, ways 1 and 2 in group 1), two ports and
-one snoop. Port 0 allocates only in way 0 and port 1 only in ways 1 and 2, and hits are
-served in any way. The model has exactly the stalls and bypasses of section 3: the
-same-line interlock, RMW-busy victims, the group reservation with its retry, the fill
-grant ahead of the lookup pick, and T2 decisions that see every earlier release. Each
-port issues at most two requests (reads, partial writes and full writes) and the host
-sends one snoop (SnpInv or SnpData), so the search is exhaustive over that budget.
+``dv/model/dh_pipe.m`` models one bank cycle by cycle. It holds the request stage of
+each port, the pick with the fill grant, I, T1 and T2 of the lookup lane, the
+read-modify-write queue up to D5, the fill lane from S0 to F2, two trackers with their
+merge lists, the merge wake queue, the tracker credits of one partition, one eviction
+entry and one set of three ways (way 0 in group 0, ways 1 and 2 in group 1). Two ports
+issue reads, partial writes and full writes. Port 0 allocates only in way 0 and port 1
+only in ways 1 and 2, and hits are served in any way. The host answers a tracker with GO
+and data, GO-I or GO-Err, takes the eviction with its GO and pull, and sends SnpInv or
+SnpData. Any event can come in any cycle, so each run is exhaustive over its budget of
+requests, snoops and failed answers.
 
-It checks that a read or snoop never reads a line with a write in flight, that every
-installed line holds the latest write once its writes have landed, that victims,
-forwarded and written-back data are the latest, that each way group's RAM port has at
-most one access per cycle, and that from every state all requests, the snoop and the
-eviction can complete. The result is in the table below.
+The model follows the RTL in the points below.
 
-========== ==================================================== ================ =========
-Run        Scope                                                States           Time
-========== ==================================================== ================ =========
-pipe       one bank as above, two requests per port, one snoop, 3,058,401,       94 s
-           liveness                                             exhaustive
-========== ==================================================== ================ =========
+* Request stage. Each port has a head and a spare entry. A request that needs a credit
+  is refused while the head needs one and holds no permit, and a replay accepted behind
+  such a head is swapped to the head in the next cycle. A pick empties the head, which
+  the spare or a new request refills in the same cycle.
+* Credits. A credit is taken at I. It comes back from the T3 outcome of an op that did
+  not allocate, from the release of a tracker, or at the fill grant of a read without
+  merged requests, and is counted one cycle later. Permits are registered and judged
+  one cycle ahead from the credits held, the takes at I and the waiting ports that
+  already hold a permit.
+* Pick. The snoop goes first, subject to the interlock and the data ports of both
+  groups, and a fill is granted only when no snoop is picked. The port heads follow in
+  round-robin order, with the same-line interlock and the way-group reservation.
+  Completions and settles take the fill lane at S0 in a cycle without a fill grant.
+* Merges. T2 applies the rules of section 4.2. It sees the allocations, merges, snoop
+  parks and releases made ahead of the op and the GO of its own cycle. Merged requests
+  are woken after their primary has passed T2, and go back to their ports on a snoop
+  park, on GO-I or GO-Err, and when the primary write is re-issued after GO-I. A tracker
+  with merged requests keeps its address and pending bit until its settle reaches F2.
 
-Each of the rules was removed from the model once to show that it is needed. The
-counterexamples found are listed below, and each is a directed test.
+The properties checked are listed in the table below.
+
+=================================================================== ==========
+Property                                                            Check
+=================================================================== ==========
+A read, replay or snoop never reads a line with a write in flight   assertion
+Data read, forwarded, written back, taken as victim or supplied by  assertion
+the host is the latest write
+An installed line holds the latest write once its writes have       invariant
+landed
+One valid copy and one live tracker per line                        invariant
+At most one access to each way group's RAM port per cycle           assertion
+Every request is served exactly once, and a merged request only     assertion
+after its primary
+An owned request is held by its tracker as primary, in the merge    invariant
+list, in a settle or in the merge wake being broadcast
+At most one merge wake queued per tracker, and no credit returned   assertion
+that was not taken
+From every state all requests, the snoop and the eviction can       liveness
+complete
+=================================================================== ==========
+
+The model is run in the three forms given in the table below (3 threads). A form with
+two entries per port, two requests on each port and a snoop does not finish within five
+minutes, so the budget is split between the forms.
+
+=========== ================================================= ============== ========
+Run         Scope                                             States         Time
+=========== ================================================= ============== ========
+pipe        one entry per port, two requests on port 0 and    PIPE_STATES    PIPE_TIME
+            one on port 1, one snoop
+pipe_stage  two entries per port, two requests on port 0 and  STAGE_STATES   STAGE_TIME
+            one on port 1
+pipe_fail   one entry per port, two requests on port 0 and    FAIL_STATES    FAIL_TIME
+            one on port 1, one GO-I or GO-Err
+=========== ================================================= ============== ========
+
+Each of the rules below was removed from the model once to show that it is needed.
+Rules P1 to P6 were removed from the earlier form of the model, before the request stage
+and the merges were added, and rules P7 onwards from the present one. The P1 to P6
+counterexamples are directed tests.
 
 ==== ============================================================== ===========================
 No.  Rule removed and failing case                                  Test
@@ -710,10 +758,24 @@ P5   Snoop park on a cacheable GO. A SnpInv after the GO-E of a     ``snoop_afte
 P6   Pending bit kept until the write replay. Between F2 and the    ``write_fill_victim``
      replay the line is taken as a victim, and the replay finds
      it gone.
+MUTATION_ROWS
 ==== ============================================================== ===========================
 
-A slip in the model itself was also found and corrected: its interlock first ignored the
-op about to enter T2. The model leaves out more than one set, the tracker CAM and
-eviction CAM timing before T2 (the model assumes the stated bypasses), credits, return
-slots, ECC, atomics (represented by partial writes, which take the same path), flushes,
-and GO-I and GO-Err, which the message model covers.
+Two slips in the model itself were found and corrected. Its interlock first ignored the
+op about to enter T2, and later the snoop's interlock check ignored the op picked in the
+previous cycle. What the model leaves out is listed below.
+
+* More than one set or bank, partitions, non-allocating requests, flushes, ECC, and the
+  tracker and eviction CAM timing before T2, for which the model takes the stated
+  bypasses.
+* Atomics, which take the path of partial writes, RdAny, RdCurr and GO-M. A re-issued
+  write is always answered with GO-I and its pull.
+* Return slots. A woken read therefore never goes back to its port for want of a slot.
+* Deficit counters. The pick rotates between the ports, and a permit short of the ample
+  level goes to the lowest-numbered waiting port.
+* The port's presentation register. A port offers a replay ahead of its new requests in
+  every cycle, which its withdraw rule achieves in the RTL.
+* Latencies where only the order matters. A release or tracker free takes effect at the
+  decision that makes it, a merge wake is popped in the cycle after its decision and
+  reaches the ports one cycle later, and the fill and completion queues are served
+  lowest tracker first.

@@ -899,8 +899,8 @@ bounded search. What the models leave out is listed below.
   ItoMWr and WrCur are represented by WrInv, which has the same pull path with a
   partial mask. Atomics are represented by partial writes, which take the same path.
 * One engine request per line is in flight. Requests from several ports to one line,
-  the return-slot rules and tracker credits are left to the pipeline model and the
-  simulation tests.
+  their merges and tracker credits are left to the pipeline model, and the return-slot
+  rules to the simulation tests.
 * CacheFlushed, partition flushes and ECC are not modelled.
 * A stale write that differs from the latest value by an even number of writes to the
   same byte is not distinguished, because each byte holds one bit.
@@ -968,9 +968,11 @@ M8   Keeping the S copy at the fill of an upgrade returns data      ``upgrade_sn
 Pipeline model
 --------------
 
-``dh_pipe.m`` models one bank cycle by cycle: the lookup lane (I, T1, T2 and the data
-stages up to the read-modify-write at D5), the fill lane (F1, F2), two trackers, one
-eviction entry and one set of two ways, with the same-line interlock, the T2 bypasses,
-the way-group reservation and the rule that never evicts a way with a read-modify-write
-in flight. Its results and findings are given in the architecture document (section
-"Pipeline model").
+``dh_pipe.m`` models one bank cycle by cycle: the request stage of each port with the
+tracker credits and their permits, the lookup lane (I, T1, T2 and the data stages up to
+the read-modify-write at D5), the fill lane to F2, two trackers with their merge lists
+and merge wakes, one eviction entry and one set of three ways. It has the same-line
+interlock, the T2 bypasses, the way-group reservation, the rule that never evicts a way
+with a read-modify-write in flight, and the merge rules with their sending back on a
+snoop, GO-I and GO-Err. Its results and findings are given in the architecture document
+(section "Pipeline model").
