@@ -162,34 +162,34 @@ type
   end;
 
 var
-  opi    : Op;
-  opt1   : Op;
-  opt2   : Op;
-  ways   : array [WayIdx] of Line;
-  rmw    : array [RmwIdx] of Rmw;
-  trk    : array [TrkIdx] of Tracker;
-  lane   : array [LaneIdx] of LaneSlot;
-  wakes  : array [TrkIdx] of Wake;
-  wcount : WakeCount;
-  wbcast : Wake;
-  ev     : Evict;
-  port   : array [PortIdx] of Port;
-  snp    : Snoop;
-  ghost  : array [Addr] of Data;
-  mem    : array [Addr] of Data;
-  rr     : PortIdx;
-  held      : Credits;
-  returning : Credits;
-  served    : array [PortIdx] of array [Serial] of boolean;
+  opi           : Op;
+  opt1          : Op;
+  opt2          : Op;
+  ways          : array [WayIdx] of Line;
+  rmw           : array [RmwIdx] of Rmw;
+  trk           : array [TrkIdx] of Tracker;
+  lane          : array [LaneIdx] of LaneSlot;
+  wakes         : array [TrkIdx] of Wake;
+  wake_count    : WakeCount;
+  broadcast     : Wake;
+  ev            : Evict;
+  port          : array [PortIdx] of Port;
+  snp           : Snoop;
+  ghost         : array [Addr] of Data;
+  mem           : array [Addr] of Data;
+  rr            : PortIdx;
+  held          : Credits;
+  returning     : Credits;
+  served        : array [PortIdx] of array [Serial] of boolean;
   left_requests : array [PortIdx] of Budget;
   left_snoops   : Budget;
   left_fails    : Budget;
 
   -- scratch of the current cycle, undefined between cycles
-  access   : array [GroupIdx] of 0..3;
-  returned : 0..4;
-  gonow    : boolean;
-  gotrk    : TrkIdx;
+  access        : array [GroupIdx] of 0..3;
+  returned      : 0..4;
+  go_now        : boolean;
+  go_trk        : TrkIdx;
 
 -- =============================================================================
 -- Helpers
@@ -421,15 +421,15 @@ end;
 
 procedure PushWake(t : TrkIdx; ports : PortSet; retry : boolean; primary : boolean);
 begin
-  assert wcount < NumTrk "merge wake queue overflow";
-  assert !exists k : TrkIdx do k < wcount & wakes[k].trk = t endexists
+  assert wake_count < NumTrk "merge wake queue overflow";
+  assert !exists k : TrkIdx do k < wake_count & wakes[k].trk = t endexists
     "second merge wake queued for one tracker";
-  wakes[wcount].valid   := true;
-  wakes[wcount].trk     := t;
-  wakes[wcount].ports   := ports;
-  wakes[wcount].retry   := retry;
-  wakes[wcount].primary := primary;
-  wcount := wcount + 1;
+  wakes[wake_count].valid   := true;
+  wakes[wake_count].trk     := t;
+  wakes[wake_count].ports   := ports;
+  wakes[wake_count].retry   := retry;
+  wakes[wake_count].primary := primary;
+  wake_count := wake_count + 1;
 end;
 
 -- Tracker with its merged requests settled, on its way to the completion queue
@@ -597,7 +597,7 @@ function AcceptsMerge(t : TrkIdx; k : OpKind) : boolean;
 var
   waiting : boolean;
 begin
-  waiting := trk[t].st = TsWait | (gonow & gotrk = t);
+  waiting := trk[t].st = TsWait | (go_now & go_trk = t);
   if !waiting | trk[t].snoop | trk[t].kind = TkWrInv then
     return false;
   end;
@@ -1076,7 +1076,7 @@ ruleset host : 0..11 do
     fillway  : WayIdx;
     filling  : boolean;
     fillable : boolean;
-    fillt    : TrkIdx;
+    fill_trk    : TrkIdx;
     snoop_go : boolean;
     picked   : boolean;
     pickport : PortIdx;
@@ -1093,7 +1093,7 @@ ruleset host : 0..11 do
       access[g] := 0;
     end;
     returned := 0;
-    gonow    := false;
+    go_now    := false;
     for u : TrkIdx do
       if trk[u].st != TsIdle then
         trk[u].fresh := false;
@@ -1114,13 +1114,13 @@ ruleset host : 0..11 do
     end;
 
     -- merge wake broadcast registered last cycle
-    if wbcast.valid then
+    if broadcast.valid then
       for q : PortIdx do
         for k : EntIdx do
-          if wbcast.ports[q] & port[q].ent[k].st = EsOwned & port[q].ent[k].trk = wbcast.trk then
+          if broadcast.ports[q] & port[q].ent[k].st = EsOwned & port[q].ent[k].trk = broadcast.trk then
             port[q].ent[k].st     := EsWait;
-            port[q].ent[k].replay := !wbcast.retry;
-            if wbcast.retry then
+            port[q].ent[k].replay := !broadcast.retry;
+            if broadcast.retry then
               undefine port[q].ent[k].trk;
             end;
           end;
@@ -1129,26 +1129,26 @@ ruleset host : 0..11 do
     end;
 
     -- merge wake queue pop
-    undefine wbcast;
-    wbcast.valid := false;
-    if wcount > 0 then
-      wbcast := wakes[0];
+    undefine broadcast;
+    broadcast.valid := false;
+    if wake_count > 0 then
+      broadcast := wakes[0];
       t      := wakes[0].trk;
       for k : TrkIdx do
-        if k + 1 < wcount then
+        if k + 1 < wake_count then
           wakes[k] := wakes[k + 1];
         end;
       end;
-      wcount := wcount - 1;
-      undefine wakes[wcount];
-      wakes[wcount].valid := false;
+      wake_count := wake_count - 1;
+      undefine wakes[wake_count];
+      wakes[wake_count].valid := false;
       assert trk[t].st != TsIdle "merge wake for a free tracker";
-      if !wbcast.retry & !wbcast.primary then
+      if !broadcast.retry & !broadcast.primary then
         trk[t].woken := true;
       end;
-      if wbcast.retry then
+      if broadcast.retry then
         for q : PortIdx do
-          if wbcast.ports[q] then
+          if broadcast.ports[q] then
             trk[t].merged[q] := false;
           end;
         end;
@@ -1188,8 +1188,8 @@ ruleset host : 0..11 do
     -- host event, seen by this cycle's T2
     if host >= 1 & host <= 6 then
       t     := (host - 1) % NumTrk;
-      gonow := true;
-      gotrk := t;
+      go_now := true;
+      go_trk := t;
       trk[t].go := true;
       trk[t].st := TsQueued;
       if host >= 3 then
@@ -1265,24 +1265,24 @@ ruleset host : 0..11 do
     fillable := false;
     for u : TrkIdx do
       if !fillable & trk[u].st = TsQueued & !InLane(u) & Cacheable(u) &
-         !(gonow & gotrk = u) then
+         !(go_now & go_trk = u) then
         fillable := true;
-        fillt    := u;
+        fill_trk    := u;
       end;
     end;
-    filling := fillable & !snoop_go & !GroupBusy(GroupOf(trk[fillt].way), 0, false);
+    filling := fillable & !snoop_go & !GroupBusy(GroupOf(trk[fill_trk].way), 0, false);
     if filling then
-      fillway := trk[fillt].way;
+      fillway := trk[fill_trk].way;
       lane[0].valid := true;
-      lane[0].trk   := fillt;
-      if trk[fillt].kind = TkRdShared & !AnyMerged(fillt) then
+      lane[0].trk   := fill_trk;
+      if trk[fill_trk].kind = TkRdShared & !AnyMerged(fill_trk) then
         -- a read without merged requests frees its tracker at F2
-        trk[fillt].early := true;
+        trk[fill_trk].early := true;
         ReturnCredit();
       end;
     else
       for u : TrkIdx do
-        if !lane[0].valid & !InLane(u) & !(gonow & gotrk = u) &
+        if !lane[0].valid & !InLane(u) & !(go_now & go_trk = u) &
            (trk[u].st = TsSettle | (trk[u].st = TsQueued & !Cacheable(u))) then
           lane[0].valid := true;
           lane[0].trk   := u;
@@ -1372,8 +1372,8 @@ ruleset host : 0..11 do
 
     undefine access;
     undefine returned;
-    undefine gonow;
-    undefine gotrk;
+    undefine go_now;
+    undefine go_trk;
   end;
 end;
 
@@ -1432,7 +1432,7 @@ invariant "an owned request is held by its tracker"
          ((trk[port[p].ent[e].trk].port = p & trk[port[p].ent[e].trk].ent = e) |
           trk[port[p].ent[e].trk].merged[p] |
           trk[port[p].ent[e].trk].st = TsSettle |
-          (wbcast.valid & wbcast.trk = port[p].ent[e].trk & wbcast.ports[p])))
+          (broadcast.valid & broadcast.trk = port[p].ent[e].trk & broadcast.ports[p])))
     endforall
   endforall;
 
@@ -1456,14 +1456,14 @@ begin
   undefine trk;
   undefine lane;
   undefine wakes;
-  undefine wbcast;
+  undefine broadcast;
   undefine ev;
   undefine port;
   undefine snp;
   undefine access;
   undefine returned;
-  undefine gonow;
-  undefine gotrk;
+  undefine go_now;
+  undefine go_trk;
   opi.valid  := false;
   opt1.valid := false;
   opt2.valid := false;
@@ -1480,8 +1480,8 @@ begin
   for k : LaneIdx do
     lane[k].valid := false;
   end;
-  wcount       := 0;
-  wbcast.valid := false;
+  wake_count       := 0;
+  broadcast.valid := false;
   ev.live      := false;
   for p : PortIdx do
     for e : EntIdx do

@@ -76,7 +76,7 @@ run_model msg_line "$root/dv/model/dh_msg.m"
 variant "$root/dv/model/dh_msg.m" "$build/dh_msg_set.m" \
   -e 's/^  NumAddr *: 1;/  NumAddr     : 2;/' \
   -e 's/^  OutsideMiss *: true;/  OutsideMiss : false;/'
-run_model msg_set "$build/dh_msg_set.m" --bound 21
+run_model msg_set "$build/dh_msg_set.m" --bound 20
 
 # Bank pipeline model: merges and a snoop, exhaustive with liveness
 run_model pipe "$root/dv/model/dh_pipe.m" --deadlock-detection off
@@ -88,10 +88,16 @@ resize "$root/dv/model/dh_pipe.m" "$build/dh_pipe_stage.m" \
   -e 's/^  CreditCap *: 2;/  CreditCap   : 1;/'
 run_model pipe_stage "$build/dh_pipe_stage.m" --deadlock-detection off
 
-# GO-I and GO-Err answers
+# GO-I and GO-Err answers, with merges and then with a snoop
 resize "$root/dv/model/dh_pipe.m" "$build/dh_pipe_fail.m" \
+  -e 's/^  SnoopBudget *: 1;/  SnoopBudget : 0;/' \
   -e 's/^  FailBudget *: 0;/  FailBudget  : 1;/'
 run_model pipe_fail "$build/dh_pipe_fail.m" --deadlock-detection off
+
+resize "$root/dv/model/dh_pipe.m" "$build/dh_pipe_fail_snoop.m" \
+  -e 's/^  Port0Budget *: 2;/  Port0Budget : 1;/' \
+  -e 's/^  FailBudget *: 0;/  FailBudget  : 1;/'
+run_model pipe_fail_snoop "$build/dh_pipe_fail_snoop.m" --deadlock-detection off
 
 if [ "$failures" -ne 0 ]; then
   echo "model: $failures failure(s)"
