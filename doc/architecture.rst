@@ -718,25 +718,40 @@ From every state all requests, the snoop and the eviction can       liveness
 complete
 =================================================================== ==========
 
-The model is run in the three forms given in the table below (3 threads). A form with
-two entries per port, two requests on each port and a snoop does not finish within five
-minutes, so the budget is split between the forms.
+The model is run in the four forms given in the table below (3 threads, each
+exhaustive with the liveness check). The stage form gives the partition a cap of one
+credit, so that a replay meets a head that waits for the credit its tracker holds.
 
-=========== ================================================= ============== ========
-Run         Scope                                             States         Time
-=========== ================================================= ============== ========
-pipe        one entry per port, two requests on port 0 and    PIPE_STATES    PIPE_TIME
-            one on port 1, one snoop
-pipe_stage  two entries per port, two requests on port 0 and  STAGE_STATES   STAGE_TIME
-            one on port 1
-pipe_fail   one entry per port, two requests on port 0 and    FAIL_STATES    FAIL_TIME
-            one on port 1, one GO-I or GO-Err
-=========== ================================================= ============== ========
+=============== ============================================ ============== ==========
+Run             Scope                                        States         Time
+=============== ============================================ ============== ==========
+pipe            one entry per port, two requests on port 0   1,397,122      204 s
+                and one on port 1, one snoop
+pipe_stage      two entries per port, two requests on port   82,501         16 s
+                0 and one on port 1, one credit
+pipe_fail       one entry per port, two requests on port 0   364,966        28 s
+                and one on port 1, one GO-I or GO-Err
+pipe_fail_snoop one request on each port, one snoop, one     425,367        41 s
+                GO-I or GO-Err
+=============== ============================================ ============== ==========
+
+Larger forms were tried once and are not run, with the results in the table below.
+
+============================================== ======= ===================================
+Form                                           Threads Result
+============================================== ======= ===================================
+two entries and two requests on each port,     1       no error, 1,213,647 states, 413 s
+one credit                                     3       stopped at the 300 s limit
+one entry and two requests on each port, one   3       stopped after 341 s, 5.7 million
+snoop                                                  states explored
+two requests on port 0 and one on port 1, one  1       stopped after 227 s, 3.6 million
+snoop, one GO-I or GO-Err                              states explored
+============================================== ======= ===================================
 
 Each of the rules below was removed from the model once to show that it is needed.
 Rules P1 to P6 were removed from the earlier form of the model, before the request stage
-and the merges were added, and rules P7 onwards from the present one. The P1 to P6
-counterexamples are directed tests.
+and the merges were added, and rules P7 to P10 from the present one. The last column
+names the directed test of the same case, where there is one.
 
 ==== ============================================================== ===========================
 No.  Rule removed and failing case                                  Test
@@ -758,7 +773,20 @@ P5   Snoop park on a cacheable GO. A SnpInv after the GO-E of a     ``snoop_afte
 P6   Pending bit kept until the write replay. Between F2 and the    ``write_fill_victim``
      replay the line is taken as a victim, and the replay finds
      it gone.
-MUTATION_ROWS
+P7   Replay swap in the request stage. With one credit, port 0's    none
+     partial write to A holds it while port 0's next request
+     waits at the head for a credit. A's replay, accepted into the
+     spare, never reaches the pick, and the liveness check fails.
+P8   Merge wake after the primary's T2. A read merged into the      ``merge_nodata_read``
+     RdOwn tracker of port 1's partial write is woken at the fill,
+     the primary's replay is sent back to try both way groups, and
+     the read passes T2 before the write.
+P9   Writes merged only into RdOwn and RdOwnNoData. A partial       ``merge_park_rdshared``
+     write merged into the RdShared tracker of a read finds the
+     line in S at its replay.
+P10  Early credit only without merged requests. The fill grant of   none
+     a read with a merged request returns the credit that its
+     settle returns again.
 ==== ============================================================== ===========================
 
 Two slips in the model itself were found and corrected. Its interlock first ignored the

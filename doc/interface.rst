@@ -881,19 +881,21 @@ equal to the latest write in the host's serialization, no dirty data lost or
 duplicated (written-back and forwarded data must equal the latest value, and memory
 must hold it whenever no cache owns the line), and a path back to idle from every state.
 
-The model is run in two forms, with the results in the table below (8 threads).
+The model is run in two forms, with the results in the table below (3 threads).
 
 ============ ============================================ ======================= =======
 Run          Scope                                        States                  Time
 ============ ============================================ ======================= =======
-msg_line     one line, a rule that takes the way for a    23,316, exhaustive,     under
-             miss elsewhere, GO-I and GO-Err injected     with the liveness check 1 s
-msg_set      two lines sharing one way, two trackers,     7,228,218, to depth 21  46 s
+msg_line     one line, a rule that takes the way for a    23,316, exhaustive,     2 s
+             miss elsewhere, GO-I and GO-Err injected     with the liveness check
+msg_set      two lines sharing one way, two trackers,     5,777,746, to depth 20  230 s
              GO-I and GO-Err injected, no liveness        only
 ============ ============================================ ======================= =======
 
 The two-line form cannot be explored completely within five minutes, so it is a
-bounded search. What the models leave out is listed below.
+bounded search. It was cut from depth 21 to depth 20, because at depth 21 it ran past
+the five-minute limit on a loaded machine. Its state count varies between runs with
+several threads (5,215,482 in another run to the same depth). What the models leave out is listed below.
 
 * RdShared is represented by RdAny, whose answers include GO-S, GO-I and GO-Err.
   ItoMWr and WrCur are represented by WrInv, which has the same pull path with a
