@@ -789,6 +789,11 @@ P10  Early credit only without merged requests. The fill grant of   none
      settle returns again.
 ==== ============================================================== ===========================
 
+To show that the new paths are reached, an assertion was placed once on each of them,
+and each failed in its form: a merge, a merged write served, the settle after the last
+merged request, the settle of a primary with a waiting snoop, the swap in the request
+stage, the re-issue of a write after GO-I, and a failed primary with merged requests.
+
 Two slips in the model itself were found and corrected. Its interlock first ignored the
 op about to enter T2, and later the snoop's interlock check ignored the op picked in the
 previous cycle. What the model leaves out is listed below.
