@@ -934,9 +934,9 @@ begin
 end;
 
 -- Data port of group g three cycles from now: a D5 or the fill granted now
-function GroupBusy(g : GroupIdx; fillway : WayIdx; filling : boolean) : boolean;
+function GroupBusy(g : GroupIdx; fill_way : WayIdx; filling : boolean) : boolean;
 begin
-  if filling & GroupOf(fillway) = g then
+  if filling & GroupOf(fill_way) = g then
     return true;
   end;
   return exists r : RmwIdx do
@@ -944,10 +944,10 @@ begin
   endexists;
 end;
 
-function GroupsFree(g : Groups; fillway : WayIdx; filling : boolean) : boolean;
+function GroupsFree(g : Groups; fill_way : WayIdx; filling : boolean) : boolean;
 begin
-  return (!g.g0 | !GroupBusy(0, fillway, filling)) &
-         (!g.g1 | !GroupBusy(1, fillway, filling));
+  return (!g.g0 | !GroupBusy(0, fill_way, filling)) &
+         (!g.g1 | !GroupBusy(1, fill_way, filling));
 end;
 
 function EntGroups(p : PortIdx; e : EntIdx) : Groups;
@@ -975,7 +975,6 @@ end;
 function PickOffer(p : PortIdx; var e : EntIdx) : boolean;
 var
   found : boolean;
-  first : EntIdx;
 begin
   found := false;
   for k : EntIdx do
@@ -1071,15 +1070,13 @@ ruleset host : 0..11 do
     (host < 8 | (!snp.valid & left_snoops > 0))
   ==>
   var
-    op       : Op;
     t        : TrkIdx;
-    fillway  : WayIdx;
+    fill_way : WayIdx;
     filling  : boolean;
     fillable : boolean;
-    fill_trk    : TrkIdx;
+    fill_trk : TrkIdx;
     snoop_go : boolean;
     picked   : boolean;
-    pickport : PortIdx;
     p        : PortIdx;
     e        : EntIdx;
     take_i   : 0..1;
@@ -1093,7 +1090,7 @@ ruleset host : 0..11 do
       access[g] := 0;
     end;
     returned := 0;
-    go_now    := false;
+    go_now   := false;
     for u : TrkIdx do
       if trk[u].st != TsIdle then
         trk[u].fresh := false;
@@ -1117,7 +1114,8 @@ ruleset host : 0..11 do
     if broadcast.valid then
       for q : PortIdx do
         for k : EntIdx do
-          if broadcast.ports[q] & port[q].ent[k].st = EsOwned & port[q].ent[k].trk = broadcast.trk then
+          if broadcast.ports[q] & port[q].ent[k].st = EsOwned &
+             port[q].ent[k].trk = broadcast.trk then
             port[q].ent[k].st     := EsWait;
             port[q].ent[k].replay := !broadcast.retry;
             if broadcast.retry then
@@ -1272,7 +1270,7 @@ ruleset host : 0..11 do
     end;
     filling := fillable & !snoop_go & !GroupBusy(GroupOf(trk[fill_trk].way), 0, false);
     if filling then
-      fillway := trk[fill_trk].way;
+      fill_way := trk[fill_trk].way;
       lane[0].valid := true;
       lane[0].trk   := fill_trk;
       if trk[fill_trk].kind = TkRdShared & !AnyMerged(fill_trk) then
@@ -1314,7 +1312,7 @@ ruleset host : 0..11 do
       if !picked & port[p].head.valid then
         e := port[p].head.ent;
         if !Interlocked(port[p].ent[e].addr) &
-           GroupsFree(EntGroups(p, e), fillway, filling) &
+           GroupsFree(EntGroups(p, e), fill_way, filling) &
            (!port[p].head.credit | port[p].permit) then
           picked      := true;
           takes[p]    := true;
