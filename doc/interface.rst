@@ -888,14 +888,14 @@ Run          Scope                                        States                
 ============ ============================================ ======================= =======
 msg_line     one line, a rule that takes the way for a    23,316, exhaustive,     2 s
              miss elsewhere, GO-I and GO-Err injected     with the liveness check
-msg_set      two lines sharing one way, two trackers,     5,777,746, to depth 20  230 s
+msg_set      two lines sharing one way, two trackers,     3,699,765, to depth 19  137 s
              GO-I and GO-Err injected, no liveness        only
 ============ ============================================ ======================= =======
 
 The two-line form cannot be explored completely within five minutes, so it is a
-bounded search. It was cut from depth 21 to depth 20, because at depth 21 it ran past
-the five-minute limit on a loaded machine. Its state count varies between runs with
-several threads (5,215,482 in another run to the same depth). What the models leave out is listed below.
+bounded search. It was cut from depth 21 to depth 19, because at depth 21 it ran past
+the five-minute limit on a loaded machine and at depth 20 it took up to 290 s. Its
+state count varies between runs with several threads. What the models leave out is listed below.
 
 * RdShared is represented by RdAny, whose answers include GO-S, GO-I and GO-Err.
   ItoMWr and WrCur are represented by WrInv, which has the same pull path with a

@@ -76,7 +76,7 @@ run_model msg_line "$root/dv/model/dh_msg.m"
 variant "$root/dv/model/dh_msg.m" "$build/dh_msg_set.m" \
   -e 's/^  NumAddr *: 1;/  NumAddr     : 2;/' \
   -e 's/^  OutsideMiss *: true;/  OutsideMiss : false;/'
-run_model msg_set "$build/dh_msg_set.m" --bound 20
+run_model msg_set "$build/dh_msg_set.m" --bound 19
 
 # Bank pipeline model: merges and a snoop, exhaustive with liveness
 run_model pipe "$root/dv/model/dh_pipe.m" --deadlock-detection off
