@@ -725,17 +725,19 @@ credit, so that a replay meets a head that waits for the credit its tracker hold
 =============== ============================================ ============== ==========
 Run             Scope                                        States         Time
 =============== ============================================ ============== ==========
-pipe            one entry per port, two requests on port 0   1,397,122      204 s
+pipe            one entry per port, two requests on port 0   1,397,122      169 s
                 and one on port 1, one snoop
-pipe_stage      two entries per port, two requests on port   82,501         16 s
+pipe_stage      two entries per port, two requests on port   82,501         17 s
                 0 and one on port 1, one credit
-pipe_fail       one entry per port, two requests on port 0   364,966        28 s
+pipe_fail       one entry per port, two requests on port 0   364,966        31 s
                 and one on port 1, one GO-I or GO-Err
-pipe_fail_snoop one request on each port, one snoop, one     425,367        41 s
+pipe_fail_snoop one request on each port, one snoop, one     425,367        46 s
                 GO-I or GO-Err
 =============== ============================================ ============== ==========
 
-Larger forms were tried once and are not run, with the results in the table below.
+The times were measured on a machine running other jobs and vary between runs (pipe
+took from 169 s to 248 s). Larger forms were tried once and are not run, with the
+results in the table below.
 
 ============================================== ======= ===================================
 Form                                           Threads Result

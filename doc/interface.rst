@@ -886,9 +886,9 @@ The model is run in two forms, with the results in the table below (3 threads).
 ============ ============================================ ======================= =======
 Run          Scope                                        States                  Time
 ============ ============================================ ======================= =======
-msg_line     one line, a rule that takes the way for a    23,316, exhaustive,     2 s
+msg_line     one line, a rule that takes the way for a    23,316, exhaustive,     1 s
              miss elsewhere, GO-I and GO-Err injected     with the liveness check
-msg_set      two lines sharing one way, two trackers,     3,699,765, to depth 19  137 s
+msg_set      two lines sharing one way, two trackers,     3,804,695, to depth 19  117 s
              GO-I and GO-Err injected, no liveness        only
 ============ ============================================ ======================= =======
 
