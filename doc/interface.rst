@@ -881,26 +881,28 @@ equal to the latest write in the host's serialization, no dirty data lost or
 duplicated (written-back and forwarded data must equal the latest value, and memory
 must hold it whenever no cache owns the line), and a path back to idle from every state.
 
-The model is run in two forms, with the results in the table below (8 threads).
+The model is run in two forms, with the results in the table below (3 threads).
 
 ============ ============================================ ======================= =======
 Run          Scope                                        States                  Time
 ============ ============================================ ======================= =======
-msg_line     one line, a rule that takes the way for a    23,316, exhaustive,     under
-             miss elsewhere, GO-I and GO-Err injected     with the liveness check 1 s
-msg_set      two lines sharing one way, two trackers,     7,228,218, to depth 21  46 s
+msg_line     one line, a rule that takes the way for a    23,316, exhaustive,     1 s
+             miss elsewhere, GO-I and GO-Err injected     with the liveness check
+msg_set      two lines sharing one way, two trackers,     3,804,695, to depth 19  117 s
              GO-I and GO-Err injected, no liveness        only
 ============ ============================================ ======================= =======
 
 The two-line form cannot be explored completely within five minutes, so it is a
-bounded search. What the models leave out is listed below.
+bounded search. It was cut from depth 21 to depth 19, because at depth 21 it ran past
+the five-minute limit on a loaded machine and at depth 20 it took up to 290 s. Its
+state count varies between runs with several threads. What the models leave out is listed below.
 
 * RdShared is represented by RdAny, whose answers include GO-S, GO-I and GO-Err.
   ItoMWr and WrCur are represented by WrInv, which has the same pull path with a
   partial mask. Atomics are represented by partial writes, which take the same path.
 * One engine request per line is in flight. Requests from several ports to one line,
-  the return-slot rules and tracker credits are left to the pipeline model and the
-  simulation tests.
+  their merges and tracker credits are left to the pipeline model, and the return-slot
+  rules to the simulation tests.
 * CacheFlushed, partition flushes and ECC are not modelled.
 * A stale write that differs from the latest value by an even number of writes to the
   same byte is not distinguished, because each byte holds one bit.
@@ -968,9 +970,11 @@ M8   Keeping the S copy at the fill of an upgrade returns data      ``upgrade_sn
 Pipeline model
 --------------
 
-``dh_pipe.m`` models one bank cycle by cycle: the lookup lane (I, T1, T2 and the data
-stages up to the read-modify-write at D5), the fill lane (F1, F2), two trackers, one
-eviction entry and one set of two ways, with the same-line interlock, the T2 bypasses,
-the way-group reservation and the rule that never evicts a way with a read-modify-write
-in flight. Its results and findings are given in the architecture document (section
-"Pipeline model").
+``dh_pipe.m`` models one bank cycle by cycle: the request stage of each port with the
+tracker credits and their permits, the lookup lane (I, T1, T2 and the data stages up to
+the read-modify-write at D5), the fill lane to F2, two trackers with their merge lists
+and merge wakes, one eviction entry and one set of three ways. It has the same-line
+interlock, the T2 bypasses, the way-group reservation, the rule that never evicts a way
+with a read-modify-write in flight, and the merge rules with their sending back on a
+snoop, GO-I and GO-Err. Its results and findings are given in the architecture document
+(section "Pipeline model").
