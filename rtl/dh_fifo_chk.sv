@@ -60,12 +60,63 @@ module dh_fifo_chk #(
   assert property (@(posedge clk) disable iff (!check_q) empty == (count == '0))
   else $error("dh_fifo: empty flag");
 
+  a_full_flag :
+  assert property (@(posedge clk) disable iff (!check_q) full == (count == CountWidth'(Depth)))
+  else $error("dh_fifo: full flag");
+
   a_single_entry :
   assert property (@(posedge clk) disable iff (!check_q)
                    empty && push |=> !empty && pop_data == $past(
       push_data
   ))
   else $error("dh_fifo: first entry lost");
+
+  // ===========================================================================
+  // Order
+  // ===========================================================================
+  // The first push after the tagged entry leaves is tagged next, and the
+  // entries ahead of it are counted down to its pop.
+  logic                  push_en;
+  logic                  pop_en;
+  logic                  tag_valid_q;
+  logic [     Width-1:0] tag_data_q;
+  logic [CountWidth-1:0] tag_ahead_q;
+
+  assign push_en = push && !full;
+  assign pop_en  = pop && !empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= 1'b0;
+      tag_ahead_q <= '0;
+    end else begin
+      if (tag_valid_q && pop_en) begin
+        tag_ahead_q <= tag_ahead_q - 1'b1;
+        if (tag_ahead_q == '0) begin
+          tag_valid_q <= 1'b0;
+        end
+      end
+      if (!tag_valid_q && push_en) begin
+        tag_valid_q <= 1'b1;
+        tag_ahead_q <= count - CountWidth'(pop_en);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!tag_valid_q && push_en) begin
+      tag_data_q <= push_data;
+    end
+  end
+
+  a_tag_inside :
+  assert property (@(posedge clk) disable iff (!check_q) tag_valid_q |-> tag_ahead_q < count)
+  else $error("dh_fifo: tagged entry lost");
+
+  a_order_kept :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   tag_valid_q && pop_en && tag_ahead_q == '0 |-> pop_data == tag_data_q)
+  else $error("dh_fifo: entry out of order or changed");
 
 endmodule
 
