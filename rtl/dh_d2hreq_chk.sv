@@ -16,6 +16,8 @@ module dh_d2hreq_chk
     input logic                       evict_d2h_req_valid,
     input d2h_req_t                   evict_d2h_req,
     input logic                       d2h_evict_req_ready,
+    input logic                       d2h_req_valid,
+    input d2h_req_t                   d2h_req,
     input logic                       d2h_req_credit_return,
     input logic     [CreditWidth-1:0] credit_q
     /* verilator lint_on UNUSEDSIGNAL */
@@ -55,6 +57,69 @@ module dh_d2hreq_chk
   a_one_grant :
   assert property (@(posedge clk) disable iff (!check_q) $onehot0(ready_vec))
   else $error("dh_d2hreq: two sources granted");
+
+  a_credit_step :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   1'b1 |=> credit_q == $past(credit_q) + CreditWidth'($past(d2h_req_credit_return)) -
+                                        CreditWidth'($past(|ready_vec)))
+  else $error("dh_d2hreq: credit counter skipped or wrapped");
+
+  // ===========================================================================
+  // Output register and service bound
+  // ===========================================================================
+  // A source that stays valid is granted before NumBanks + 1 sends go to
+  // other sources.
+  localparam int unsigned NumSources = NumBanks + 1;
+
+  logic     [NumSources-1:0]      source_valid;
+  d2h_req_t                       granted_req;
+  logic     [NumSources-1:0][2:0] passed_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      source_valid[b] = mshr_d2h_req_valid[b];
+    end
+    source_valid[NumBanks] = evict_d2h_req_valid;
+    granted_req = evict_d2h_req;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (d2h_mshr_req_ready[b]) begin
+        granted_req = mshr_d2h_req[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSources; s++) begin
+        if (!source_valid[s] || ready_vec[s]) begin
+          passed_q[s] <= '0;
+        end else if (|ready_vec) begin
+          passed_q[s] <= passed_q[s] + 3'd1;
+        end
+      end
+    end
+  end
+
+  a_output_valid :
+  assert property (@(posedge clk) disable iff (!check_q) |ready_vec |=> d2h_req_valid)
+  else $error("dh_d2hreq: grant without a message");
+
+  a_output_idle :
+  assert property (@(posedge clk) disable iff (!check_q) !(|ready_vec) |=> !d2h_req_valid)
+  else $error("dh_d2hreq: message without a grant");
+
+  a_output_request :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   |ready_vec |=> d2h_req == $past(granted_req))
+  else $error("dh_d2hreq: message differs from the granted request");
+
+  for (genvar s = 0; s < NumSources; s++) begin : g_source
+    a_served_within :
+    assert property (@(posedge clk) disable iff (!check_q) int'(passed_q[s]) < NumSources)
+    else $error("dh_d2hreq: source %0d passed over %0d times", s, NumSources);
+  end
 
   // ===========================================================================
   // Source handshakes
@@ -116,6 +181,8 @@ bind dh_d2hreq dh_d2hreq_chk #(
     .evict_d2h_req_valid  (evict_d2h_req_valid),
     .evict_d2h_req        (evict_d2h_req),
     .d2h_evict_req_ready  (d2h_evict_req_ready),
+    .d2h_req_valid        (d2h_req_valid),
+    .d2h_req              (d2h_req),
     .d2h_req_credit_return(d2h_req_credit_return),
     .credit_q             (credit_q)
 );
