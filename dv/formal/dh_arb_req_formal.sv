@@ -1,0 +1,147 @@
+// -----------------------------------------------------------------------------
+// dh_arb_req_formal.sv : request stage proof wrapper
+// -----------------------------------------------------------------------------
+module dh_arb_req_formal #(
+    parameter int unsigned EntryWidth = 3
+) (
+    input logic                  clk,
+    input logic                  in_valid,
+    input logic [EntryWidth-1:0] in_entry,
+    input logic                  in_credit,
+    input logic                  head_permit,
+    input logic                  head_take
+);
+
+  typedef logic [EntryWidth-1:0] entry_t;
+
+  typedef struct packed {
+    logic   credit;
+    entry_t entry;
+  } slot_t;
+
+  // ===========================================================================
+  // Reset in the first cycle
+  // ===========================================================================
+  logic reset_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    reset_q <= 1'b0;
+  end
+
+  assign rst_n = !reset_q;
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+  logic   in_ready;
+  logic   head_valid;
+  entry_t head_entry;
+  logic   head_credit;
+
+  dh_arb_req #(
+      .entry_t(entry_t)
+  ) u_req (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_entry   (in_entry),
+      .in_credit  (in_credit),
+      .in_ready   (in_ready),
+      .head_valid (head_valid),
+      .head_entry (head_entry),
+      .head_credit(head_credit),
+      .head_permit(head_permit),
+      .head_take  (head_take)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  always_comb begin
+    if (!reset_q) begin
+      a_take_valid_head : assume (!head_take || head_valid);
+      a_take_with_permit : assume (!(head_take && head_credit) || head_permit);
+    end
+  end
+
+  // ===========================================================================
+  // Accepted entries in arrival order
+  // ===========================================================================
+  // The stage may swap its two entries, so the shadow is compared as a set.
+  // The payload is free and the control never looks at it, so any loss or
+  // duplicate shows up with distinct payloads.
+  logic            accept;
+  slot_t           head;
+  slot_t           spare;
+  logic            spare_valid;
+  logic  [1:0]     shadow_valid_q;
+  slot_t [1:0]     shadow_q;
+  logic  [1:0]     kept_valid;
+  slot_t [1:0]     kept;
+  logic  [1:0]     stage_count;
+  logic  [1:0]     shadow_count;
+
+  assign accept      = in_valid && in_ready;
+  assign head        = '{credit: head_credit, entry: head_entry};
+  assign spare       = u_req.spare_q;
+  assign spare_valid = u_req.spare_valid_q;
+
+  always_comb begin
+    kept_valid = shadow_valid_q;
+    kept       = shadow_q;
+    if (head_take) begin
+      if (shadow_valid_q[0] && (shadow_q[0] == head)) begin
+        kept_valid = {1'b0, shadow_valid_q[1]};
+        kept       = {shadow_q[1], shadow_q[1]};
+      end else begin
+        kept_valid = {1'b0, shadow_valid_q[0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_q) begin
+      shadow_valid_q <= '0;
+    end else begin
+      shadow_valid_q <= kept_valid;
+      shadow_q       <= kept;
+      if (accept) begin
+        if (kept_valid[0]) begin
+          shadow_valid_q[1] <= 1'b1;
+          shadow_q[1]       <= '{credit: in_credit, entry: in_entry};
+        end else begin
+          shadow_valid_q[0] <= 1'b1;
+          shadow_q[0]       <= '{credit: in_credit, entry: in_entry};
+        end
+      end
+    end
+  end
+
+  assign stage_count  = 2'(head_valid) + 2'(spare_valid);
+  assign shadow_count = 2'(shadow_valid_q[0]) + 2'(shadow_valid_q[1]);
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  always_comb begin
+    if (!reset_q) begin
+      a_shadow_packed : assert (!shadow_valid_q[1] || shadow_valid_q[0]);
+      a_spare_behind_head : assert (!spare_valid || head_valid);
+      a_stage_count : assert (stage_count == shadow_count);
+      a_accept_has_room : assert (!accept || !kept_valid[1]);
+      if (stage_count == 2'd1) begin
+        a_stage_entries : assert (head == shadow_q[0]);
+      end
+      if (stage_count == 2'd2) begin
+        a_stage_pair :
+        assert (((head == shadow_q[0]) && (spare == shadow_q[1])) ||
+                ((head == shadow_q[1]) && (spare == shadow_q[0])));
+      end
+      if (accept && head_valid && head_credit && in_credit) begin
+        a_credit_behind_permit : assert (head_permit);
+      end
+    end
+  end
+
+endmodule

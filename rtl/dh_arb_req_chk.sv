@@ -1,0 +1,147 @@
+// -----------------------------------------------------------------------------
+// dh_arb_req_chk.sv : assertions for the request stage
+// -----------------------------------------------------------------------------
+module dh_arb_req_chk #(
+    parameter int unsigned EntryWidth = 1
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  in_valid,
+    input logic [EntryWidth-1:0] in_entry,
+    input logic                  in_credit,
+    input logic                  in_ready,
+    input logic                  head_valid,
+    input logic [EntryWidth-1:0] head_entry,
+    input logic                  head_credit,
+    input logic                  head_permit,
+    input logic                  head_take,
+    input logic                  spare_valid,
+    input logic                  spare_credit,
+    input logic [EntryWidth-1:0] spare_entry
+);
+
+  typedef logic [EntryWidth-1:0] entry_t;
+
+  typedef struct packed {
+    logic   credit;
+    entry_t entry;
+  } slot_t;
+
+  // Checks start one cycle after reset so that rst_n stays an asynchronous net
+  logic check_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Accepted entries in arrival order
+  // ===========================================================================
+  // The stage may swap its two entries, so the shadow is compared as a set
+  logic        accept;
+  slot_t       head;
+  slot_t       spare;
+  logic  [1:0] shadow_valid_q;
+  slot_t [1:0] shadow_q;
+  logic  [1:0] kept_valid;
+  slot_t [1:0] kept;
+  logic  [1:0] stage_count;
+  logic  [1:0] shadow_count;
+
+  assign accept = in_valid && in_ready;
+  assign head   = '{credit: head_credit, entry: head_entry};
+  assign spare  = '{credit: spare_credit, entry: spare_entry};
+
+  always_comb begin
+    kept_valid = shadow_valid_q;
+    kept       = shadow_q;
+    if (head_take) begin
+      if (shadow_valid_q[0] && (shadow_q[0] == head)) begin
+        kept_valid = {1'b0, shadow_valid_q[1]};
+        kept       = {shadow_q[1], shadow_q[1]};
+      end else begin
+        kept_valid = {1'b0, shadow_valid_q[0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid_q <= '0;
+    end else begin
+      shadow_valid_q <= kept_valid;
+      if (accept) begin
+        shadow_valid_q[kept_valid[0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shadow_q <= kept;
+    if (accept) begin
+      shadow_q[kept_valid[0]] <= '{credit: in_credit, entry: in_entry};
+    end
+  end
+
+  assign stage_count  = 2'(head_valid) + 2'(spare_valid);
+  assign shadow_count = 2'(shadow_valid_q[0]) + 2'(shadow_valid_q[1]);
+
+  // ===========================================================================
+  // No request lost or duplicated
+  // ===========================================================================
+  a_shadow_packed :
+  assert property (@(posedge clk) disable iff (!check_q) shadow_valid_q[1] |-> shadow_valid_q[0])
+  else $error("dh_arb_req: shadow out of order");
+
+  a_spare_behind_head :
+  assert property (@(posedge clk) disable iff (!check_q) spare_valid |-> head_valid)
+  else $error("dh_arb_req: spare without a head");
+
+  a_stage_count :
+  assert property (@(posedge clk) disable iff (!check_q) stage_count == shadow_count)
+  else $error("dh_arb_req: request lost or duplicated");
+
+  a_accept_has_room :
+  assert property (@(posedge clk) disable iff (!check_q) accept |-> !kept_valid[1])
+  else $error("dh_arb_req: accepted into a full stage");
+
+  a_stage_entries :
+  assert property (@(posedge clk) disable iff (!check_q) stage_count == 2'd1 |-> head == shadow_q[0])
+  else $error("dh_arb_req: head is not the accepted request");
+
+  a_stage_pair :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   stage_count == 2'd2 |->
+                   (head == shadow_q[0] && spare == shadow_q[1]) ||
+                   (head == shadow_q[1] && spare == shadow_q[0]))
+  else $error("dh_arb_req: stage entries are not the accepted requests");
+
+  a_credit_behind_permit :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   accept && head_valid && head_credit && in_credit |-> head_permit)
+  else $error("dh_arb_req: credit request taken behind a head without a permit");
+
+endmodule
+
+bind dh_arb_req dh_arb_req_chk #(
+    .EntryWidth($bits(entry_t))
+) u_req_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_entry    (in_entry),
+    .in_credit   (in_credit),
+    .in_ready    (in_ready),
+    .head_valid  (head_valid),
+    .head_entry  (head_entry),
+    .head_credit (head_credit),
+    .head_permit (head_permit),
+    .head_take   (head_take),
+    .spare_valid (spare_valid_q),
+    .spare_credit(spare_q.credit),
+    .spare_entry (spare_q.entry)
+);
