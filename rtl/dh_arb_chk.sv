@@ -25,7 +25,8 @@ module dh_arb_chk
     input logic                     mshr_arb_fill_group[NumBanks],
     input logic                     arb_mshr_fill_grant[NumBanks],
     input pipe_op_t                 arb_tag_op_i       [NumBanks],
-    input logic      [NumPorts-1:0] port_accept_bank   [NumBanks]
+    input logic      [NumPorts-1:0] port_accept_bank   [NumBanks],
+    input deficit_t                 deficit            [NumPorts]
 );
 
   // ===========================================================================
@@ -74,6 +75,15 @@ module dh_arb_chk
     a_credit_behind_permit :
     assert property (@(posedge clk) disable iff (!rst_n)
       accept && head_credit && incoming_credit |-> permit);
+
+    // The counter saturates at the floor and is never reloaded past a weight
+    deficit_t port_deficit;
+
+    assign port_deficit = deficit[p];
+
+    a_deficit_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_deficit >= DeficitFloor && port_deficit <= deficit_t'(255));
   end
 
   a_flush_take_needs_op :
@@ -170,5 +180,6 @@ bind dh_arb dh_arb_chk #(
     .mshr_arb_fill_group(mshr_arb_fill_group),
     .arb_mshr_fill_grant(arb_mshr_fill_grant),
     .arb_tag_op_i       (arb_tag_op_i),
-    .port_accept_bank   (port_accept_bank)
+    .port_accept_bank   (port_accept_bank),
+    .deficit            (u_wrr.deficit_q)
 );

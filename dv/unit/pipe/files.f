@@ -12,5 +12,7 @@ rtl/dh_tag_decide.sv
 rtl/dh_tag_bank.sv
 rtl/dh_tag.sv
 rtl/dh_arb_chk.sv
+rtl/dh_arb_bank_chk.sv
+rtl/dh_arb_req_chk.sv
 rtl/dh_tag_chk.sv
 dv/unit/pipe/tb_pipe.sv

@@ -1,0 +1,185 @@
+// -----------------------------------------------------------------------------
+// dh_arb_bank_formal.sv : bank pick and deficit proof wrapper
+// -----------------------------------------------------------------------------
+module dh_arb_bank_formal
+  import dh_pkg::*;
+  import dh_arb_pkg::*;
+#(
+    parameter int unsigned NumPorts = 3
+) (
+    input logic                          clk,
+    input port_req_t                     port_req           [NumPorts],
+    input logic       [    NumPorts-1:0] port_present,
+    input logic       [NumWayGroups-1:0] port_groups        [NumPorts],
+    input part_idx_t                     port_part          [NumPorts],
+    input logic       [    NumPorts-1:0] port_credit_ok,
+    input logic       [    NumPorts-1:0] port_needs_credit,
+    input logic       [    NumPorts-1:0] port_hold,
+    input logic       [             7:0] csr_arb_port_weight[NumPorts],
+    input pipe_op_t                      snp_op,
+    input pipe_op_t                      flush_op,
+    input logic                          flush_present,
+    input logic                          fill_req,
+    input logic                          fill_group
+);
+
+  localparam int unsigned InterlockDepth = 8;
+  localparam int unsigned PassWidth = unsigned'($clog2(NumPorts + 1));
+
+  // ===========================================================================
+  // Reset in the first cycle
+  // ===========================================================================
+  logic reset_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    reset_q <= 1'b0;
+  end
+
+  assign rst_n = !reset_q;
+
+  // ===========================================================================
+  // Units
+  // ===========================================================================
+  // Write data does not steer the pick, so it is tied off
+  line_data_t                port_wdata      [      NumPorts];
+  line_strb_t                port_wstrb      [      NumPorts];
+  logic       [NumPorts-1:0] port_has_deficit;
+  logic       [NumPorts-1:0] port_accept;
+  logic                      snp_ready;
+  logic                      flush_ready;
+  logic                      fill_grant;
+  logic                      hist_valid      [InterlockDepth];
+  line_addr_t                hist_addr       [InterlockDepth];
+  pipe_op_t                  op_i;
+  line_data_t                wdata_i;
+  line_strb_t                wstrb_i;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_wdata[p] = '0;
+      port_wstrb[p] = '0;
+    end
+  end
+
+  dh_arb_bank #(
+      .NumPorts      (NumPorts),
+      .InterlockDepth(InterlockDepth)
+  ) u_bank (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_req         (port_req),
+      .port_wdata       (port_wdata),
+      .port_wstrb       (port_wstrb),
+      .port_present     (port_present),
+      .port_groups      (port_groups),
+      .port_part        (port_part),
+      .port_credit_ok   (port_credit_ok),
+      .port_needs_credit(port_needs_credit),
+      .port_has_deficit (port_has_deficit),
+      .port_accept      (port_accept),
+      .snp_op           (snp_op),
+      .snp_ready        (snp_ready),
+      .flush_op         (flush_op),
+      .flush_present    (flush_present),
+      .flush_ready      (flush_ready),
+      .fill_req         (fill_req),
+      .fill_group       (fill_group),
+      .fill_grant       (fill_grant),
+      .hist_valid       (hist_valid),
+      .hist_addr        (hist_addr),
+      .op_i             (op_i),
+      .wdata_i          (wdata_i),
+      .wstrb_i          (wstrb_i)
+  );
+
+  dh_arb_wrr #(
+      .NumPorts(NumPorts)
+  ) u_wrr (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_arb_port_weight(csr_arb_port_weight),
+      .port_hold          (port_hold),
+      .port_accept        (port_accept),
+      .port_has_deficit   (port_has_deficit)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // dh_arb raises port_hold for every valid head with a credit or no need
+  // of one, which covers every port present in the bank.
+  always_comb begin
+    if (!reset_q) begin
+      a_present_holds : assume (((port_present & port_credit_ok) & ~port_hold) == '0);
+    end
+  end
+
+  // ===========================================================================
+  // Ready ports and waiting counts
+  // ===========================================================================
+  // A port is ready when it is present, has its credit and its way groups are
+  // clear of the RMW reservation and of a granted fill. passed counts the
+  // cycles a ready port with deficit left is not picked and no snoop is.
+  logic [NumWayGroups-1:0] groups_busy;
+  logic [    NumPorts-1:0] port_ready;
+  logic [    NumPorts-1:0] port_owed;
+  logic [    NumPorts-1:0] [PassWidth-1:0] passed_q;
+
+  always_comb begin
+    groups_busy = u_bank.rmw_now;
+    if (fill_grant) begin
+      groups_busy[fill_group] = 1'b1;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_ready[p] = port_present[p] && port_credit_ok[p] &&
+                      ((port_groups[p] & groups_busy) == '0);
+    end
+    port_owed = port_ready & port_has_deficit;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (reset_q || !port_owed[p] || port_accept[p]) begin
+        passed_q[p] <= '0;
+      end else if (!snp_ready) begin
+        passed_q[p] <= passed_q[p] + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  logic [2:0] pick_kinds;
+
+  assign pick_kinds = {snp_ready, |port_accept, flush_ready};
+
+  always_comb begin
+    if (!reset_q) begin
+      a_one_port_per_bank : assert ((port_accept & (port_accept - 1'b1)) == '0);
+      a_one_pick_per_bank : assert ((pick_kinds & (pick_kinds - 1'b1)) == '0);
+      a_accept_ready : assert ((port_accept & ~port_ready) == '0);
+      a_snoop_ready_needs_valid : assert (!snp_ready || snp_op.valid);
+      a_flush_ready_needs_request : assert (!flush_ready || flush_present);
+      a_fill_grant_needs_request : assert (!fill_grant || fill_req);
+      if (port_owed != '0) begin
+        a_owed_first : assert ((port_accept & ~port_owed) == '0);
+      end
+      if ((port_ready != '0) && !snp_ready) begin
+        a_work_conserving : assert ((port_accept != '0) || flush_ready);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    always_comb begin
+      if (!reset_q) begin
+        a_served_within : assert (int'(passed_q[p]) < NumPorts);
+        a_deficit_range :
+        assert ((u_wrr.deficit_q[p] >= DeficitFloor) && (u_wrr.deficit_q[p] <= deficit_t'(255)));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,145 @@
+// -----------------------------------------------------------------------------
+// dh_arb_bank_chk.sv : assertions for one bank's pick
+// -----------------------------------------------------------------------------
+module dh_arb_bank_chk
+  import dh_pkg::*;
+#(
+    parameter int unsigned NumPorts = DefaultPorts
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic       [    NumPorts-1:0] port_present,
+    input logic       [NumWayGroups-1:0] port_groups  [NumPorts],
+    input logic       [    NumPorts-1:0] port_credit_ok,
+    input logic       [    NumPorts-1:0] port_has_deficit,
+    input logic       [    NumPorts-1:0] port_accept,
+    input logic                          snp_valid,
+    input logic                          snp_ready,
+    input logic                          flush_present,
+    input logic                          flush_ready,
+    input logic                          fill_req,
+    input logic                          fill_group,
+    input logic                          fill_grant,
+    input logic       [NumWayGroups-1:0] rmw_now
+);
+
+  localparam int unsigned PassWidth = unsigned'($clog2(NumPorts + 1));
+
+  // Checks start one cycle after reset so that rst_n stays an asynchronous net
+  logic check_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Ready ports and waiting counts
+  // ===========================================================================
+  // A port is ready when it is present, has its credit and its way groups are
+  // clear of the RMW reservation and of a granted fill. passed counts the
+  // cycles a ready port with deficit left is not picked and no snoop is.
+  logic [NumWayGroups-1:0]                groups_busy;
+  logic [    NumPorts-1:0]                port_ready;
+  logic [    NumPorts-1:0]                port_owed;
+  logic [    NumPorts-1:0][PassWidth-1:0] passed_q;
+  logic [             2:0]                pick_kinds;
+
+  always_comb begin
+    groups_busy = rmw_now;
+    if (fill_grant) begin
+      groups_busy[fill_group] = 1'b1;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_ready[p] = port_present[p] && port_credit_ok[p] &&
+                      ((port_groups[p] & groups_busy) == '0);
+    end
+    port_owed = port_ready & port_has_deficit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!port_owed[p] || port_accept[p]) begin
+          passed_q[p] <= '0;
+        end else if (!snp_ready) begin
+          passed_q[p] <= passed_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign pick_kinds = {snp_ready, |port_accept, flush_ready};
+
+  // ===========================================================================
+  // Grants
+  // ===========================================================================
+  a_one_port_per_bank :
+  assert property (@(posedge clk) disable iff (!check_q) $onehot0(port_accept))
+  else $error("dh_arb_bank: two ports picked");
+
+  a_one_pick_per_bank :
+  assert property (@(posedge clk) disable iff (!check_q) $onehot0(pick_kinds))
+  else $error("dh_arb_bank: two lookup ops picked");
+
+  a_accept_ready :
+  assert property (@(posedge clk) disable iff (!check_q) (port_accept & ~port_ready) == '0)
+  else $error("dh_arb_bank: port picked without a ready request");
+
+  a_snoop_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!check_q) snp_ready |-> snp_valid)
+  else $error("dh_arb_bank: snoop ready without a snoop");
+
+  a_flush_ready_needs_request :
+  assert property (@(posedge clk) disable iff (!check_q) flush_ready |-> flush_present)
+  else $error("dh_arb_bank: flush ready without a flush op");
+
+  a_fill_grant_needs_request :
+  assert property (@(posedge clk) disable iff (!check_q) fill_grant |-> fill_req)
+  else $error("dh_arb_bank: fill grant without a request");
+
+  // ===========================================================================
+  // Ranks and service bound
+  // ===========================================================================
+  a_owed_first :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   port_owed != '0 |-> (port_accept & ~port_owed) == '0)
+  else $error("dh_arb_bank: port without deficit picked over one with deficit");
+
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   port_ready != '0 && !snp_ready |-> port_accept != '0 || flush_ready)
+  else $error("dh_arb_bank: ready port left idle");
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    a_served_within :
+    assert property (@(posedge clk) disable iff (!check_q) int'(passed_q[p]) < NumPorts)
+    else $error("dh_arb_bank: port %0d with deficit passed over %0d times", p, NumPorts);
+  end
+
+endmodule
+
+bind dh_arb_bank dh_arb_bank_chk #(
+    .NumPorts(NumPorts)
+) u_bank_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_present    (port_present),
+    .port_groups     (port_groups),
+    .port_credit_ok  (port_credit_ok),
+    .port_has_deficit(port_has_deficit),
+    .port_accept     (port_accept),
+    .snp_valid       (snp_op.valid),
+    .snp_ready       (snp_ready),
+    .flush_present   (flush_present),
+    .flush_ready     (flush_ready),
+    .fill_req        (fill_req),
+    .fill_group      (fill_group),
+    .fill_grant      (fill_grant),
+    .rmw_now         (rmw_now)
+);
