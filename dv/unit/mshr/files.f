@@ -14,6 +14,7 @@ rtl/dh_d2hreq.sv
 rtl/dh_fifo_chk.sv
 rtl/dh_mshr_queue_chk.sv
 rtl/dh_mshr_chk.sv
+rtl/dh_mshr_freelist_chk.sv
 rtl/dh_h2drx_chk.sv
 rtl/dh_d2hreq_chk.sv
 dv/unit/mshr/lint.vlt

@@ -1,0 +1,227 @@
+// -----------------------------------------------------------------------------
+// dh_mshr_freelist_chk.sv : assertions for the tracker free list
+// -----------------------------------------------------------------------------
+module dh_mshr_freelist_chk
+  import dh_pkg::*;
+#(
+    parameter int unsigned NumTrackers = DefaultTrackers,
+    parameter int unsigned NumFree     = NumBanks + 1,
+    parameter int unsigned CountWidth  = unsigned'($clog2(NumTrackers + 1)),
+    parameter int unsigned PtrWidth    = unsigned'($clog2(NumTrackers))
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic       [NumBanks-1:0] offer_taken,
+    input logic       [NumBanks-1:0] op_valid_i,
+    input logic       [ NumFree-1:0] free_valid,
+    input trk_idx_t                  free_trk      [   NumFree],
+    input trk_offer_t                mshr_tag_offer[  NumBanks],
+    input trk_idx_t                  ring_q        [NumTrackers],
+    input logic       [PtrWidth-1:0] ring_head_q,
+    input logic       [PtrWidth-1:0] ring_tail_q,
+    input logic     [CountWidth-1:0] ring_count_q,
+    input trk_idx_t                  slot_q        [  NumBanks] [2],
+    input logic       [         1:0] slot_count_q  [  NumBanks]
+);
+
+  // Checks start one cycle after reset so that rst_n stays an asynchronous net
+  logic check_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Trackers out of the free list
+  // ===========================================================================
+  logic [NumTrackers-1:0] out_q;
+  logic [   NumBanks-1:0] op_t1_q;
+  logic [   NumBanks-1:0] op_t2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_q   <= '0;
+      op_t1_q <= '0;
+      op_t2_q <= '0;
+    end else begin
+      op_t1_q <= op_valid_i;
+      op_t2_q <= op_t1_q;
+      for (int unsigned k = 0; k < NumFree; k++) begin
+        if (free_valid[k]) begin
+          out_q[PtrWidth'(free_trk[k])] <= 1'b0;
+        end
+      end
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (offer_taken[b]) begin
+          out_q[PtrWidth'(mshr_tag_offer[b].trk)] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Copies of each index
+  // ===========================================================================
+  // An index is held in the ring window, in an offer slot or out. Counting
+  // copies per index keeps the check linear in the tracker count.
+  logic [           2:0] copies       [NumTrackers];
+  logic [CountWidth+2:0] held_total;
+  logic                  held_in_range;
+  logic                  held_not_out;
+  logic                  index_once;
+  logic                  ring_tail_ok;
+
+  always_comb begin
+    int unsigned position;
+    position     = int'(ring_head_q) + int'(ring_count_q);
+    if (position >= NumTrackers) begin
+      position = position - NumTrackers;
+    end
+    ring_tail_ok = ring_tail_q == PtrWidth'(position);
+
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      copies[t] = 3'(out_q[t]);
+    end
+    held_total    = (CountWidth + 3)'(ring_count_q) + (CountWidth + 3)'($countones(out_q));
+    held_in_range = 1'b1;
+    held_not_out  = 1'b1;
+    for (int unsigned j = 0; j < NumTrackers; j++) begin
+      position = int'(ring_head_q) + j;
+      if (position >= NumTrackers) begin
+        position = position - NumTrackers;
+      end
+      if (j < int'(ring_count_q)) begin
+        if (int'(ring_q[position]) < NumTrackers) begin
+          copies[PtrWidth'(ring_q[position])] = copies[PtrWidth'(ring_q[position])] + 3'd1;
+          held_not_out = held_not_out && !out_q[PtrWidth'(ring_q[position])];
+        end else begin
+          held_in_range = 1'b0;
+        end
+      end
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      held_total = held_total + (CountWidth + 3)'(slot_count_q[b]);
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (int'(slot_count_q[b]) > s) begin
+          if (int'(slot_q[b][s]) < NumTrackers) begin
+            copies[PtrWidth'(slot_q[b][s])] = copies[PtrWidth'(slot_q[b][s])] + 3'd1;
+            held_not_out = held_not_out && !out_q[PtrWidth'(slot_q[b][s])];
+          end else begin
+            held_in_range = 1'b0;
+          end
+        end
+      end
+    end
+    index_once = 1'b1;
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      index_once = index_once && (copies[t] == 3'd1);
+    end
+  end
+
+  // ===========================================================================
+  // Inputs
+  // ===========================================================================
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_input
+    logic offer_valid;
+
+    assign offer_valid = mshr_tag_offer[b].valid;
+
+    a_take_offered :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     offer_taken[b] |-> offer_valid && op_t2_q[b])
+    else $error("dh_mshr_freelist: bank %0d took an offer without an op at T2", b);
+  end
+
+  for (genvar k = 0; k < NumFree; k++) begin : g_free_input
+    trk_idx_t trk;
+
+    assign trk = free_trk[k];
+
+    a_free_out :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     free_valid[k] |-> int'(trk) < NumTrackers && out_q[PtrWidth'(trk)])
+    else $error("dh_mshr_freelist: free of tracker %0d, which is not out", trk);
+
+    for (genvar j = 0; j < k; j++) begin : g_other
+      a_free_distinct :
+      assert property (@(posedge clk) disable iff (!check_q)
+                       free_valid[k] && free_valid[j] |-> free_trk[k] != free_trk[j])
+      else $error("dh_mshr_freelist: tracker %0d freed twice in one cycle", trk);
+    end
+  end
+
+  // ===========================================================================
+  // Free list
+  // ===========================================================================
+  a_ring_count_range :
+  assert property (@(posedge clk) disable iff (!check_q) int'(ring_count_q) <= NumTrackers)
+  else $error("dh_mshr_freelist: ring count past the tracker count");
+
+  a_ring_tail :
+  assert property (@(posedge clk) disable iff (!check_q) ring_tail_ok)
+  else $error("dh_mshr_freelist: ring tail does not follow head and count");
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!check_q) int'(held_total) == NumTrackers)
+  else $error("dh_mshr_freelist: free count does not match the trackers out");
+
+  a_held_in_range :
+  assert property (@(posedge clk) disable iff (!check_q) held_in_range)
+  else $error("dh_mshr_freelist: free entry past the tracker count");
+
+  a_held_not_out :
+  assert property (@(posedge clk) disable iff (!check_q) held_not_out)
+  else $error("dh_mshr_freelist: tracker both free and out");
+
+  a_index_once :
+  assert property (@(posedge clk) disable iff (!check_q) index_once)
+  else $error("dh_mshr_freelist: tracker index lost or held twice");
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic     offer_valid;
+    trk_idx_t offer_trk;
+
+    assign offer_valid = mshr_tag_offer[b].valid;
+    assign offer_trk   = mshr_tag_offer[b].trk;
+
+    a_slot_count_range :
+    assert property (@(posedge clk) disable iff (!check_q) slot_count_q[b] <= 2'd2)
+    else $error("dh_mshr_freelist: bank %0d holds more than two offers", b);
+
+    a_offer_idle :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     offer_valid |-> !out_q[PtrWidth'(offer_trk)])
+    else $error("dh_mshr_freelist: bank %0d offers tracker %0d, which is out", b, offer_trk);
+
+    for (genvar c = b + 1; c < NumBanks; c++) begin : g_other
+      a_offer_distinct :
+      assert property (@(posedge clk) disable iff (!check_q)
+                       offer_valid && mshr_tag_offer[c].valid |-> offer_trk != mshr_tag_offer[c].trk)
+      else $error("dh_mshr_freelist: tracker %0d offered to two banks", offer_trk);
+    end
+  end
+
+endmodule
+
+bind dh_mshr_freelist dh_mshr_freelist_chk #(
+    .NumTrackers(NumTrackers),
+    .NumFree    (NumFree)
+) u_freelist_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .offer_taken   (offer_taken),
+    .op_valid_i    (op_valid_i),
+    .free_valid    (free_valid),
+    .free_trk      (free_trk),
+    .mshr_tag_offer(mshr_tag_offer),
+    .ring_q        (ring_q),
+    .ring_head_q   (ring_head_q),
+    .ring_tail_q   (ring_tail_q),
+    .ring_count_q  (ring_count_q),
+    .slot_q        (slot_q),
+    .slot_count_q  (slot_count_q)
+);
