@@ -9,6 +9,7 @@ rtl/dh_amo.sv
 rtl/dh_data_bank.sv
 rtl/dh_data.sv
 rtl/dh_data_chk.sv
+rtl/dh_ecc_chk.sv
 dv/unit/data/waivers.vlt
 dv/unit/amo/amo_model_pkg.sv
 dv/unit/data/tb_data.sv
