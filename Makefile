@@ -10,8 +10,11 @@ UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 SYNTH_UNITS   ?= dh_port dh_arb dh_tag dh_data dh_mshr dh_d2hreq dh_h2drx dh_snp \
                  dh_evict dh_csr
 SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_UNITS))
+PROOFS        := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+PROOF_TARGETS := $(addprefix formal-,$(PROOFS))
 
-.PHONY: all lint test elab model unit top synth $(SYNTH_TARGETS) pnr unit-timing mutants clean
+.PHONY: all lint test elab formal $(PROOF_TARGETS) model unit top synth $(SYNTH_TARGETS) pnr unit-timing \
+        mutants clean
 
 all: lint test elab
 
@@ -40,6 +43,24 @@ test:
 elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# =============================================================================
+# Formal proofs
+# =============================================================================
+# Proofs run one at a time unless make -j is given, and any result but PASS fails
+formal: $(PROOF_TARGETS)
+	@echo "formal: $(words $(PROOFS)) proofs passed"
+
+$(PROOF_TARGETS): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@start=$$SECONDS; \
+	if (cd dv/formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby) \
+	    >$(BUILD)/formal/$*.log 2>&1; then \
+	  echo "formal: $* passed ($$((SECONDS - start)) s)"; \
+	else \
+	  grep -h "summary: \|DONE" $(BUILD)/formal/$*.log; \
+	  echo "formal: $* did not pass, see $(BUILD)/formal/$*.log"; exit 1; \
+	fi
 
 # =============================================================================
 # Protocol models (outside CI)
