@@ -7,7 +7,7 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang --top dh_mshr_freelist_formal -G NumTrackers=4 -G NumFree=2 dh_pkg.sv dh_mshr_freelist.sv dh_mshr_freelist_formal.sv
+read_slang --top dh_mshr_freelist_formal -G NumTrackers=4 dh_pkg.sv dh_mshr_freelist.sv dh_mshr_freelist_formal.sv
 prep -top dh_mshr_freelist_formal
 memory_map
 
