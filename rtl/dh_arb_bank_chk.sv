@@ -25,7 +25,8 @@ module dh_arb_bank_chk
 
   localparam int unsigned PassWidth = unsigned'($clog2(NumPorts + 1));
 
-  // Checks start one cycle after reset so that rst_n stays an asynchronous net
+  // Checks start one cycle after reset. rst_n disables them as well, because
+  // this flop holds a random value until the first clock edge under reset.
   logic check_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -40,8 +41,9 @@ module dh_arb_bank_chk
   // Ready ports and waiting counts
   // ===========================================================================
   // A port is ready when it is present, has its credit and its way groups are
-  // clear of the RMW reservation and of a granted fill. passed counts the
-  // cycles a ready port with deficit left is not picked and no snoop is.
+  // clear of the RMW reservation and of a granted fill. The bound is that a
+  // port that stays ready with deficit left is picked within NumPorts cycles
+  // in which no snoop is picked. passed counts the cycles it has waited.
   logic [NumWayGroups-1:0]                groups_busy;
   logic [    NumPorts-1:0]                port_ready;
   logic [    NumPorts-1:0]                port_owed;
@@ -80,45 +82,45 @@ module dh_arb_bank_chk
   // Grants
   // ===========================================================================
   a_one_port_per_bank :
-  assert property (@(posedge clk) disable iff (!check_q) $onehot0(port_accept))
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) $onehot0(port_accept))
   else $error("dh_arb_bank: two ports picked");
 
   a_one_pick_per_bank :
-  assert property (@(posedge clk) disable iff (!check_q) $onehot0(pick_kinds))
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) $onehot0(pick_kinds))
   else $error("dh_arb_bank: two lookup ops picked");
 
   a_accept_ready :
-  assert property (@(posedge clk) disable iff (!check_q) (port_accept & ~port_ready) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) (port_accept & ~port_ready) == '0)
   else $error("dh_arb_bank: port picked without a ready request");
 
   a_snoop_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (!check_q) snp_ready |-> snp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) snp_ready |-> snp_valid)
   else $error("dh_arb_bank: snoop ready without a snoop");
 
   a_flush_ready_needs_request :
-  assert property (@(posedge clk) disable iff (!check_q) flush_ready |-> flush_present)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) flush_ready |-> flush_present)
   else $error("dh_arb_bank: flush ready without a flush op");
 
   a_fill_grant_needs_request :
-  assert property (@(posedge clk) disable iff (!check_q) fill_grant |-> fill_req)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) fill_grant |-> fill_req)
   else $error("dh_arb_bank: fill grant without a request");
 
   // ===========================================================================
   // Ranks and service bound
   // ===========================================================================
   a_owed_first :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    port_owed != '0 |-> (port_accept & ~port_owed) == '0)
   else $error("dh_arb_bank: port without deficit picked over one with deficit");
 
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    port_ready != '0 && !snp_ready |-> port_accept != '0 || flush_ready)
   else $error("dh_arb_bank: ready port left idle");
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     a_served_within :
-    assert property (@(posedge clk) disable iff (!check_q) int'(passed_q[p]) < NumPorts)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q) int'(passed_q[p]) < NumPorts)
     else $error("dh_arb_bank: port %0d with deficit passed over %0d times", p, NumPorts);
   end
 

@@ -27,7 +27,8 @@ module dh_arb_req_chk #(
     entry_t entry;
   } slot_t;
 
-  // Checks start one cycle after reset so that rst_n stays an asynchronous net
+  // Checks start one cycle after reset. rst_n disables them as well, because
+  // this flop holds a random value until the first clock edge under reset.
   logic check_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,34 +95,34 @@ module dh_arb_req_chk #(
   // No request lost or duplicated
   // ===========================================================================
   a_shadow_packed :
-  assert property (@(posedge clk) disable iff (!check_q) shadow_valid_q[1] |-> shadow_valid_q[0])
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) shadow_valid_q[1] |-> shadow_valid_q[0])
   else $error("dh_arb_req: shadow out of order");
 
   a_spare_behind_head :
-  assert property (@(posedge clk) disable iff (!check_q) spare_valid |-> head_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) spare_valid |-> head_valid)
   else $error("dh_arb_req: spare without a head");
 
   a_stage_count :
-  assert property (@(posedge clk) disable iff (!check_q) stage_count == shadow_count)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) stage_count == shadow_count)
   else $error("dh_arb_req: request lost or duplicated");
 
   a_accept_has_room :
-  assert property (@(posedge clk) disable iff (!check_q) accept |-> !kept_valid[1])
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) accept |-> !kept_valid[1])
   else $error("dh_arb_req: accepted into a full stage");
 
   a_stage_entries :
-  assert property (@(posedge clk) disable iff (!check_q) stage_count == 2'd1 |-> head == shadow_q[0])
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) stage_count == 2'd1 |-> head == shadow_q[0])
   else $error("dh_arb_req: head is not the accepted request");
 
   a_stage_pair :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    stage_count == 2'd2 |->
                    (head == shadow_q[0] && spare == shadow_q[1]) ||
                    (head == shadow_q[1] && spare == shadow_q[0]))
   else $error("dh_arb_req: stage entries are not the accepted requests");
 
   a_credit_behind_permit :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    accept && head_valid && head_credit && in_credit |-> head_permit)
   else $error("dh_arb_req: credit request taken behind a head without a permit");
 

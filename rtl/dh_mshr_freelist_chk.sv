@@ -24,7 +24,8 @@ module dh_mshr_freelist_chk
     input logic       [         1:0] slot_count_q  [  NumBanks]
 );
 
-  // Checks start one cycle after reset so that rst_n stays an asynchronous net
+  // Checks start one cycle after reset. rst_n disables them as well, because
+  // this flop holds a random value until the first clock edge under reset.
   logic check_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,7 +132,7 @@ module dh_mshr_freelist_chk
     assign offer_valid = mshr_tag_offer[b].valid;
 
     a_take_offered :
-    assert property (@(posedge clk) disable iff (!check_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                      offer_taken[b] |-> offer_valid && op_t2_q[b])
     else $error("dh_mshr_freelist: bank %0d took an offer without an op at T2", b);
   end
@@ -142,13 +143,13 @@ module dh_mshr_freelist_chk
     assign trk = free_trk[k];
 
     a_free_out :
-    assert property (@(posedge clk) disable iff (!check_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                      free_valid[k] |-> int'(trk) < NumTrackers && out_q[PtrWidth'(trk)])
     else $error("dh_mshr_freelist: free of tracker %0d, which is not out", trk);
 
     for (genvar j = 0; j < k; j++) begin : g_other
       a_free_distinct :
-      assert property (@(posedge clk) disable iff (!check_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                        free_valid[k] && free_valid[j] |-> free_trk[k] != free_trk[j])
       else $error("dh_mshr_freelist: tracker %0d freed twice in one cycle", trk);
     end
@@ -158,27 +159,27 @@ module dh_mshr_freelist_chk
   // Free list
   // ===========================================================================
   a_ring_count_range :
-  assert property (@(posedge clk) disable iff (!check_q) int'(ring_count_q) <= NumTrackers)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) int'(ring_count_q) <= NumTrackers)
   else $error("dh_mshr_freelist: ring count past the tracker count");
 
   a_ring_tail :
-  assert property (@(posedge clk) disable iff (!check_q) ring_tail_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) ring_tail_ok)
   else $error("dh_mshr_freelist: ring tail does not follow head and count");
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!check_q) int'(held_total) == NumTrackers)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) int'(held_total) == NumTrackers)
   else $error("dh_mshr_freelist: free count does not match the trackers out");
 
   a_held_in_range :
-  assert property (@(posedge clk) disable iff (!check_q) held_in_range)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) held_in_range)
   else $error("dh_mshr_freelist: free entry past the tracker count");
 
   a_held_not_out :
-  assert property (@(posedge clk) disable iff (!check_q) held_not_out)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) held_not_out)
   else $error("dh_mshr_freelist: tracker both free and out");
 
   a_index_once :
-  assert property (@(posedge clk) disable iff (!check_q) index_once)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) index_once)
   else $error("dh_mshr_freelist: tracker index lost or held twice");
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -189,17 +190,17 @@ module dh_mshr_freelist_chk
     assign offer_trk   = mshr_tag_offer[b].trk;
 
     a_slot_count_range :
-    assert property (@(posedge clk) disable iff (!check_q) slot_count_q[b] <= 2'd2)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q) slot_count_q[b] <= 2'd2)
     else $error("dh_mshr_freelist: bank %0d holds more than two offers", b);
 
     a_offer_idle :
-    assert property (@(posedge clk) disable iff (!check_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                      offer_valid |-> !out_q[PtrWidth'(offer_trk)])
     else $error("dh_mshr_freelist: bank %0d offers tracker %0d, which is out", b, offer_trk);
 
     for (genvar c = b + 1; c < NumBanks; c++) begin : g_other
       a_offer_distinct :
-      assert property (@(posedge clk) disable iff (!check_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                        offer_valid && mshr_tag_offer[c].valid |-> offer_trk != mshr_tag_offer[c].trk)
       else $error("dh_mshr_freelist: tracker %0d offered to two banks", offer_trk);
     end

@@ -119,8 +119,9 @@ module dh_arb_bank_formal
   // Ready ports and waiting counts
   // ===========================================================================
   // A port is ready when it is present, has its credit and its way groups are
-  // clear of the RMW reservation and of a granted fill. passed counts the
-  // cycles a ready port with deficit left is not picked and no snoop is.
+  // clear of the RMW reservation and of a granted fill. The bound is that a
+  // port that stays ready with deficit left is picked within NumPorts cycles
+  // in which no snoop is picked. passed counts the cycles it has waited.
   logic [NumWayGroups-1:0] groups_busy;
   logic [    NumPorts-1:0] port_ready;
   logic [    NumPorts-1:0] port_owed;
