@@ -23,7 +23,8 @@ module dh_d2hreq_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Checks start one cycle after reset so that rst_n stays an asynchronous net
+  // Checks start one cycle after reset. rst_n disables them as well, because
+  // this flop holds a random value until the first clock edge under reset.
   logic check_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -47,19 +48,19 @@ module dh_d2hreq_chk
   // Credits
   // ===========================================================================
   a_send_with_credit :
-  assert property (@(posedge clk) disable iff (!check_q) |ready_vec |-> credit_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) |ready_vec |-> credit_q != '0)
   else $error("dh_d2hreq: sent without a credit");
 
   a_credit_cap :
-  assert property (@(posedge clk) disable iff (!check_q) int'(credit_q) <= 64)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) int'(credit_q) <= 64)
   else $error("dh_d2hreq: more than 64 credits");
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!check_q) $onehot0(ready_vec))
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) $onehot0(ready_vec))
   else $error("dh_d2hreq: two sources granted");
 
   a_credit_step :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    1'b1 |=> credit_q == $past(credit_q) + CreditWidth'($past(d2h_req_credit_return)) -
                                         CreditWidth'($past(|ready_vec)))
   else $error("dh_d2hreq: credit counter skipped or wrapped");
@@ -103,21 +104,21 @@ module dh_d2hreq_chk
   end
 
   a_output_valid :
-  assert property (@(posedge clk) disable iff (!check_q) |ready_vec |=> d2h_req_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) |ready_vec |=> d2h_req_valid)
   else $error("dh_d2hreq: grant without a message");
 
   a_output_idle :
-  assert property (@(posedge clk) disable iff (!check_q) !(|ready_vec) |=> !d2h_req_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) !(|ready_vec) |=> !d2h_req_valid)
   else $error("dh_d2hreq: message without a grant");
 
   a_output_request :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    |ready_vec |=> d2h_req == $past(granted_req))
   else $error("dh_d2hreq: message differs from the granted request");
 
   for (genvar s = 0; s < NumSources; s++) begin : g_source
     a_served_within :
-    assert property (@(posedge clk) disable iff (!check_q) int'(passed_q[s]) < NumSources)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q) int'(passed_q[s]) < NumSources)
     else $error("dh_d2hreq: source %0d passed over %0d times", s, NumSources);
   end
 
@@ -139,18 +140,18 @@ module dh_d2hreq_chk
     end
 
     a_ready_needs_valid :
-    assert property (@(posedge clk) disable iff (!check_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                      d2h_mshr_req_ready[b] |-> mshr_d2h_req_valid[b])
     else $error("dh_d2hreq: ready without valid");
 
     a_request_held :
-    assert property (@(posedge clk) disable iff (!check_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                      waiting_q |-> mshr_d2h_req_valid[b] && request == request_q)
     else $error("dh_d2hreq: tracker request changed before ready");
   end
 
   a_evict_held :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    evict_d2h_req_valid && !d2h_evict_req_ready |=>
                    evict_d2h_req_valid && evict_d2h_req == $past(
       evict_d2h_req
@@ -158,13 +159,13 @@ module dh_d2hreq_chk
   else $error("dh_d2hreq: eviction request changed before ready");
 
   a_evict_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    d2h_evict_req_ready |-> evict_d2h_req_valid)
   else $error("dh_d2hreq: ready without valid");
 
   // Sanity on the credit input: the host never returns past the counter's cap
   a_return_in_range :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    d2h_req_credit_return |-> int'(credit_q) < 64 || |ready_vec)
   else $error("dh_d2hreq: credit returned past 64");
 

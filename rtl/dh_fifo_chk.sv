@@ -17,7 +17,8 @@ module dh_fifo_chk #(
     input logic [CountWidth-1:0] count
 );
 
-  // Checks start one cycle after reset so that rst_n stays an asynchronous net
+  // Checks start one cycle after reset. rst_n disables them as well, because
+  // this flop holds a random value until the first clock edge under reset.
   logic check_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -32,22 +33,22 @@ module dh_fifo_chk #(
   // Handshake
   // ===========================================================================
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!check_q) push |-> !full)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) push |-> !full)
   else $error("dh_fifo: push while full");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!check_q) pop |-> !empty)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) pop |-> !empty)
   else $error("dh_fifo: pop while empty");
 
   // ===========================================================================
   // Count
   // ===========================================================================
   a_count_range :
-  assert property (@(posedge clk) disable iff (!check_q) count <= CountWidth'(Depth))
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) count <= CountWidth'(Depth))
   else $error("dh_fifo: count past depth");
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!check_q) 1'b1 |=> count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) 1'b1 |=> count == $past(
       count
   ) + CountWidth'($past(
       push && !full
@@ -57,15 +58,15 @@ module dh_fifo_chk #(
   else $error("dh_fifo: count step");
 
   a_empty_flag :
-  assert property (@(posedge clk) disable iff (!check_q) empty == (count == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) empty == (count == '0))
   else $error("dh_fifo: empty flag");
 
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!check_q) full == (count == CountWidth'(Depth)))
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) full == (count == CountWidth'(Depth)))
   else $error("dh_fifo: full flag");
 
   a_single_entry :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    empty && push |=> !empty && pop_data == $past(
       push_data
   ))
@@ -110,11 +111,11 @@ module dh_fifo_chk #(
   end
 
   a_tag_inside :
-  assert property (@(posedge clk) disable iff (!check_q) tag_valid_q |-> tag_ahead_q < count)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) tag_valid_q |-> tag_ahead_q < count)
   else $error("dh_fifo: tagged entry lost");
 
   a_order_kept :
-  assert property (@(posedge clk) disable iff (!check_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    tag_valid_q && pop_en && tag_ahead_q == '0 |-> pop_data == tag_data_q)
   else $error("dh_fifo: entry out of order or changed");
 
