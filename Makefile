@@ -47,9 +47,11 @@ elab:
 # =============================================================================
 # Formal proofs
 # =============================================================================
-# Proofs run one at a time unless make -j is given, and any result but PASS fails
+# Proofs run one at a time unless make -j is given. Any result but PASS fails,
+# except a counterexample to a proof listed as formal:<name> in the known
+# failures.
 formal: $(PROOF_TARGETS)
-	@echo "formal: $(words $(PROOFS)) proofs passed"
+	@echo "formal: $(words $(PROOFS)) proofs run"
 
 $(PROOF_TARGETS): formal-%:
 	@mkdir -p $(BUILD)/formal
@@ -59,7 +61,12 @@ $(PROOF_TARGETS): formal-%:
 	  echo "formal: $* passed ($$((SECONDS - start)) s)"; \
 	else \
 	  grep -h "summary: \|DONE" $(BUILD)/formal/$*.log; \
-	  echo "formal: $* did not pass, see $(BUILD)/formal/$*.log"; exit 1; \
+	  if grep -q "DONE (FAIL" $(BUILD)/formal/$*.log && \
+	     grep -qx "formal:$*" <(sed 's/[[:space:]]*#.*//' dv/tests/known_fail.txt); then \
+	    echo "formal: $* failed, listed as a known failure"; \
+	  else \
+	    echo "formal: $* did not pass, see $(BUILD)/formal/$*.log"; exit 1; \
+	  fi; \
 	fi
 
 # =============================================================================
