@@ -5,7 +5,8 @@ module dh_arb_chk
   import dh_pkg::*;
   import dh_arb_pkg::*;
 #(
-    parameter int unsigned NumPorts = DefaultPorts
+    parameter int unsigned NumPorts      = DefaultPorts,
+    parameter int unsigned NumPartitions = DefaultPartitions
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -26,7 +27,11 @@ module dh_arb_chk
     input logic                     arb_mshr_fill_grant[NumBanks],
     input pipe_op_t                 arb_tag_op_i       [NumBanks],
     input logic      [NumPorts-1:0] port_accept_bank   [NumBanks],
-    input deficit_t                 deficit            [NumPorts]
+    input deficit_t                 deficit            [NumPorts],
+    input outcome_t                 tag_outcome_t3     [NumBanks],
+    input credit_return_t           mshr_arb_credit    [NumBanks+1],
+    input logic      [         9:0] credit_held        [NumPartitions],
+    input logic      [         9:0] credit_limit       [NumPartitions]
 );
 
   // ===========================================================================
@@ -157,10 +162,66 @@ module dh_arb_chk
       fill_grant_q |-> !(op_valid && (|(op_groups & fill_groups_q))));
   end
 
+  // ===========================================================================
+  // Partition credits
+  // ===========================================================================
+  // Credits are counted here from the I-stage takes and the returns, apart
+  // from the counters of dh_arb_credit, and held to the partition's reserve
+  // plus pool cap.
+  logic [11:0] held_q[NumPartitions];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NumPartitions; n++) begin
+        held_q[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NumPartitions; n++) begin
+        logic [11:0] count;
+        count = held_q[n];
+        for (int b = 0; b < NumBanks; b++) begin
+          if (arb_tag_op_i[b].valid && arb_tag_op_i[b].credit &&
+              int'(arb_tag_op_i[b].part) == n) begin
+            count = count + 12'd1;
+          end
+          if (tag_outcome_t3[b].valid && tag_outcome_t3[b].credit_return &&
+              int'(tag_outcome_t3[b].part) == n) begin
+            count = count - 12'd1;
+          end
+        end
+        for (int r = 0; r <= NumBanks; r++) begin
+          if (mshr_arb_credit[r].valid && int'(mshr_arb_credit[r].part) == n) begin
+            count = count - 12'd1;
+          end
+        end
+        held_q[n] <= count;
+      end
+    end
+  end
+
+  for (genvar n = 0; n < NumPartitions; n++) begin : g_part
+    logic [11:0] held;
+    logic [ 9:0] design_held;
+    logic [ 9:0] limit;
+
+    assign held        = held_q[n];
+    assign design_held = credit_held[n];
+    assign limit       = credit_limit[n];
+
+    a_held_count :
+    assert property (@(posedge clk) disable iff (!rst_n) held == 12'(design_held))
+    else $error("dh_arb: partition %0d credit count %0d, expected %0d", n, design_held, held);
+
+    a_part_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) held <= 12'(limit))
+    else $error("dh_arb: partition %0d holds %0d credits past its limit %0d", n, held, limit);
+  end
+
 endmodule
 
 bind dh_arb dh_arb_chk #(
-    .NumPorts(NumPorts)
+    .NumPorts     (NumPorts),
+    .NumPartitions(NumPartitions)
 ) u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -181,5 +242,9 @@ bind dh_arb dh_arb_chk #(
     .arb_mshr_fill_grant(arb_mshr_fill_grant),
     .arb_tag_op_i       (arb_tag_op_i),
     .port_accept_bank   (port_accept_bank),
-    .deficit            (u_wrr.deficit_q)
+    .deficit            (u_wrr.deficit_q),
+    .tag_outcome_t3     (tag_outcome_t3),
+    .mshr_arb_credit    (mshr_arb_credit),
+    .credit_held        (u_credit.held_q),
+    .credit_limit       (u_credit.limit_q)
 );
