@@ -6,12 +6,13 @@
 # run       apply each joined row to a copy of the tree and run its test there
 set -u
 cd "$(dirname "$0")/.."
+# shellcheck source=scripts/jobserver.sh
+. scripts/jobserver.sh
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 joined=${MUTANT_JOINED:-dv/mutants/joined.txt}
 waived=dv/mutants/waived.txt
 base=${BUILD:-build}
 build=$base/mutants
-jobs=${JOBS:-$(nproc)}
 
 # Fault operators, tried in this order on a drawn line
 control_ops=('==/!=' '!=/==' '&&/||' '||/&&' "1'b1/1'b0" "1'b0/1'b1" ' < / <= ' ' > / >= ' '(!/(')
@@ -118,13 +119,7 @@ run() {
   : >"$out"
 
   # one job limit for every copy, and the objects of the unmutated builds
-  if [ -z "${DH_JOBSERVER:-}" ]; then
-    export DH_JOBSERVER=$build/jobserver
-    rm -f "$DH_JOBSERVER"
-    mkfifo "$DH_JOBSERVER"
-    exec 9<>"$DH_JOBSERVER"
-    printf '%*s' "$jobs" '' | tr ' ' '+' >&9
-  fi
+  jobserver_open "$build"
   mkdir -p "$base/ccache"
   export CCACHE_DIR=${CCACHE_DIR:-$(cd "$base/ccache" && pwd)}
 

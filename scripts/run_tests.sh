@@ -7,7 +7,6 @@ set -u
 mode=${1:-all}
 only=${2:-}
 build=${BUILD:-build}
-jobs=${JOBS:-$(nproc)}
 first_fail=${FIRST_FAIL:-0}
 vflags=(--main --exe --timing --assert -Wall --x-initial unique --x-assign unique
         -O2 --output-split 20000 --output-split-cfuncs 2000)
@@ -19,18 +18,9 @@ mkdir -p "$results" "$build"
 # =============================================================================
 # Job slots
 # =============================================================================
-# Every build and simulation holds one slot, and the slots are the tokens of a
-# GNU make jobserver, so the C++ compiles of all builds share the same limit.
-# A caller can hand in its own jobserver fifo to share one limit across scripts.
-if [ -z "${DH_JOBSERVER:-}" ]; then
-  DH_JOBSERVER=$work/jobserver
-  mkfifo "$DH_JOBSERVER"
-  exec 9<>"$DH_JOBSERVER"
-  printf '%*s' "$jobs" '' | tr ' ' '+' >&9
-else
-  exec 9<>"$DH_JOBSERVER"
-fi
-export MAKEFLAGS="-j --jobserver-auth=fifo:$DH_JOBSERVER"
+# shellcheck source=scripts/jobserver.sh
+. "$(dirname "$0")/jobserver.sh"
+jobserver_open "$work"
 
 # objects of identical C++ files are shared between builds and mutant copies
 if command -v ccache >/dev/null; then
@@ -39,9 +29,6 @@ if command -v ccache >/dev/null; then
 else
   objcache=()
 fi
-
-slot_take() { read -r -n 1 -u 9 _; }
-slot_give() { printf '+' >&9; }
 
 # =============================================================================
 # Results
