@@ -47,6 +47,14 @@ class eng_op;
     return aw.cache[1] && (aw.cache[2] || aw.cache[3]);
   endfunction
 
+  // Bytes a burst transfers, a whole wrap window or INCR from its start address
+  function int unsigned burst_bytes();
+    int unsigned nbytes = 1 << aw.size;
+    int unsigned offset = int'(aw.addr[5:0]) & (nbytes - 1);
+    if (aw.burst == AxiBurstWrap) return beats() * nbytes;
+    return beats() * nbytes - offset;
+  endfunction
+
   function string name();
     return $sformatf("port %0d %s id 0x%0h addr 0x%0h len %0d size %0d %s",
                      port, is_atomic ? $sformatf("atomic 0x%0h", aw.atop) : (is_write ? "write" : "read"),
@@ -458,11 +466,13 @@ class eng_agent;
   // Completion checks
   // ===========================================================================
   function void finish_read(eng_op op, int index);
-    line_t data[line_addr_t];
-    mask_t mask[line_addr_t];
-    line_t seen[line_addr_t];
-    mask_t seen_mask[line_addr_t];
-    bit    error_beat = 0;
+    line_t       data[line_addr_t];
+    mask_t       mask[line_addr_t];
+    line_t       seen[line_addr_t];
+    mask_t       seen_mask[line_addr_t];
+    bit          error_beat = 0;
+    int unsigned compared = 0;
+    int unsigned skipped = 0;
     op.t_end = model.now;
     rd_out.delete(index);
     for (int n = 0; n < int'(op.beats()); n++) begin
@@ -473,6 +483,7 @@ class eng_agent;
       if (op.rresp[n] == AxiRespSlvErr) begin
         error_beat = 1;
         if (!model.ecc_flips.exists(line_of(base))) begin
+          skipped += nbytes - int'(addr - base);
           // an unsupported request's SLVERR beats carry no defined data
           if (!op.error_data_any) begin
             for (int unsigned k = 0; k < nbytes; k++) begin
@@ -494,10 +505,18 @@ class eng_agent;
           seen[line]      = '0;
           seen_mask[line] = '0;
         end
+        if (seen_mask[line][int'(byte_addr[5:0])])
+          model.tb_error($sformatf("%s: byte 0x%0h returned by two beats", op.name(), byte_addr));
         seen[line][int'(byte_addr[5:0])*8+:8] = op.rdata[n][int'(byte_addr[4:0])*8+:8];
         seen_mask[line][int'(byte_addr[5:0])] = 1'b1;
+        compared++;
       end
     end
+
+    // every byte of the burst, wrapped beats included, is held against the model
+    if (!op.error_data_any && compared + skipped != op.burst_bytes())
+      model.tb_error($sformatf("%s: %0d bytes compared and %0d skipped of %0d", op.name(), compared, skipped,
+                               op.burst_bytes()));
     if (!op.check_off)
       foreach (seen[line])
         void'(model.check_bytes(line, model.ecc_unflip(line, seen[line]), seen_mask[line], op.t_addr,
