@@ -57,6 +57,7 @@ class tb_env;
       @(negedge hvif.clk);
       model.now = cycle;
       if (model.noalloc_window) model.noalloc_seen = cycle;
+      if (cycle % PrunePeriod == 0) model.prune();
       if (reset_left > 0) begin
         hvif.rst_n = 1'b0;
         in_reset   = 1;

@@ -86,6 +86,7 @@ class pin_req;
   bit       pull_stale;
   bit [MaxPorts-1:0] member_ports;
   bit       served;
+  longint   credit_idle;
 endclass
 
 // Snoop at the pins
@@ -114,6 +115,8 @@ class dh_ref_model;
   bit      trace;
 
   line_hist  hist[line_addr_t];
+  // value of each quiet line whose history was folded away
+  line_t     settled[line_addr_t];
   write_rec  writes[int];
   int        next_wid;
   longint    open_reads[int];
@@ -184,8 +187,13 @@ class dh_ref_model;
     line_hist h;
     line_t    init;
     if (hist.exists(line)) return hist[line];
-    h    = new();
-    init = initial_line(line);
+    h = new();
+    if (settled.exists(line)) begin
+      init = settled[line];
+      settled.delete(line);
+    end else begin
+      init = initial_line(line);
+    end
     for (int b = 0; b < LineBytesTb; b++) begin
       cand_t c;
       c.val     = init[b*8+:8];
@@ -199,18 +207,79 @@ class dh_ref_model;
     return h;
   endfunction
 
-  function longint oldest_read();
+  // Earliest start of a window still to be judged. Snoop data, pull data and
+  // atomics are judged from their own send or issue time, so they count as
+  // reads here alongside the engine reads.
+  function longint oldest_window();
     longint oldest = now;
     foreach (open_reads[k]) if (open_reads[k] < oldest) oldest = open_reads[k];
+    foreach (snoops[u]) if (snoops[u].time_sent < oldest) oldest = snoops[u].time_sent;
+    foreach (reqs[c]) if (reqs[c].time_sent < oldest) oldest = reqs[c].time_sent;
+    foreach (inflight[line])
+      foreach (inflight[line][i])
+        if (inflight[line][i].t_begin >= 0 && inflight[line][i].t_begin < oldest)
+          oldest = inflight[line][i].t_begin;
     return oldest;
   endfunction
 
-  function void collect(line_hist h, int b);
-    longint oldest;
-    if (h.byte_hist[b].size() < 24) return;
-    oldest = oldest_read();
+  // Values superseded before every open window can no longer be seen
+  function void collect(line_hist h, int b, longint oldest);
     for (int i = h.byte_hist[b].size() - 1; i >= 0; i--)
       if (h.byte_hist[b][i].dropped < oldest) h.byte_hist[b].delete(i);
+  endfunction
+
+  // ===========================================================================
+  // History pruning
+  // ===========================================================================
+  // A line with no engine access, request or snoop in flight can only be
+  // judged by windows that open from now on. When every byte then has one
+  // value left, ended no later than now, and the others were superseded by
+  // now, that value is all such a window may see, so the line is kept as one
+  // settled value and its history is rebuilt from it when touched again.
+  function bit settles(line_hist h, output line_t value);
+    value = '0;
+    for (int b = 0; b < LineBytesTb; b++) begin
+      int live = 0;
+      foreach (h.byte_hist[b][i]) begin
+        cand_t c = h.byte_hist[b][i];
+        if (c.dropped == Never) begin
+          if (c.fin == Never || c.fin > now || c.start > now) return 0;
+          live++;
+          value[b*8+:8] = c.val;
+        end else if (c.dropped > now) begin
+          return 0;
+        end
+      end
+      if (live != 1) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void prune();
+    bit         busy[line_addr_t];
+    line_addr_t quiet[$];
+    line_t      values[$];
+    foreach (inflight[line]) busy[line] = 1;
+    foreach (reqs[c]) busy[reqs[c].req.addr] = 1;
+    foreach (snoops[u]) busy[snoops[u].req.addr] = 1;
+    foreach (hist[line]) begin
+      line_t value;
+      if (busy.exists(line)) continue;
+      if (!settles(hist[line], value)) continue;
+      quiet.push_back(line);
+      values.push_back(value);
+    end
+    foreach (quiet[i]) begin
+      hist.delete(quiet[i]);
+      settled[quiet[i]] = values[i];
+    end
+  endfunction
+
+  // Every line the model holds a value for
+  function void known_lines(output line_addr_t lines[$]);
+    lines.delete();
+    foreach (hist[line]) lines.push_back(line);
+    foreach (settled[line]) lines.push_back(line);
   endfunction
 
   function int write_begin(line_addr_t line, line_t data, mask_t mask, longint start);
@@ -243,6 +312,7 @@ class dh_ref_model;
     line_hist h;
     longint   after;
     longint   lost_at;
+    longint   oldest;
     if (!writes.exists(wid)) begin
       tb_error($sformatf("write %0d ended twice", wid));
       return;
@@ -251,6 +321,7 @@ class dh_ref_model;
     h = get_hist(w.line);
     after   = w.start;
     lost_at = Never;
+    oldest  = -1;
 
     // A write that began before its line was dropped on GO-Err either left
     // with the dropped data or was performed on the line fetched again
@@ -281,7 +352,10 @@ class dh_ref_model;
         end
         break;
       end
-      collect(h, b);
+      if (h.byte_hist[b].size() >= 24) begin
+        if (oldest < 0) oldest = oldest_window();
+        collect(h, b, oldest);
+      end
     end
     writes.delete(wid);
   endfunction
@@ -421,6 +495,7 @@ class dh_ref_model;
   // After a reset the device holds nothing, so each line is what the host has
   function void reset_lines(line_t host_value[line_addr_t]);
     hist.delete();
+    settled.delete();
     writes.delete();
     open_reads.delete();
     foreach (host_value[line]) begin

@@ -5,9 +5,10 @@
 // =============================================================================
 // Constants
 // =============================================================================
-localparam longint Never       = 64'sh3fff_ffff_ffff_ffff;
-localparam int     LineBytesTb = 64;
+localparam longint Never        = 64'sh3fff_ffff_ffff_ffff;
+localparam int     LineBytesTb  = 64;
 localparam int     HalfPeriodTb = 5;
+localparam longint PrunePeriod  = 512;
 
 typedef logic [LineWidth-1:0] line_t;
 typedef logic [LineBytes-1:0] mask_t;

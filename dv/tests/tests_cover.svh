@@ -780,6 +780,7 @@
     int unsigned cycles = 24000;
     int          part_of_port[8];
     line_addr_t  placed[$];
+    line_addr_t  known[$];
     int          flips = 0;
     longint      last_busy;
     longint      done_at;
@@ -866,9 +867,10 @@
     env.start_flush(FlushAll, 0, '0);
     env.wait_flush(last_busy, done_at);
     env.wait_quiet();
-    foreach (env.model.hist[line])
-      void'(env.model.check_bytes(line, env.host.host_value(line), '1, env.cycle, env.cycle, 0,
-                                  $sformatf("host memory of line 0x%0h after flush-all", line)));
+    env.model.known_lines(known);
+    foreach (known[i])
+      void'(env.model.check_bytes(known[i], env.host.host_value(known[i]), '1, env.cycle, env.cycle, 0,
+                                  $sformatf("host memory of line 0x%0h after flush-all", known[i])));
     foreach (placed[i]) begin
       eng_op op;
       env.read_line(i, placed[i], 1, op);
