@@ -862,6 +862,50 @@ Poison                                         none; a line with an uncorrectabl
                                                with its stored data
 ============================================== =====================================================
 
+Bounds under contention
+-----------------------
+
+Three delays depend on what the host and the other ports do. Their bounds follow from
+the rules of this specification and are given in the table below, where W is the number
+of writes the port has outstanding, the write itself included, and N the number of other
+ports that write the same line.
+
+====================================== ==================================================
+Delay                                  Bound
+====================================== ==================================================
+Merged request sent back to its port   none, as each return follows a GO-I or GO-Err of
+                                       a tracker it joined, a snoop to the line or a
+                                       return slot refusal of a read
+Eviction request after the allocation  at most 4 cycles in which the block holds a D2H Req
+of its victim                          credit and sends no D2H request
+Partial write hit of a port held by    16 + W x (18 N + ``NumPorts`` + 2) cycles from AW
+the same-line interlock                handshake to B, 240 cycles at 8 ports, N = 1 and
+                                       W = 8
+====================================== ==================================================
+
+A merged request goes back to its port only for the reasons listed in section "Secondary
+merges", and each of them is a host answer, a snoop or a full set of return slots. The
+host may answer GO-I or snoop the line again every time the request returns, so the
+number of returns has no bound. Without GO-I, GO-Err and snoops to the line a merged
+write never returns, and a merged read returns only while its port's return slots are
+held by the R channel.
+
+An eviction request needs a D2H Req credit and is not ordered against tracker requests,
+so its delay in cycles has no bound while the host withholds credits or tracker requests
+go first. It is ready within 4 cycles of the T2 that allocated the way, like a tracker
+request, and the block sends a D2H request in every cycle in which it holds a credit and
+has one ready. The cycles in which a credit is held and the channel is idle are
+therefore bounded.
+
+A write held by the same-line interlock waits from the pick of the older write of its
+line to that write's D5, which is 9 cycles. Each other port has at most one write to the
+line in flight and can have its next one picked first once more, so a write meets at
+most 2N holds. The port keeps its lookup share while it is held, so once released it is
+picked within one turn of every other port. The writes of a port pass its head entry in
+turn, and each takes at most the 2N holds, that turn, the request stage and 2 cycles for
+the port to present its next write to the line. The constant 16 covers the write data
+beats, the pipeline to D5 and B.
+
 Protocol model
 ==============
 

@@ -131,6 +131,9 @@ class host_agent;
   longint            snoops_sent;
   longint            data_window[$];
   longint            credits_in[3];
+  // D2H Req credits the block holds, and the cycles it held one and sent nothing
+  int                req_credits_held;
+  longint            req_idle_cycles;
   int                snoops_open;
   int                fwd_waiting;
   int                peak_snoops_open;
@@ -233,6 +236,7 @@ class host_agent;
     fwd_waiting   = 0;
     snoops_closed = 0;
     for (int c = 0; c < 3; c++) credits_in[c] = 0;
+    req_credits_held = 0;
     vif.d2h_req_credit_return  = 1'b0;
     vif.d2h_rsp_credit_return  = 1'b0;
     vif.d2h_data_credit_return = 1'b0;
@@ -254,12 +258,16 @@ class host_agent;
     if (vif.h2d_rsp_credit_return === 1'b1) cred_rsp++;
     if (vif.h2d_data_credit_return === 1'b1) cred_data++;
     count_credits();
+    if (req_credits_held > 0 && vif.d2h_req_valid !== 1'b1) req_idle_cycles++;
+    if (vif.d2h_req_credit_return === 1'b1) req_credits_held++;
+    if (vif.d2h_req_valid === 1'b1) req_credits_held--;
 
     if (trace) trace_pins();
     if (vif.d2h_req_valid === 1'b1) begin
       host_txn t = new();
       longint  arrive;
       model.on_d2h_req(vif.d2h_req);
+      model.req_history[model.req_history.size() - 1].credit_idle = req_idle_cycles;
       t.kind  = TxnDev;
       t.req   = vif.d2h_req;
       t.addr  = vif.d2h_req.addr;
