@@ -134,6 +134,7 @@ class host_agent;
   // D2H Req credits the block holds, and the cycles it held one and sent nothing
   int                req_credits_held;
   longint            req_idle_cycles;
+  int                sync_left;
   int                snoops_open;
   int                fwd_waiting;
   int                peak_snoops_open;
@@ -237,6 +238,7 @@ class host_agent;
     snoops_closed = 0;
     for (int c = 0; c < 3; c++) credits_in[c] = 0;
     req_credits_held = 0;
+    sync_left        = 2;
     vif.d2h_req_credit_return  = 1'b0;
     vif.d2h_rsp_credit_return  = 1'b0;
     vif.d2h_data_credit_return = 1'b0;
@@ -258,9 +260,12 @@ class host_agent;
     if (vif.h2d_rsp_credit_return === 1'b1) cred_rsp++;
     if (vif.h2d_data_credit_return === 1'b1) cred_data++;
     count_credits();
+    // The block counts no credit in the two cycles its reset synchronizer still
+    // holds it after the release, so pulses there are lost to it.
     if (req_credits_held > 0 && vif.d2h_req_valid !== 1'b1) req_idle_cycles++;
-    if (vif.d2h_req_credit_return === 1'b1) req_credits_held++;
+    if (vif.d2h_req_credit_return === 1'b1 && sync_left == 0) req_credits_held++;
     if (vif.d2h_req_valid === 1'b1) req_credits_held--;
+    if (sync_left > 0) sync_left--;
 
     if (trace) trace_pins();
     if (vif.d2h_req_valid === 1'b1) begin

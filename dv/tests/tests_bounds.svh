@@ -190,16 +190,20 @@
   // ===========================================================================
   // Miss and eviction on a single D2H Req credit
   // ===========================================================================
-  // The host hands out one D2H Req credit and returns it as each request
-  // arrives, so the block always holds one credit or none. A write miss and
-  // the eviction it causes must each leave on that credit.
+  // The host hands out one credit on each D2H channel and returns it as each
+  // message arrives, so the block always holds one credit or none. A write
+  // miss and the eviction it causes must each leave on that credit. A credit
+  // returned before the block's synchronized release is lost, so the credits
+  // are held back until start-up is over.
   static task automatic t_bound_evict_one_credit(tb_env env);
     line_addr_t first = line_at(env, 1, 44, 2300);
     line_addr_t second = line_at(env, 1, 44, 2301);
     bit         evicted = 0;
     eng_op      op;
     env.cfg.d2h_init_credits = 1;
+    for (int c = 0; c < 3; c++) env.host.hold_credit[c] = 1;
     start_up(env);
+    for (int c = 0; c < 3; c++) env.host.hold_credit[c] = 0;
     env.set_way_mask(0, 8'h01);
     env.write_bytes(0, first, tb_rand::line(), 64'hff, 1, op);
     env.write_bytes(0, second, tb_rand::line(), 64'hff, 1, op);
