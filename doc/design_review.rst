@@ -224,6 +224,19 @@ with its figure in the known issues of the README.
        unreserved group leaves T2 without side effects and is retried with both groups;
        snoops and flushes reserve both.
      - unit test ``pipe`` (way-group case), top-level ``way_group_retry``; pipe model P3, P4
+   * - DR-23
+     - A port writes line A while an older write of the same ID waits, so the write is
+       performed at once and its B comes late. The DirtyEvict of A is answered GO-Err,
+       the port writes the whole line again without allocating (ItoMWr), and another
+       port fetches A with RdOwn before the first B. The reference model counts the
+       first write as performed on the fetched line and rejects the ItoMWr bytes that
+       the line holds.
+     - medium
+     - None in the design, which performs the two writes of A in the order the port
+       formed them and loses the first with the dropped line. The reference model must
+       not count a write already performed as a member of a later request. Until it is
+       corrected the test is a known failure.
+     - top-level ``port_order``
 
 Model counterexamples
 =====================
