@@ -59,21 +59,26 @@ $(SYNTH_TARGETS): synth-%:
 	DH_SYNTH_TOP=$* BUILD=$(BUILD) TMPDIR=/tmp \
 	  yosys -q -l $(BUILD)/synth/$*/yosys.log -s syn/synth.ys
 
-pnr:
-	mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS)
-
-# one unit to floorplan with timing repair, e.g. UNIT=dh_mshr PARAMS="NumTrackers 32";
+# one unit through the OpenROAD flow, e.g. UNIT=dh_mshr PARAMS="NumTrackers 32";
 # NETLIST=1 hands the flow the netlist of make synth-<unit> (default size only)
-UNIT_FLOW = TMPDIR=/tmp $(MAKE) -C $(BUILD)/timing/$(UNIT) -f $(FLOW_HOME)/Makefile \
+UNIT_FLOW = TMPDIR=/tmp $(MAKE) -C $(BUILD)/$(1)/$(UNIT) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/unit.mk DH_UNIT=$(UNIT) DH_PARAMS="$(PARAMS)" \
 	  NUM_CORES=$(JOBS) $(if $(NETLIST),SYNTH_NETLIST_FILES=$(abspath $(BUILD))/synth/$(UNIT)/netlist.v)
 
 unit-timing: $(if $(NETLIST),synth-$(UNIT))
+	test -n "$(UNIT)"
 	mkdir -p $(BUILD)/timing/$(UNIT)
-	$(UNIT_FLOW) floorplan
-	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl | tee $(BUILD)/timing/$(UNIT)/report.txt
+	$(call UNIT_FLOW,timing) floorplan
+	set -o pipefail; $(call UNIT_FLOW,timing) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl | tee $(BUILD)/timing/$(UNIT)/report.txt
+
+# through detailed route and the flow's final report, ending on the summary
+pnr: $(if $(NETLIST),synth-$(UNIT))
+	test -n "$(UNIT)"
+	mkdir -p $(BUILD)/pnr/$(UNIT)
+	$(call UNIT_FLOW,pnr) finish
+	set -o pipefail; $(call UNIT_FLOW,pnr) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl DH_STAGE=6_final \
+	  > $(BUILD)/pnr/$(UNIT)/report.txt
+	set -o pipefail; python3 syn/pnr_summary.py $(BUILD)/pnr/$(UNIT) | tee $(BUILD)/pnr/$(UNIT)/summary.txt
 
 mutants:
 	scripts/mutants.sh run

@@ -1,13 +1,31 @@
 # -----------------------------------------------------------------------------
-# report.tcl : worst setup paths of one flow stage
+# report.tcl : worst paths and corner slacks of one flow stage
 # -----------------------------------------------------------------------------
 source $::env(SCRIPTS_DIR)/load.tcl
 set stage [expr {[info exists ::env(DH_STAGE)] ? $::env(DH_STAGE) : "2_floorplan"}]
 load_design $stage.odb $stage.sdc
-if { $stage != "2_floorplan" } { estimate_parasitics -placement }
+
+# Parasitics
+# The final stage reads the extraction of the flow's final report, so its
+# slacks are those of the routed wires.
+if {$stage eq "6_final"} {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} elseif {$stage ne "2_floorplan"} {
+  estimate_parasitics -placement
+}
+
+# Summary
 puts "WNS [sta::worst_slack -max] TNS [sta::total_negative_slack -max]"
 set ends [sta::endpoint_violation_count max]
 puts "violating endpoints $ends"
+puts "hold violating endpoints [sta::endpoint_violation_count min]"
+foreach corner $::env(CORNERS) {
+  puts [format "corner %-3s setup %9.1f hold %9.1f" $corner \
+          [sta::worst_slack -max -corner $corner] [sta::worst_slack -min -corner $corner]]
+}
 report_design_area
+
+# Worst paths
 report_checks -path_delay max -group_path_count 12 -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} -digits 0 -format end
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} -digits 0
+report_checks -path_delay min -group_path_count 3 -endpoint_path_count 1 -fields {fanout} -digits 0
