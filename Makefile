@@ -50,13 +50,14 @@ model:
 # =============================================================================
 # Synthesis and layout (outside CI)
 # =============================================================================
-# every unit at full size on its own, e.g. make -j2 synth, or SYNTH_UNITS=dh_top
+# every unit at full size on its own, e.g. make -j2 synth, or SYNTH_UNITS=dh_top;
+# DH_SYNTH_PARAMS takes the overrides of a testbench build for dh_top
 synth: $(SYNTH_TARGETS)
 	set -o pipefail; python3 syn/synth_summary.py $(BUILD)/synth $(SYNTH_UNITS) | tee $(BUILD)/synth/summary.txt
 
 $(SYNTH_TARGETS): synth-%:
 	mkdir -p $(BUILD)/synth/$*
-	DH_SYNTH_TOP=$* BUILD=$(BUILD) TMPDIR=/tmp \
+	DH_SYNTH_TOP=$* DH_SYNTH_PARAMS="$(DH_SYNTH_PARAMS)" BUILD=$(BUILD) TMPDIR=/tmp \
 	  yosys -q -l $(BUILD)/synth/$*/yosys.log -s syn/synth.ys
 
 # one unit through the OpenROAD flow, e.g. UNIT=dh_mshr PARAMS="NumTrackers 32";

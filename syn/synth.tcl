@@ -37,16 +37,43 @@ foreach lib [concat $cell_libs $macro_libs] {
 # Design
 # =============================================================================
 # Every unit takes its parameters from the package defaults, which are the
-# default build of dh_top.
+# default build of dh_top. DH_SYNTH_PARAMS overrides those of dh_top in the
+# form of the testbench builds (-GNumPorts=2 ...).
+set units {dh_port dh_arb dh_tag dh_data dh_mshr dh_d2hreq dh_h2drx dh_snp dh_evict dh_csr}
+set slang_args {}
+if {$top eq "dh_top"} {
+  lappend slang_args --keep-hierarchy
+}
+if {[info exists ::env(DH_SYNTH_PARAMS)]} {
+  lappend slang_args {*}$::env(DH_SYNTH_PARAMS)
+}
+
 cd $root
 # dh_port_table nests its per-entry loops past the default unroll limit of 4000
-read_slang --unroll-limit=100000 -D SYNTHESIS -D DH_ASAP7_MACROS --ignore-assertions --top $top -f rtl/dh_top.f
+read_slang --unroll-limit=100000 -D SYNTHESIS -D DH_ASAP7_MACROS --ignore-assertions {*}$slang_args \
+  --top $top -f rtl/dh_top.f
 hierarchy -check -top $top
 
 # Structural checks
 yosys proc
 select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
 check -assert
+
+# Unit boundaries of dh_top
+# Slang gives each kept instance its own module, named <unit>$dh_top.<instance>.
+set kept {}
+if {$top eq "dh_top"} {
+  foreach unit $units {
+    set cells [string trim [tee -q -s result.string select -list "$top/t:$unit\$*"]]
+    foreach path [lsort -dictionary [split $cells "\n"]] {
+      set instance [string range $path [string length "$top/"] end]
+      set module "$unit\$$top.$instance"
+      select -assert-any $module
+      setattr -mod -set keep_hierarchy 1 $module
+      lappend kept [list $instance $unit $module]
+    }
+  }
+}
 
 synth -top $top -flatten -noabc
 check -assert
@@ -82,6 +109,33 @@ foreach lib [concat $cell_libs $macro_libs] {
 tee -o [file join $out stat.txt] stat {*}$stat_args
 tee -q -o [file join $out stat.json] stat -json {*}$stat_args
 write_verilog -noexpr -noattr -nohex -nodec [file join $out netlist.v]
+
+# Hierarchy report
+proc count_cells {selection} {
+  set result [tee -q -s result.string select -count $selection]
+  if {![regexp {^(\d+) objects} $result -> count]} {
+    error "cannot count $selection: $result"
+  }
+  return $count
+}
+
+if {$top eq "dh_top"} {
+  set rows {}
+  foreach entry $kept {
+    lassign $entry instance unit module
+    lappend rows [list $instance $unit [count_cells "$module/t:*"] \
+                    [count_cells "$module/t:*DFF*"] [count_cells "$module/t:fake*"]]
+  }
+  set glue [expr {[count_cells "$top/t:*"] - [llength $kept]}]
+  lappend rows [list - $top $glue [count_cells "$top/t:*DFF*"] [count_cells "$top/t:fake*"]]
+
+  set report [open [file join $out hierarchy.txt] w]
+  puts $report [format "%-24s %-10s %9s %8s %6s" instance unit cells flops macros]
+  foreach row $rows {
+    puts $report [format "%-24s %-10s %9d %8d %6d" {*}$row]
+  }
+  close $report
+}
 
 foreach lib $cell_libs {
   if {$lib ne $seq_lib} {

@@ -9,6 +9,10 @@ from pathlib import Path
 # Instances of each unit in the default build of dh_top
 INSTANCES = {"dh_port": 8}
 
+UNITS = ("dh_port", "dh_arb", "dh_tag", "dh_data", "dh_mshr", "dh_d2hreq", "dh_h2drx",
+         "dh_snp", "dh_evict", "dh_csr")
+HIERARCHY_HEADER = ["instance", "unit", "cells", "flops", "macros"]
+
 
 def design_stat(path):
     stat = json.loads(path.read_text())
@@ -29,6 +33,56 @@ def is_latch(kind):
 
 def is_macro(kind):
     return kind.startswith(("fakeram", "fakeregfile"))
+
+
+def hierarchy(path):
+    lines = path.read_text().splitlines()
+    if not lines or lines[0].split() != HIERARCHY_HEADER:
+        raise ValueError(f"{path}: no hierarchy header")
+    rows = []
+    for line in lines[1:]:
+        fields = line.split()
+        if len(fields) != 5 or not all(field.isdigit() for field in fields[2:]):
+            raise ValueError(f"{path}: cannot parse '{line}'")
+        rows.append([fields[0], fields[1]] + [int(field) for field in fields[2:]])
+    return rows
+
+
+def print_hierarchy(top, rows):
+    header = f"{'instance':<24} {'unit':<10} {'cells':>9} {'flops':>8} {'macros':>6}"
+    print()
+    print(f"{top} by instance")
+    print(header)
+    print("-" * len(header))
+    for row in rows:
+        print(f"{row[0]:<24} {row[1]:<10} {row[2]:>9} {row[3]:>8} {row[4]:>6}")
+    print("-" * len(header))
+    print(f"{'total':<24} {'':<10} {sum(row[2] for row in rows):>9} "
+          f"{sum(row[3] for row in rows):>8} {sum(row[4] for row in rows):>6}")
+
+
+def report_hierarchy(top, path):
+    if not path.exists():
+        print(f"{top}: no hierarchy report in {path}")
+        return True
+    try:
+        rows = hierarchy(path)
+    except ValueError as error:
+        print(error)
+        return True
+    print_hierarchy(top, rows)
+
+    failed = False
+    present = {row[1] for row in rows}
+    for unit in UNITS:
+        if unit not in present:
+            print(f"{top}: no instance of {unit}")
+            failed = True
+    for row in rows:
+        if row[1] in UNITS and row[2] == 0:
+            print(f"{top}: instance {row[0]} has no cells")
+            failed = True
+    return failed
 
 
 def main():
@@ -72,6 +126,9 @@ def main():
         f"{'total':<10} {'':>4} {total['cells']:>9} {total['flops']:>8} "
         f"{total['macros']:>6} {total['area']:>11.1f}"
     )
+
+    if "dh_top" in units:
+        failed |= report_hierarchy("dh_top", build / "dh_top" / "hierarchy.txt")
 
     for row in rows:
         if row["latches"]:
