@@ -717,3 +717,78 @@ op about to enter T2. The model leaves out more than one set, the tracker CAM an
 eviction CAM timing before T2 (the model assumes the stated bypasses), credits, return
 slots, ECC, atomics (represented by partial writes, which take the same path), flushes,
 and GO-I and GO-Err, which the message model covers.
+
+Physical design
+===============
+
+The block is laid out in ASAP7 unit by unit with the stock OpenROAD flow, and each unit
+is the top of its own run. Every run takes the same flow setup and the same
+constraints. The whole block at the default size is not placed and routed, because a
+layout of about 60,000 ASAP7 cells already takes 18 GB and the default build holds more
+than a million cells.
+
+Constraints
+-----------
+
+The constraints of every run are listed in the table below.
+
+================== ==========================================================
+Item               Value
+================== ==========================================================
+Clock              ``clk``, 1739 ps (575 MHz)
+Input delay        522 ps maximum and 87 ps minimum (30% and 5% of the period)
+Output delay       522 ps maximum and 0 ps minimum (30% and 0% of the period)
+Setup corner       WC (SS libraries)
+Hold corner        BC (FF libraries)
+Core utilization   35%, except 10% for ``dh_h2drx``
+Placement density  0.55
+Macro halo         2 um
+================== ==========================================================
+
+The reset input ``rst_n`` is a false path. At ``dh_top`` it reaches only the reset
+synchronizer. In a unit it is the synchronized reset, which is buffered only from
+placement on, so the recovery and removal checks of the reset tree are not made in the
+unit runs.
+
+Hold is repaired by the flow over both corners after clock tree synthesis and again
+after global route. The final slacks are taken after detailed route, with the
+parasitics extracted in the final report of the flow. A routed unit passes when neither
+corner has a negative setup or hold slack and detailed route leaves no DRC violation.
+
+Units
+-----
+
+The stage that each unit is taken to is given in the table below.
+
+============= ===============================
+Unit          Layout
+============= ===============================
+``dh_d2hreq`` detailed route
+``dh_h2drx``  detailed route
+``dh_amo``    floorplan with timing repair
+``dh_snp``    floorplan with timing repair
+``dh_csr``    floorplan with timing repair
+``dh_evict``  floorplan with timing repair
+``dh_tag``    floorplan with timing repair
+``dh_port``   floorplan with timing repair
+``dh_arb``    floorplan with timing repair
+``dh_data``   floorplan with timing repair
+``dh_mshr``   floorplan with timing repair
+============= ===============================
+
+The units of 45,000 cells and more (``dh_evict``, ``dh_tag``, ``dh_port``, ``dh_arb``,
+``dh_data`` and ``dh_mshr``) are timed at floorplan only, because a route takes about an
+hour per 30,000 cells and a large share of the memory of a build machine. ``dh_amo``,
+``dh_snp`` and ``dh_csr`` have not been routed.
+
+``dh_h2drx`` takes the H2D Rsp and H2D Data channels and the status of every tracker
+and eviction entry, 2,080 pins on about 560 um2 of cells. At 35% its edge holds about
+1,500 pin slots, so its core is sized for the pins at 10%, which gives 3,136 slots.
+
+Synthesis
+---------
+
+Whole-design synthesis keeps each unit instance of ``dh_top`` as a module of its own
+and flattens the logic below it, so that cells, flops and macros are reported per
+instance. A testbench build is synthesized with the overrides of the testbench (for
+example ``-GNumPorts=2``).
