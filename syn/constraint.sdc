@@ -29,5 +29,5 @@ set_output_delay -min [expr {$clk_period * $output_min_pct}] -clock $clk_name [a
 
 # rst_n is cut. At dh_top it only reaches the reset synchronizer. In a unit it
 # is the synchronized reset, which stays unbuffered until placement, so the
-# unit flow times data pins only.
+# unit runs time data pins only and make no reset recovery or removal check.
 set_false_path -from [get_ports rst_n]
