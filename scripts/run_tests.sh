@@ -189,6 +189,9 @@ run_params() {
   wait
 }
 
+# The coverage script sources this file for its functions only
+[ "${BASH_SOURCE[0]}" != "$0" ] && return 0
+
 # The default testbench builds longest, so it starts first
 case $mode in
   unit) if [ -n "$only" ]; then run_unit "$only"; else run_units; fi ;;
