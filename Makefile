@@ -11,7 +11,7 @@ SYNTH_UNITS   ?= dh_port dh_arb dh_tag dh_data dh_mshr dh_d2hreq dh_h2drx dh_snp
                  dh_evict dh_csr
 SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_UNITS))
 
-.PHONY: all lint test elab model unit top synth $(SYNTH_TARGETS) pnr unit-timing mutants clean
+.PHONY: all lint test elab model unit top coverage synth $(SYNTH_TARGETS) pnr unit-timing mutants clean
 
 all: lint test elab
 
@@ -33,6 +33,10 @@ top:
 
 test:
 	scripts/run_tests.sh all
+
+# line and branch coverage of the design, and the testbench covergroups
+coverage:
+	scripts/coverage.sh
 
 # =============================================================================
 # Elaboration check
