@@ -368,6 +368,7 @@ class eng_agent;
       op.access.push_back(model.eng_open(line, port, op.is_write && !op.is_atomic, op.is_atomic,
                                          op.alloc(), mask[line] == '1));
     end
+    functional_cover.eng_open(op);
   endfunction
 
   function void write_started(eng_op op);
@@ -605,6 +606,7 @@ class eng_agent;
   endfunction
 
   function void close_lines(eng_op op, bit performed);
+    functional_cover.eng_close(op, performed);
     foreach (op.lines[i]) model.eng_close(op.lines[i], op.access[i], performed);
   endfunction
 

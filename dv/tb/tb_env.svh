@@ -41,6 +41,7 @@ class tb_env;
     apb              = new(avif, half_period);
     watchdog_limit   = 400000;
     hang_limit       = 20000;
+    functional_cover.attach(cfg, model);
   endfunction
 
   function void add_port(int port, virtual tb_eng_if vif);
@@ -218,6 +219,7 @@ class tb_env;
     flip.group    = way / int'(WaysPerGroup);
     flip.row      = set * int'(WaysPerGroup) + way % int'(WaysPerGroup);
     flip.position = position;
+    functional_cover.flip(line, position);
     ram_flips.push_back(flip);
     while (ram_flips.size() > 0) @(posedge hvif.clk);
     @(posedge hvif.clk);
@@ -227,6 +229,7 @@ class tb_env;
   // Registers
   // ===========================================================================
   task csr_write(logic [11:0] addr, logic [31:0] data);
+    functional_cover.csr_write(addr, data);
     apb.write(addr, data);
   endtask
 
@@ -269,6 +272,7 @@ class tb_env;
     csr_read(12'('h400 + 64 * part + 8 * kind), low);
     csr_read(12'('h404 + 64 * part + 8 * kind), high);
     value = longint'({high[15:0], low});
+    functional_cover.counter(part, kind, value);
   endtask
 
   task start_flush(flush_cmd_e cmd, int part, line_addr_t line);
@@ -295,6 +299,7 @@ class tb_env;
       end
     end
     done_at = cycle;
+    functional_cover.flush_done();
     if (!status[1]) model.error($sformatf("FLUSH_STATUS 0x%0h: busy cleared without last flush done", status));
   endtask
 

@@ -259,6 +259,7 @@ class host_agent;
     if (vif.d2h_req_valid === 1'b1) begin
       host_txn t = new();
       longint  arrive;
+      functional_cover.d2h_req(vif.d2h_req);
       model.on_d2h_req(vif.d2h_req);
       t.kind  = TxnDev;
       t.req   = vif.d2h_req;
@@ -287,6 +288,7 @@ class host_agent;
       owed[1]++;
     end
     if (vif.d2h_data_valid === 1'b1) begin
+      functional_cover.d2h_data(vif.d2h_data);
       model.on_d2h_data(vif.d2h_data);
       if (by_uqid.exists(vif.d2h_data.uqid)) begin
         host_txn t = by_uqid[vif.d2h_data.uqid];
@@ -386,6 +388,7 @@ class host_agent;
         pin_go_valid      = 0;
       end
       cred_rsp--;
+      functional_cover.h2d_rsp(m.rsp, vif.h2d_rsp);
       model.on_h2d_rsp(m.rsp);
       m.txn.msgs_left--;
       if (m.rsp.opcode != H2dWritePull) go_sent++;
@@ -405,6 +408,7 @@ class host_agent;
       vif.h2d_data_valid = 1'b1;
       vif.h2d_data       = m.data;
       cred_data--;
+      functional_cover.h2d_data(m.data);
       model.on_h2d_data(m.data);
       m.txn.msgs_left--;
       data_sent++;
@@ -433,6 +437,7 @@ class host_agent;
       snoops_sent++;
       snoops_open++;
       m.txn.t_snoop = model.now;
+      functional_cover.h2d_req(m.req, m.txn.kind == TxnCpuWrite);
       model.on_h2d_req(m.req);
       // a GO decided for this line and not yet sent would be overtaken
       foreach (rsp_q[i])

@@ -14,6 +14,7 @@ package dh_tb_pkg;
 
   `include "tb_util.svh"
   `include "tb_model.svh"
+  `include "tb_cover.svh"
   `include "tb_axi.svh"
   `include "tb_host.svh"
   `include "tb_apb.svh"
