@@ -1430,6 +1430,7 @@ package dh_tb_tests_pkg;
   `include "tests_stress.svh"
   `include "tests_cover.svh"
   `include "tests_rules.svh"
+  `include "tests_cover2.svh"
 
   // ===========================================================================
   // Selection
@@ -1443,6 +1444,7 @@ package dh_tb_tests_pkg;
     if (!found) run_stress_test(name, env, found);
     if (!found) run_cover_test(name, env, found);
     if (!found) run_rules_test(name, env, found);
+    if (!found) run_cover2_test(name, env, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
