@@ -319,7 +319,7 @@ class tb_cover;
     return 0;
   endfunction
 
-  // Partition a tracker is charged to: that of its oldest engine access
+  // Partition of a tracker, taken from its oldest engine access
   function int owner_of(pin_req r);
     if (model.inflight.exists(r.req.addr) && model.inflight[r.req.addr].size() > 0)
       return port_part[model.inflight[r.req.addr][0].port];
@@ -375,6 +375,12 @@ class tb_cover;
     return count;
   endfunction
 
+  function int ports_busy(int part);
+    int count = 0;
+    foreach (port_open[p]) if (port_open[p] > 0 && port_part[p] == part) count++;
+    return count;
+  endfunction
+
   function bit other_partition_busy(int part);
     foreach (port_open[p]) if (port_open[p] > 0 && port_part[p] != part) return 1;
     return 0;
@@ -405,6 +411,7 @@ class tb_cover;
     if (go_cycle[bank] >= model.now - 1) review(Dr05);
     full = (model.reqs.size() > 0) ? at_quota() : '0;
     if (full[part] && op.access[0].group != null) review(Dr07);
+    if (full[part] && pool_cap[part] < int'(cfg.num_trackers) && ports_busy(part) >= 4) review(Dr13);
     for (int n = 0; n < int'(cfg.num_partitions); n++) if (full[n] && n != part) review(Dr19);
     if (flush_busy) review(Dr22);
     if (op.is_atomic) begin
@@ -473,14 +480,6 @@ class tb_cover;
           !model.inflight[req.addr][0].is_atomic && model.inflight[req.addr][0].t_begin <= rdcurr_cycle[req.addr])
         review(Rc2);
       rdcurr_cycle[req.addr] = model.now;
-    end
-    begin
-      bit [MaxPartitions-1:0] full = at_quota();
-      for (int n = 0; n < int'(cfg.num_partitions); n++) begin
-        int ports = 0;
-        foreach (port_open[p]) if (port_open[p] > 0 && port_part[p] == n) ports++;
-        if (full[n] && pool_cap[n] < int'(cfg.num_trackers) && ports >= 4) review(Dr13);
-      end
     end
   endfunction
 
