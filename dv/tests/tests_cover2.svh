@@ -97,11 +97,12 @@
 
   // Snoops sent at once, past the host's line queue, while the line's tracker
   // waits for its GO, while it waits for data after its GO, and while its
-  // eviction entry has been pulled but not yet answered GO
+  // eviction entry waits to send the data it was pulled for
   static task automatic t_snoop_states(tb_env env);
     h2d_snp_opcode_e ops[3] = '{SnpData, SnpInv, SnpCur};
     int              caught[3] = '{0, 0, 0};
     longint          start;
+    env.cfg.d2h_init_credits = 4;
     start_up(env);
 
     // tracker before its GO, with the read request held at the host
@@ -140,31 +141,43 @@
     env.cfg.order_mode            = 0;
     env.host.hold_own_data_cycles = 0;
 
-    // eviction entries pulled ahead of their GO: one-way writes to one set
-    env.cfg.split_pull_pct = 100;
+    // eviction entries answered GO_WritePull whose data waits for a withheld
+    // D2H Data credit. A snoop between a WritePull and its GO would overtake
+    // a GO the host has decided, which the host never does.
+    env.cfg.split_pull_pct  = 0;
+    env.host.hold_credit[2] = 1;
     env.set_way_mask(0, 8'h01);
-    start = env.cycle;
     for (int i = 0; i < 60 && (caught[0] == 0 || caught[1] == 0 || caught[2] == 0); i++) begin
-      eng_op op = env.port_agent(2).write_bytes(line_at(env, 2, 22, 420 + i), tb_rand::line(), 64'hff, 1, 8'h50);
+      line_addr_t victim = line_at(env, 2, 22, 420 + i - 1);
+      eng_op      op = env.port_agent(2).write_bytes(line_at(env, 2, 22, 420 + i), tb_rand::line(), 64'hff, 1,
+                                                     8'h50);
       env.port_agent(2).push(op);
-      while (!op.done) begin
-        foreach (env.model.reqs[c]) begin
-          pin_req r = env.model.reqs[c];
-          int     o = (caught[0] == 0) ? 0 : ((caught[1] == 0) ? 1 : 2);
-          if (r.req.opcode == D2hDirtyEvict && r.pull_seen && !r.go_seen && !env.model.snoop_pending(r.req.addr)) begin
-            void'(env.host.snoop_now(r.req.addr, ops[o]));
-            caught[o]++;
-            break;
-          end
+      env.wait_op(op);
+      start = env.cycle;
+      while (i > 0 && env.cycle - start < 300) begin
+        pin_req r = live_on(env, victim, 1);
+        int     o = (caught[0] == 0) ? 0 : ((caught[1] == 0) ? 1 : 2);
+        if (r != null && r.go_seen && r.pull_seen && !r.pull_data_seen && !env.model.snoop_pending(victim)) begin
+          void'(env.host.snoop_now(victim, ops[o]));
+          caught[o]++;
+          env.wait_cycles(20);
+          break;
         end
         env.wait_cycles(1);
       end
+      // the four credits come back only after a catch, so every fifth pull waits
+      if (env.cycle - start < 300) begin
+        env.host.hold_credit[2] = 0;
+        env.wait_cycles(30);
+        env.host.hold_credit[2] = 1;
+      end
     end
+    env.host.hold_credit[2] = 0;
     env.set_way_mask(0, 8'hff);
     env.cfg.split_pull_pct = 50;
     $display("%s: %0d, %0d and %0d snoops on pulled eviction entries", env.test_name, caught[0], caught[1],
              caught[2]);
-    env.finish(caught[0] > 0 && caught[1] > 0 && caught[2] > 0, "no eviction entry was caught between pull and GO");
+    env.finish(caught[0] > 0 && caught[1] > 0 && caught[2] > 0, "no eviction entry was caught after its pull");
   endtask
 
   // ===========================================================================
@@ -196,6 +209,60 @@
   endtask
 
   // ===========================================================================
+  // Host protocol errors not met elsewhere
+  // ===========================================================================
+  // A GO for an idle eviction entry, a WritePull for a read tracker, a
+  // GO_WritePull with a state a write tracker does not allow, and a response
+  // error and a data error in one cycle. Every one is counted, and the log
+  // keeps the first.
+  static task automatic t_proto_more(tb_env env);
+    line_addr_t read_target = line_at(env, 1, 36, 1360);
+    line_addr_t write_target = line_at(env, 2, 36, 1360);
+    eng_op      op;
+    pin_req     r;
+    h2d_rsp_t   rsp = '0;
+    h2d_data_t  data = '0;
+    start_up(env);
+
+    send_raw_rsp(env, H2dGo, GoI, evict_cqid(4));
+
+    // host answers held back, so the trackers stay live for the raw messages
+    env.cfg.fixed_latency = 1;
+    env.cfg.fixed_lat     = 300;
+    op = env.port_agent(0).read_line(read_target, 1, 8'h21);
+    env.port_agent(0).push(op);
+    wait_request(env, read_target, D2hRdShared, r);
+    send_raw_rsp(env, H2dWritePull, GoI, r.req.cqid);
+    env.wait_op(op);
+    expect_resp(env, op, AxiRespOkay, "read beside a WritePull for its tracker");
+
+    op = env.port_agent(1).write_bytes(write_target, tb_rand::line(), '1, 0, 8'h22);
+    env.port_agent(1).push(op);
+    wait_request(env, write_target, D2hItoMWr, r);
+    send_raw_rsp(env, H2dGoWritePull, GoE, r.req.cqid);
+    env.wait_op(op);
+    expect_resp(env, op, AxiRespOkay, "write beside a GO_WritePull with GO-E");
+    env.cfg.fixed_latency = 0;
+
+    // a response error and a data error leave the host in one cycle
+    rsp.opcode = H2dGo;
+    rsp.state  = GoS;
+    rsp.cqid   = tracker_cqid(9);
+    data.cqid  = tracker_cqid(11);
+    env.host.raw_rsp_q.push_back(rsp);
+    env.host.raw_data_q.push_back(data);
+    while (env.host.raw_rsp_q.size() > 0 || env.host.raw_data_q.size() > 0) env.wait_cycles(1);
+
+    env.wait_cycles(40);
+    expect_reg(env, CoverRegProtoCount, 32'd5, "PROTO_ERR_COUNT after five errors");
+    expect_reg(env, CoverRegProtoLog, {1'b1, 3'd0, evict_cqid(4), 13'd0, ProtoGoIdleCode},
+               "PROTO_ERR_LOG of the first error");
+    env.read_line(2, read_target, 1, op);
+    env.read_line(3, write_target, 1, op);
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
   static task automatic run_cover2_test(string name, tb_env env, output bit found);
@@ -204,6 +271,7 @@
       "counters_each": t_counters_each(env);
       "snoop_states":  t_snoop_states(env);
       "atomics_on_m":  t_atomics_on_m(env);
+      "proto_more":    t_proto_more(env);
       default:         found = 0;
     endcase
   endtask
