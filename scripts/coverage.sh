@@ -61,6 +61,6 @@ fi
 verilator_coverage --write "$cover/merged.dat" "${dats[@]}" || exit 1
 rm -rf "$cover/annotated"
 verilator_coverage --annotate "$cover/annotated" --annotate-min 1 "$cover/merged.dat" >/dev/null
-python3 scripts/coverage_report.py "$cover/merged.dat" | tee "$cover/report.txt"
+python3 scripts/coverage_report.py "$cover/merged.dat" --missed "$cover/missed.txt" | tee "$cover/report.txt"
 report=${PIPESTATUS[0]}
 [ "$failed" -eq 0 ] && [ "$report" -eq 0 ]
