@@ -13,8 +13,8 @@ SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_UNITS))
 PROOFS        := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 PROOF_TARGETS := $(addprefix formal-,$(PROOFS))
 
-.PHONY: all lint test elab formal $(PROOF_TARGETS) model unit top synth $(SYNTH_TARGETS) pnr unit-timing \
-        mutants clean
+.PHONY: all lint test elab formal $(PROOF_TARGETS) model unit top coverage synth $(SYNTH_TARGETS) pnr \
+        unit-timing mutants clean
 
 all: lint test elab
 
@@ -36,6 +36,10 @@ top:
 
 test:
 	scripts/run_tests.sh all
+
+# line and branch coverage of the design, and the testbench covergroups
+coverage:
+	scripts/coverage.sh
 
 # =============================================================================
 # Elaboration check
