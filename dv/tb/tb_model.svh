@@ -26,6 +26,7 @@ class write_rec;
   line_t      data;
   mask_t      mask;
   longint     start;
+  bit         open_at_drop;
 endclass
 
 typedef class pin_req;
@@ -324,9 +325,12 @@ class dh_ref_model;
     oldest  = -1;
 
     // A write that began before its line was dropped on GO-Err either left
-    // with the dropped data or was performed on the line fetched again
+    // with the dropped data or was performed on the line fetched again. One
+    // whose data was complete before the DirtyEvict can hit the line first and
+    // then hold its B behind older writes of its ID for any time, so joining a
+    // later fetch does not show that it was performed there.
     if (outcome == 0 && drop_time.exists(w.line) && drop_time[w.line] > w.start) begin
-      longint refetch = refetched_at(w.line);
+      longint refetch = w.open_at_drop ? -1 : refetched_at(w.line);
       if (refetch >= 0) after = refetch;
       else if (!requested_since(w.line, drop_sent[w.line])) lost_at = drop_time[w.line];
     end
@@ -370,6 +374,8 @@ class dh_ref_model;
     line_hist h = get_hist(line);
     drop_sent[line] = sent;
     drop_time[line] = now;
+    foreach (writes[wid])
+      if (writes[wid].line == line && writes[wid].start < sent) writes[wid].open_at_drop = 1;
     for (int b = 0; b < LineBytesTb; b++) begin
       bit host_value = 0;
       foreach (h.byte_hist[b][i])
