@@ -27,6 +27,22 @@ module tb_host_chk
 );
 
   // ===========================================================================
+  // Synchronized reset release
+  // ===========================================================================
+  // The block counts D2H credits only from the release of its two-flop reset
+  // synchronizer, so returns in the first two cycles after rst_n rises are lost
+  // to it and must not be counted here either.
+  logic [1:0] release_sync;
+  logic       released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_sync <= '0;
+    else release_sync <= {release_sync[0], 1'b1};
+  end
+
+  assign released = release_sync[1];
+
+  // ===========================================================================
   // Credit counters
   // ===========================================================================
   localparam int unsigned CountWidth     = 8;
@@ -40,18 +56,24 @@ module tb_host_chk
   logic [CountWidth-1:0] h2d_data_credits;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!released) begin
       d2h_req_credits  <= '0;
       d2h_rsp_credits  <= '0;
       d2h_data_credits <= '0;
-      h2d_req_credits  <= '0;
-      h2d_rsp_credits  <= '0;
-      h2d_data_credits <= '0;
     end else begin
       d2h_req_credits  <= d2h_req_credits + CountWidth'(d2h_req_credit_return) - CountWidth'(d2h_req_valid);
       d2h_rsp_credits  <= d2h_rsp_credits + CountWidth'(d2h_rsp_credit_return) - CountWidth'(d2h_rsp_valid);
       d2h_data_credits <= d2h_data_credits + CountWidth'(d2h_data_credit_return) -
                           CountWidth'(d2h_data_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      h2d_req_credits  <= '0;
+      h2d_rsp_credits  <= '0;
+      h2d_data_credits <= '0;
+    end else begin
       h2d_req_credits  <= h2d_req_credits + CountWidth'(h2d_req_credit_return) - CountWidth'(h2d_req_valid);
       h2d_rsp_credits  <= h2d_rsp_credits + CountWidth'(h2d_rsp_credit_return) - CountWidth'(h2d_rsp_valid);
       h2d_data_credits <= h2d_data_credits + CountWidth'(h2d_data_credit_return) -
