@@ -2,8 +2,10 @@
 # -----------------------------------------------------------------------------
 # mutants.sh : draw and run one-line RTL faults
 # -----------------------------------------------------------------------------
-# draw [n]  add n rows (default 30) to dv/mutants/table.tsv, half on control lines
-# run       apply each joined row to a copy of the tree and run its test there
+# draw [n] [unit]  add n rows (default 30) to dv/mutants/table.tsv, half on
+#                  control lines, from every unit or from one (e.g. dh_snp)
+# run              apply each joined row to a copy of the tree and run its test
+#                  there, or only the rows in MUTANT_IDS (e.g. "45 46")
 set -u
 cd "$(dirname "$0")/.."
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
@@ -18,6 +20,17 @@ control_ops=('==/!=' '!=/==' '&&/||' '||/&&' "1'b1/1'b0" "1'b0/1'b1" ' < / <= ' 
 data_ops=(' + / - ' ' - / + ' ' ^ / | ' ' & / | ' ' | / & ' '<</>>' '~/')
 
 units() { ls rtl/dh_*.sv | grep -v -e _pkg -e _chk -e dh_top -e dh_ram_ -e dh_rst_sync; }
+
+# Files of one unit and its submodules. The ECC coders belong to dh_data.
+# MUTANT_SKIP is an extended regular expression of files left out of a draw.
+unit_files() {  # [unit]
+  local unit=${1:-} extra='^$'
+  [ "$unit" = dh_data ] && extra='^dh_ecc_'
+  units | awk -F/ -v u="$unit" -v x="$extra" -v skip="${MUTANT_SKIP:-^$}" '
+    { m = $NF; sub(/\.sv$/, "", m) }
+    $0 ~ skip { next }
+    u == "" || m == u || index(m, u "_") == 1 || m ~ x'
+}
 
 test_of() {
   case $(basename "$1" .sv) in
@@ -45,21 +58,27 @@ first_op() {
 # =============================================================================
 # Draw
 # =============================================================================
-draw() {
-  local want=${1:-30} seed=${SEED:-20261220}
+draw() {  # [n] [unit]
+  local want=${1:-30} unit=${2:-} seed=${SEED:-20261220}
   mkdir -p "$(dirname "$table")"
   [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
   local next cand
   next=$(($(tail -n +2 "$table" | cut -f1 | sort -n | tail -n 1) + 1))
   cand=$(mktemp)
-  for f in $(units); do
+  for f in $(unit_files "$unit"); do
     awk -v f="$f" '{ t=$0; sub(/\/\/.*/, "", t);
       if (t ~ /^[[:space:]]*$/ || t ~ /^[[:space:]]*(module|import|parameter|localparam|input|output|typedef|logic|endmodule|assert|a_)/) next;
       cls = (t ~ /(if \(|case|valid|ready|state|full|empty|count|ptr|credit|grant|pick|park)/) ? "control" : "data";
       printf "%s\t%d\t%s\n", f, NR, cls }' "$f"
   done >"$cand"
-  for cls in control data; do
+  # An odd row goes to the control lines. Rows a unit's data lines cannot give
+  # are drawn from its control lines in a second pass.
+  local short=0 pass=0 cls
+  for cls in control data control; do
     local left=$((want / 2)) f n c text op new
+    pass=$((pass + 1))
+    [ $pass = 1 ] && left=$(((want + 1) / 2))
+    [ $pass = 3 ] && left=$short
     while IFS=$'\t' read -r f n c; do
       [ "$left" -le 0 ] && break
       text=$(sed -n "${n}p" "$f")
@@ -71,6 +90,7 @@ draw() {
       next=$((next + 1))
       left=$((left - 1))
     done < <(grep -P "\t$cls\$" "$cand" | shuf --random-source=<(yes "$seed$cls"))
+    [ $pass = 2 ] && short=$left
   done
   rm -f "$cand"
 }
@@ -131,6 +151,7 @@ run() {
   # top-level rows build longest, so they start first
   while IFS=$'\t' read -r id f n cls old new test; do
     [ "$id" = id ] && continue
+    [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]] && continue
     grep -qx "${test#*:}" "$joined" 2>/dev/null || { echo "mutant $id: not joined ($test)" >>"$out"; continue; }
     run_one "$id" "$f" "$n" "$cls" "$old" "$new" "$test" >>"$out" &
   done < <(awk -F'\t' 'NR > 1 { print ($7 ~ /^unit:/) "\t" $0 }' "$table" | sort -s -k1,1n | cut -f2-)
@@ -145,7 +166,7 @@ run() {
 }
 
 case ${1:-} in
-  draw) draw "${2:-30}" ;;
+  draw) draw "${2:-30}" "${3:-}" ;;
   run) run ;;
-  *) echo "usage: $0 draw [n] | run"; exit 2 ;;
+  *) echo "usage: $0 draw [n] [unit] | run"; exit 2 ;;
 esac
