@@ -1698,6 +1698,41 @@ module tb_mshr;
     endcase
   endtask
 
+  // D2H Req pick: round-robin over the banks and then the eviction buffer,
+  // starting after the source sent last
+  int d2h_rr_next;
+
+  task automatic monitor_d2h_pick();
+    bit valid[NumBanks+1];
+    bit ready[NumBanks+1];
+    int want;
+    int sent;
+    for (int b = 0; b < NumBanks; b++) begin
+      valid[b] = mshr_d2h_req_valid[b];
+      ready[b] = d2h_mshr_req_ready[b];
+    end
+    valid[NumBanks] = evict_d2h_req_valid;
+    ready[NumBanks] = d2h_evict_req_ready;
+
+    want = -1;
+    for (int i = 0; i <= NumBanks; i++) begin
+      int s;
+      s = (d2h_rr_next + i) % (NumBanks + 1);
+      if (want < 0 && valid[s]) want = s;
+    end
+    sent = -1;
+    for (int s = 0; s <= NumBanks; s++) begin
+      if (ready[s]) begin
+        if (sent >= 0) fail("D2H Req ready to two sources");
+        sent = s;
+      end
+    end
+
+    if (sent < 0) return;
+    if (sent != want) fail($sformatf("D2H Req sent source %0d, round-robin expects %0d", sent, want));
+    d2h_rr_next = (sent + 1) % (NumBanks + 1);
+  endtask
+
   task automatic monitor_d2h();
     cqid_fields_t fields;
     if (!d2h_req_valid) return;
@@ -1930,6 +1965,7 @@ module tb_mshr;
       d2h_req_credit_return <= 1'b0;
       evict_mshr_pull_done  <= '0;
       evict_d2h_req_valid   <= 1'b0;
+      d2h_rr_next = 0;
       for (int p = 0; p < NumPorts; p++) begin
         port_mshr_cpl_ready[p] <= 1'b0;
         port_mshr_back[p]      <= '0;
@@ -1961,6 +1997,7 @@ module tb_mshr;
       monitor_release();
       monitor_cancel();
       monitor_proto();
+      monitor_d2h_pick();
       monitor_d2h();
       host_drive();
       evict_drive();
