@@ -459,6 +459,26 @@ module tb_pipe;
     end
   endtask
 
+  // A partial write or atomic reserves its groups for its D5 at pick, whatever
+  // its T2 outcome, so the reservations are kept from the I stage.
+  int rmw_i_cyc[NumBanks][NumWayGroups][64];
+
+  task automatic note_rmw(int bank, pipe_op_t op);
+    if (op.src != SrcPort || !(op.kind == OpAtomic || (op.kind == OpWrite && !op.full))) return;
+    for (int g = 0; g < NumWayGroups; g++) begin
+      if (op.groups[g]) rmw_i_cyc[bank][g][cycle%64] = cycle;
+    end
+  endtask
+
+  // An op at I in cycle k has its D5 at k+7, which meets a fill granted at k+4.
+  // One cycle either side is allowed.
+  function automatic bit rmw_near(int bank, int group, int when);
+    for (int k = when - 5; k <= when - 3; k++) begin
+      if (k >= 0 && rmw_i_cyc[bank][group][k%64] == k) return 1;
+    end
+    return 0;
+  endfunction
+
   // ===========================================================================
   // Reference decision at T2
   // ===========================================================================
@@ -1563,6 +1583,9 @@ module tb_pipe;
         snoop_phase[b] = 2;
         snoop_pick_cyc[b] = cycle;
       end
+      if (mshr_arb_fill_req[b] && !arb_mshr_fill_grant[b] && !arb_snp_ready[b] &&
+          !rmw_near(b, int'(mshr_arb_fill_group[b]), cycle))
+        fail($sformatf("fill of bank %0d withheld with group %0d free", b, mshr_arb_fill_group[b]));
       if (arb_mshr_fill_grant[b]) begin
         if (!mshr_arb_fill_req[b]) fail("fill grant without request");
         fill_f2_trk[b].push_back(fill_queue[b].pop_front());
@@ -1601,7 +1624,10 @@ module tb_pipe;
 
     // I-stage ops just registered become visible next cycle; check the ones at I now
     for (int b = 0; b < NumBanks; b++) begin
-      if (arb_tag_op_i[b].valid) check_pick(b, arb_tag_op_i[b]);
+      if (arb_tag_op_i[b].valid) begin
+        check_pick(b, arb_tag_op_i[b]);
+        note_rmw(b, arb_tag_op_i[b]);
+      end
     end
     while (write_picks.size() != 0 && cycle - write_picks[0].cyc > 8)
       void'(write_picks.pop_front());
@@ -2172,6 +2198,56 @@ module tb_pipe;
     $display("[%0d] credit limits passed", cycle);
   endtask
 
+  // Partition 1 holds the whole shared pool of two while partition 3, with no
+  // reserve, waits for it. The two sit in different halves of the pool-use
+  // sum, and every cycle of the wait must count as a tracker-full cycle of
+  // partition 3. The registered counts may start the count a few cycles late.
+  task automatic test_pool_full();
+    localparam int Slack = 4;
+    int id;
+    int start;
+    int starved;
+    set_defaults();
+    part_cfg[0].trk_reserve = 8'd15;
+    part_cfg[2].trk_reserve = 8'd15;
+    part_cfg[1].trk_reserve = 8'd0;
+    part_cfg[3].trk_reserve = 8'd0;
+    csr_arb_port_part[0] = 1;
+    csr_arb_port_part[1] = 1;
+    csr_arb_port_part[2] = 3;
+    csr_arb_port_part[3] = 3;
+    go_latency_min = 60;
+    go_latency_max = 80;
+    repeat (4) @(posedge clk);
+
+    // pool taken by partition 1
+    push_req(0, OpRead, make_line(60, 11, 0), 0, 0, id);
+    push_req(1, OpRead, make_line(61, 11, 1), 0, 0, id);
+    start = cycle;
+    while (held[1] != 2) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("pool full: partition 1 did not take the pool");
+    end
+    repeat (Slack) @(posedge clk);
+
+    // partition 3 waits
+    trk_full_count[3] = 0;
+    starved = 0;
+    push_req(2, OpRead, make_line(62, 11, 2), 0, 0, id);
+    while (held[1] == 2) begin
+      @(posedge clk);
+      if (held[3] == 0) starved++;
+    end
+    wait_quiet("pool full");
+    if (starved < 20 || trk_full_count[3] < starved - Slack)
+      fail($sformatf("pool full: %0d tracker-full cycles in %0d cycles without credit",
+                     trk_full_count[3], starved));
+    set_defaults();
+    go_latency_min = 4;
+    go_latency_max = 30;
+    $display("[%0d] pool full passed: %0d of %0d cycles counted", cycle, trk_full_count[3], starved);
+  endtask
+
   // Four ports of one partition share one credit with weights 4:2:1:1. Each
   // port hits in its own bank, so the credit is the only contended resource
   // and the takes must follow the weights, within one round.
@@ -2519,6 +2595,7 @@ module tb_pipe;
     test_victim_owner();
     test_way_group();
     test_credits();
+    test_pool_full();
     test_credit_order();
     test_flush_rank();
     test_random();
