@@ -126,9 +126,24 @@ PY
     echo "mutant $id ($f:$at): killed by $test"
   elif grep -q "^$id[[:space:]]" "$waived" 2>/dev/null; then
     echo "mutant $id ($f:$at): survived $test, waived"
+  elif [ -f "dv/mutants/m$id.eqy" ] && prove "$id" "$dir"; then
+    echo "mutant $id ($f:$at): survived $test, equivalent by eqy"
   else
     echo "mutant $id ($f:$at): SURVIVED $test"
   fi
+}
+
+# Equivalence of a surviving row, proved by eqy in one job slot against the
+# unmutated tree. The row's .eqy file reads gold/ and rtl/ of the copy.
+prove() {  # id dir
+  local id=$1 dir=$2 here=$PWD status
+  cp -r rtl "$dir/gold"
+  exec 8<>"$DH_JOBSERVER"
+  read -r -n 1 -u 8 _
+  (cd "$dir" && timeout 1800 eqy -f "$here/dv/mutants/m$id.eqy" >eqy.log 2>&1)
+  status=$?
+  printf '+' >&8
+  [ $status -eq 0 ] && grep -q "DONE (PASS" "$dir/eqy.log"
 }
 
 run() {
@@ -161,7 +176,7 @@ run() {
   killed=$(grep -c "killed by" "$out")
   survived=$(grep -c "SURVIVED" "$out")
   other=$(grep -c -e "does not build" -e ": gone" -e "undecided" "$out")
-  echo "mutants: $killed killed, $survived survived, $(grep -c waived "$out") waived, $other not built, gone or undecided"
+  echo "mutants: $killed killed, $survived survived, $(grep -c waived "$out") waived, $(grep -c "equivalent by eqy" "$out") equivalent, $other not built, gone or undecided"
   [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
 }
 

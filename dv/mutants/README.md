@@ -8,6 +8,16 @@ survivor needs a new test or a proof of equivalence, and `waived.txt` may name a
 two survivors, each with its reason. `joined.txt` names the unit tests whose rows run in
 CI.
 
+`scripts/mutants.sh draw N UNIT` draws from the files of one unit only, its submodules
+included (the ECC coders count for `dh_data`), with the same seed and operators. An odd
+row goes to a control line, and rows that a unit's data lines cannot give are drawn
+from its control lines. `MUTANT_SKIP` is a pattern of files left out of a draw, and
+`MUTANT_IDS` limits a run to the listed rows.
+
+A survivor that has a file `m<id>.eqy` here is proved equivalent by eqy in the same
+run. The proof compares the mutated copy with the unmutated tree in one job slot, and
+the row counts as equivalent only when eqy passes.
+
 A row's test is `unit:name`, `top:name` or `params:config:name`, the last for a test of
 a build in `dv/tests/params.txt`. Row 22 runs in the five-port build because Verilator
 reads a bit select past the end of a vector at the index modulo a power-of-two width,
@@ -17,3 +27,10 @@ fault.
 
 A row follows its line when the line moves. Where a unit is split or edited above the
 line, the row's file and line number are updated and its fault stays as drawn.
+
+Row 58 starts the free-entry search of the snoop queue two steps past the end of the
+free vector. The search runs from the top entry down, so the lowest free entry
+overwrites any choice made by the two extra steps. Only with no entry free can they
+leave a different `alloc_idx`, and then `alloc_valid` is low and `alloc_idx` is not
+used. `m58.eqy` proves this with the out-of-range reads tied to 0, which is how an if
+on X behaves in simulation.
