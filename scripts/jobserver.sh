@@ -10,7 +10,7 @@
 # =============================================================================
 jobserver_open() {  # dir for a new fifo
   if [ -z "${DH_JOBSERVER:-}" ]; then
-    DH_JOBSERVER=$1/jobserver
+    DH_JOBSERVER=$(cd "$1" && pwd)/jobserver
     rm -f "$DH_JOBSERVER"
     mkfifo "$DH_JOBSERVER"
     exec 9<>"$DH_JOBSERVER"
