@@ -78,10 +78,54 @@ cycle for the following lines. A write segment is assembled from W beats into th
 entry's line buffer and is presented only when its last beat is in. An entry is
 presented to ``dh_arb`` when no older entry of the port holds its line.
 
+The outstanding table is divided into the parts given in the table below. Each part
+works from the registered entries of the table and the registered state of its own.
+
+==================== ==================================================================
+Module               Contents
+==================== ==================================================================
+``dh_port_table``    entry states, and the outcomes, wakes and completions that change
+                     them
+``dh_port_link``     entry allocation, same-line and same-ID order links, age matrix,
+                     count of held line requests
+``dh_port_slot``     return slot reserve, free slots and slot grants
+``dh_port_pick``     presentation pick, R line pick and B pick
+==================== ==================================================================
+
 Read data returns through the 4 return slots. One slot is kept in reserve for the
 oldest segment that is owed on R and needs a slot, so the R channel always progresses.
 A segment that needs no slot, such as an unsupported burst answered SLVERR, does not
 take the reserve's place, because it can leave R without one.
+
+At most three slots are granted in a cycle, one to each source in the order of the
+table below. The free slots are registered together with their count and three
+pre-selected indices, so a grant loads an index and never waits for the slot another
+grant takes. A source is granted a slot when the free count, less one for each earlier
+source that requests a slot, still holds the reserve after the grant.
+
+====================== ============================ ======================================
+Source                 Slot taken                   Requests a slot
+====================== ============================ ======================================
+Presentation pick or   lowest free                  when an eligible entry needs a slot
+bypassing new read
+Completion from        highest free                 when its entry needs a slot
+``dh_mshr``
+Merge wake             second lowest free when the  when its entry needs a slot
+                       pick requests, else lowest
+====================== ============================ ======================================
+
+A completion refused a slot is held off by ``port_mshr_cpl_ready``, and a read woken by
+a merge wake without a slot goes back to ``dh_mshr`` as a new request. A later source
+keeps the reserve even when an earlier source serves the oldest line in the same cycle,
+so it may wait a cycle longer than the reserve alone requires.
+
+The R line pick uses registered state only. An entry may start on R when it is
+complete, the older line of its ID has left R through its order link, and it is not
+waiting for wrapped beats. The oldest such entry starts when the R channel takes a
+line. When none is ready, the entry named by this cycle's data completion starts
+instead and sends its first beat from the completion data, so the completion only
+selects between two prepared choices. A completion from ``dh_mshr`` writes its line
+into the entry's return slot, and the line starts from the slot one cycle later.
 
 The port counts the line requests it holds. An accepted burst counts every entry it
 will take from its address handshake on, one per line it touches and one more for the

@@ -108,8 +108,8 @@ module dh_port
   logic       [RamWidth-1:0] ram_rdata;
   logic                      r_take;
   r_start_t                  r_start;
-  logic                      r_done_valid;
-  port_slot_t                r_done_idx;
+  logic                      r_line_done;
+  port_slot_t                r_line_idx;
   logic                      b_take;
   b_start_t                  b_start;
   logic                      slot_data_we;
@@ -194,8 +194,8 @@ module dh_port
       .csr_port_flush_done(csr_port_flush_done),
       .r_take             (r_take),
       .r_start            (r_start),
-      .r_done_valid       (r_done_valid),
-      .r_done_idx         (r_done_idx),
+      .r_line_done        (r_line_done),
+      .r_line_idx         (r_line_idx),
       .b_take             (b_take),
       .b_start            (b_start),
       .slot_data_we       (slot_data_we),
@@ -216,8 +216,8 @@ module dh_port
       .mshr_line    (mshr_port_cpl_line),
       .r_start      (r_start),
       .r_take       (r_take),
-      .r_done_valid (r_done_valid),
-      .r_done_idx   (r_done_idx),
+      .r_line_done  (r_line_done),
+      .r_line_idx   (r_line_idx),
       .eng_rvalid   (eng_rvalid),
       .eng_r        (eng_r),
       .eng_rready   (eng_rready),

@@ -39,6 +39,20 @@ module dh_port_chk
     input entry_vec_t                       r_live_vec,
     input entry_vec_t                       b_live_vec,
     input logic       [PortReturnSlots-1:0] slot_free,
+    input slot_pool_t                       slot_pool,
+    input entry_vec_t                       head_vec,
+    input logic                             head_wait,
+    input logic                             slot_stuck,
+    input logic                             keep_owed,
+    input logic                             pick_take,
+    input logic                             pick_new,
+    input entry_vec_t                       pick_vec,
+    input ret_slot_t                        pick_slot,
+    input logic                             mshr_take,
+    input ret_slot_t                        mshr_slot,
+    input logic                             merge_take,
+    input entry_vec_t                       merge_hit,
+    input ret_slot_t                        merge_slot,
     input logic                             rd_alloc_valid,
     input logic                             wr_alloc_valid,
     input port_slot_t                       wr_idx,
@@ -198,6 +212,76 @@ module dh_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) !b_out_of_order)
   else $error("B sent ahead of an older write of its ID");
 
+  // ===========================================================================
+  // Return slot grants
+  // ===========================================================================
+  logic        [PortReturnSlots-1:0] take_mask;
+  int unsigned                       takes;
+  logic                              reserve_taken;
+  logic                              head_served;
+  logic                              pool_wrong;
+  int unsigned                       pool_low;
+  int unsigned                       pool_high;
+  int unsigned                       pool_second;
+
+  // Grants in the order pick, completion, merge wake. A grant to any line but
+  // the oldest owed one must leave the reserve that stands at its turn.
+  function automatic void grant_check(input logic take, input ret_slot_t slot, input logic head);
+    int unsigned reserve;
+    reserve = 1 + int'((head_wait && !head_served) || slot_stuck) + int'(keep_owed);
+    if (take) begin
+      reserve_taken |= !head && (free_slots < takes + reserve);
+      take_mask[slot] = 1'b1;
+      takes++;
+      head_served |= head;
+    end
+  endfunction
+
+  always_comb begin
+    take_mask     = '0;
+    takes         = 0;
+    reserve_taken = 1'b0;
+    head_served   = 1'b0;
+    grant_check(pick_take || pick_new, pick_slot, pick_take && (|(pick_vec & head_vec)));
+    grant_check(mshr_take, mshr_slot, head_vec[mshr_port_cpl.slot]);
+    grant_check(merge_take, merge_slot, |(merge_hit & head_vec));
+
+    pool_low    = PortReturnSlots;
+    pool_second = PortReturnSlots;
+    pool_high   = PortReturnSlots;
+    for (int s = int'(PortReturnSlots) - 1; s >= 0; s--) begin
+      if (slot_free[s]) begin
+        pool_second = pool_low;
+        pool_low    = s;
+      end
+    end
+    for (int unsigned s = 0; s < PortReturnSlots; s++) begin
+      if (slot_free[s]) begin
+        pool_high = s;
+      end
+    end
+    pool_wrong = 1'b0;
+    for (int unsigned k = 1; k <= PortReturnSlots; k++) begin
+      pool_wrong |= slot_pool.at_least[k] != (free_slots >= k);
+    end
+    pool_wrong |= (pool_low < PortReturnSlots) && (int'(slot_pool.low) != pool_low);
+    pool_wrong |= (pool_second < PortReturnSlots) && (int'(slot_pool.second) != pool_second);
+    pool_wrong |= (pool_high < PortReturnSlots) && (int'(slot_pool.high) != pool_high);
+  end
+
+  a_slot_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) !pool_wrong)
+  else $error("pre-selected return slots disagree with the free slots");
+
+  a_slot_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((take_mask & ~slot_free) == '0) && ($countones(take_mask) == takes))
+  else $error("return slot granted twice or while held");
+
+  a_slot_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) !reserve_taken)
+  else $error("return slot reserve taken");
+
   a_slots_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) held_slots + free_slots == PortReturnSlots)
   else $error("return slots lost or doubled");
@@ -263,6 +347,20 @@ bind dh_port dh_port_chk #(
     .r_live_vec         (u_table.r_live_vec),
     .b_live_vec         (u_table.b_live_vec),
     .slot_free          (u_table.slot_free_q),
+    .slot_pool          (u_table.u_slot.pool_q),
+    .head_vec           (u_table.head_vec),
+    .head_wait          (u_table.u_slot.head_wait),
+    .slot_stuck         (u_table.u_slot.slot_stuck),
+    .keep_owed          (u_table.u_slot.keep_owed),
+    .pick_take          (u_table.pick_take),
+    .pick_new           (u_table.pick_new),
+    .pick_vec           (u_table.pick_vec),
+    .pick_slot          (u_table.pick_slot),
+    .mshr_take          (u_table.mshr_take),
+    .mshr_slot          (u_table.mshr_slot),
+    .merge_take         (u_table.merge_take),
+    .merge_hit          (u_table.merge_hit),
+    .merge_slot         (u_table.merge_slot),
     .rd_alloc_valid     (rd_alloc_valid),
     .wr_alloc_valid     (wr_alloc_valid),
     .wr_idx             (table_wr_idx),
@@ -272,6 +370,6 @@ bind dh_port dh_port_chk #(
     .b_start_idx        (u_table.b_idx),
     .w_handshake        (u_wr.w_handshake),
     .w_burst_end        (u_wr.burst_end),
-    .held               (u_table.held_q),
+    .held               (u_table.u_link.held_q),
     .bursts_open        (u_wr.cur_valid_q || u_wr.pend_valid_q || u_rd.busy_q)
 );

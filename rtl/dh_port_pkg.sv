@@ -21,6 +21,7 @@ package dh_port_pkg;
   typedef logic [LineOffsetWidth-1:0] line_offset_t;
   typedef logic [AxiStrbWidth-1:0] lane_mask_t;
   typedef logic [PortOutstanding-1:0] entry_vec_t;
+  typedef logic [PortReturnSlots-1:0] slot_vec_t;
   typedef logic [BurstLineWidth-1:0] burst_lines_t;
   typedef logic [HeldWidth-1:0] held_count_t;
 
@@ -110,6 +111,27 @@ package dh_port_pkg;
     logic       slot_wait;
   } entry_t;
 
+  // Order links of a new entry
+  typedef struct packed {
+    port_slot_t line_pred;
+    logic       line_wait;
+    logic       line_tail;
+    port_slot_t r_pred;
+    logic       r_wait;
+    logic       r_tail;
+    port_slot_t b_pred;
+    logic       b_wait;
+    logic       b_tail;
+  } link_t;
+
+  // Free return slots, pre-selected for the three grant sources
+  typedef struct packed {
+    logic [PortReturnSlots:1] at_least;
+    ret_slot_t                low;
+    ret_slot_t                second;
+    ret_slot_t                high;
+  } slot_pool_t;
+
   // Write segment fully assembled
   typedef struct packed {
     logic       valid;
@@ -123,8 +145,7 @@ package dh_port_pkg;
   typedef enum logic [1:0] {
     RSrcSlot = 2'd0,
     RSrcData = 2'd1,
-    RSrcMshr = 2'd2,
-    RSrcZero = 2'd3
+    RSrcZero = 2'd2
   } r_src_e;
 
   typedef struct packed {
@@ -155,6 +176,52 @@ package dh_port_pkg;
     line_offset_t             wrap_mask;
     logic [PageLineWidth-1:0] line_mask;
   } burst_info_t;
+
+  // ===========================================================================
+  // Entry vectors
+  // ===========================================================================
+  function automatic port_slot_t entry_encode(entry_vec_t onehot);
+    port_slot_t idx;
+    idx = '0;
+    for (int unsigned e = 0; e < PortOutstanding; e++) begin
+      if (onehot[e]) begin
+        idx |= port_slot_t'(e);
+      end
+    end
+    return idx;
+  endfunction
+
+  // New entry from its allocation request and order links
+  function automatic entry_t new_entry(ent_alloc_t alloc_req, link_t link);
+    entry_t ent;
+    ent            = '0;
+    ent.kind       = alloc_req.kind;
+    ent.line_req   = alloc_req.line_req;
+    ent.addr       = alloc_req.addr;
+    ent.alloc      = alloc_req.alloc;
+    ent.amo        = alloc_req.amo;
+    ent.uses_r     = alloc_req.uses_r;
+    ent.uses_b     = alloc_req.uses_b;
+    ent.follower   = alloc_req.follower;
+    ent.needs_slot = alloc_req.needs_slot;
+    ent.resp       = alloc_req.resp;
+    ent.seg        = alloc_req.seg;
+    ent.head_idx   = alloc_req.head_idx;
+    ent.split_done = 1'b0;
+    ent.keep_slot  = alloc_req.keep_slot;
+    ent.rejoin     = alloc_req.slot_wait;
+    ent.slot_wait  = alloc_req.slot_wait;
+    ent.line_pred  = link.line_pred;
+    ent.line_wait  = link.line_wait;
+    ent.line_tail  = link.line_tail;
+    ent.r_pred     = link.r_pred;
+    ent.r_wait     = link.r_wait;
+    ent.r_tail     = link.r_tail;
+    ent.b_pred     = link.b_pred;
+    ent.b_wait     = link.b_wait;
+    ent.b_tail     = link.b_tail;
+    return ent;
+  endfunction
 
   // ===========================================================================
   // Burst helpers

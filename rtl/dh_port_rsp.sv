@@ -17,8 +17,8 @@ module dh_port_rsp
     // R
     input  r_start_t   r_start,
     output logic       r_take,
-    output logic       r_done_valid,
-    output port_slot_t r_done_idx,
+    output logic       r_line_done,
+    output port_slot_t r_line_idx,
     output logic       eng_rvalid,
     output axi_r_t     eng_r,
     input  logic       eng_rready,
@@ -66,17 +66,19 @@ module dh_port_rsp
 
   r_line_t    line_q;
   logic       r_load;
+  logic       r_done_valid;
   line_data_t start_line;
   beat_data_t beat_data;
   logic       beat_last;
 
-  assign r_load = !eng_rvalid || eng_rready;
-  assign r_take = r_load && !line_q.valid;
+  assign r_load      = !eng_rvalid || eng_rready;
+  assign r_take      = r_load && !line_q.valid;
+  assign r_line_done = r_load && line_q.valid && (line_q.seg.beats == beat_count_t'(1));
+  assign r_line_idx  = line_q.idx;
 
   always_comb begin
     case (r_start.src)
       RSrcData: start_line = data_line;
-      RSrcMshr: start_line = mshr_line;
       RSrcSlot: start_line = slot_line_q[r_start.slot];
       RSrcZero: start_line = '0;
       default:  start_line = '0;
@@ -85,7 +87,6 @@ module dh_port_rsp
 
   always_comb begin
     r_done_valid = 1'b0;
-    r_done_idx   = line_q.idx;
     beat_data    = '0;
     beat_last    = 1'b0;
     if (r_load && line_q.valid) begin
@@ -95,7 +96,6 @@ module dh_port_rsp
     end else if (r_take && r_start.valid) begin
       beat_data    = line_half(start_line, r_start.seg.offset);
       r_done_valid = (r_start.seg.beats == beat_count_t'(1));
-      r_done_idx   = r_start.idx;
       beat_last    = r_done_valid && r_start.seg.last;
     end
   end

@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// dh_port_table.sv : outstanding line requests, parking, return slots
+// dh_port_table.sv : outstanding line requests and their states
 // -----------------------------------------------------------------------------
 module dh_port_table
   import dh_pkg::*;
@@ -49,8 +49,8 @@ module dh_port_table
     // responses
     input  logic           r_take,
     output r_start_t       r_start,
-    input  logic           r_done_valid,
-    input  port_slot_t     r_done_idx,
+    input  logic           r_line_done,
+    input  port_slot_t     r_line_idx,
     input  logic           b_take,
     output b_start_t       b_start,
     output logic           slot_data_we,
@@ -63,149 +63,25 @@ module dh_port_table
   localparam int unsigned Entries = PortOutstanding;
   localparam port_idx_t PortId = port_idx_t'(PortIndex);
 
-  typedef logic [PortReturnSlots-1:0] slot_vec_t;
-
-
-  // ===========================================================================
-  // Helpers
-  // ===========================================================================
-  function automatic port_slot_t entry_encode(entry_vec_t onehot);
-    port_slot_t idx;
-    idx = '0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (onehot[e]) begin
-        idx |= port_slot_t'(e);
-      end
-    end
-    return idx;
-  endfunction
-
-  function automatic port_slot_t entry_lowest(entry_vec_t vec);
-    port_slot_t idx;
-    idx = '0;
-    for (int e = int'(Entries) - 1; e >= 0; e--) begin
-      if (vec[e]) begin
-        idx = port_slot_t'(e);
-      end
-    end
-    return idx;
-  endfunction
-
-  function automatic port_slot_t entry_highest(entry_vec_t vec);
-    port_slot_t idx;
-    idx = '0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (vec[e]) begin
-        idx = port_slot_t'(e);
-      end
-    end
-    return idx;
-  endfunction
-
-  function automatic ret_slot_t slot_lowest(slot_vec_t vec);
-    ret_slot_t idx;
-    idx = '0;
-    for (int s = int'(PortReturnSlots) - 1; s >= 0; s--) begin
-      if (vec[s]) begin
-        idx = ret_slot_t'(s);
-      end
-    end
-    return idx;
-  endfunction
-
-  function automatic ret_slot_t slot_highest(slot_vec_t vec);
-    ret_slot_t idx;
-    idx = '0;
-    for (int unsigned s = 0; s < PortReturnSlots; s++) begin
-      if (vec[s]) begin
-        idx = ret_slot_t'(s);
-      end
-    end
-    return idx;
-  endfunction
-
-  function automatic held_count_t entry_count(entry_vec_t vec);
-    held_count_t sum[Entries];
-    for (int unsigned e = 0; e < Entries; e++) begin
-      sum[e] = held_count_t'(vec[e]);
-    end
-    for (int unsigned width = Entries / 2; width > 0; width = width / 2) begin
-      for (int unsigned e = 0; e < width; e++) begin
-        sum[e] = sum[2*e] + sum[2*e+1];
-      end
-    end
-    return sum[0];
-  endfunction
-
-  function automatic logic slot_two(slot_vec_t vec);
-    return (vec & (vec - slot_vec_t'(1))) != '0;
-  endfunction
-
-  function automatic logic slot_three(slot_vec_t vec);
-    slot_vec_t rest;
-    rest = vec & (vec - slot_vec_t'(1));
-    return (rest & (rest - slot_vec_t'(1))) != '0;
-  endfunction
-
-  function automatic entry_t new_entry(ent_alloc_t alloc_req);
-    entry_t ent;
-    ent            = '0;
-    ent.kind       = alloc_req.kind;
-    ent.line_req   = alloc_req.line_req;
-    ent.addr       = alloc_req.addr;
-    ent.alloc      = alloc_req.alloc;
-    ent.amo        = alloc_req.amo;
-    ent.uses_r     = alloc_req.uses_r;
-    ent.uses_b     = alloc_req.uses_b;
-    ent.follower   = alloc_req.follower;
-    ent.needs_slot = alloc_req.needs_slot;
-    ent.resp       = alloc_req.resp;
-    ent.seg        = alloc_req.seg;
-    ent.head_idx   = alloc_req.head_idx;
-    ent.split_done = 1'b0;
-    ent.keep_slot  = alloc_req.keep_slot;
-    ent.rejoin     = alloc_req.slot_wait;
-    ent.slot_wait  = alloc_req.slot_wait;
-    return ent;
-  endfunction
-
-
   // ===========================================================================
   // State
   // ===========================================================================
   entry_t           ent_q           [Entries];
   entry_t           ent_d           [Entries];
   entry_vec_t       older_q         [Entries];
-  entry_vec_t       older_d         [Entries];
-  slot_vec_t        slot_free_q;
-  slot_vec_t        slot_free_d;
-  logic             pres_valid_q;
-  port_slot_t       pres_idx_q;
-  port_req_t        pres_req_q;
-  logic             wr_starve_q;
   logic       [2:0] tick_q;
   logic             idle_q;
-  held_count_t      held_q;
 
   // ===========================================================================
   // Entry summaries
   // ===========================================================================
-  entry_vec_t       valid_vec;
-  entry_vec_t       line_busy_vec;
-  entry_vec_t       r_live_vec;
-  entry_vec_t       b_live_vec;
-  entry_vec_t       slot_need_vec;
-  entry_vec_t       slot_owed_vec;
-  entry_vec_t       head_vec;
-  entry_vec_t       follower_of_vec;
-  entry_vec_t       keep_vec;
-  entry_vec_t       stuck_vec;
-  entry_vec_t       slot_take_vec;
-  entry_vec_t       slot_give_vec;
-  logic             head_wait;
-  logic             slot_stuck;
-  logic             keep_owed;
-  logic             head_needs;
+  entry_vec_t valid_vec;
+  entry_vec_t line_busy_vec;
+  entry_vec_t r_live_vec;
+  entry_vec_t b_live_vec;
+  entry_vec_t follower_of_vec;
+  entry_vec_t slot_take_vec;
+  entry_vec_t slot_give_vec;
 
   always_comb begin
     follower_of_vec = '0;
@@ -216,12 +92,9 @@ module dh_port_table
           EntPresent, EntIssued, EntParkTrk, EntParkEvict, EntParkSet, EntParkCredit, EntOwned});
       r_live_vec[e] = valid_vec[e] && ent_q[e].uses_r && !ent_q[e].r_sent;
       b_live_vec[e] = valid_vec[e] && ent_q[e].uses_b && !ent_q[e].b_sent;
-      slot_need_vec[e] = ent_q[e].needs_slot && !ent_q[e].has_slot;
       if (valid_vec[e] && ent_q[e].follower) begin
         follower_of_vec[ent_q[e].head_idx] = 1'b1;
       end
-      keep_vec[e] = valid_vec[e] && ent_q[e].keep_slot;
-      stuck_vec[e] = valid_vec[e] && (ent_q[e].keep_slot || ent_q[e].rejoin);
 
       // Return slot handed from a sent first line to its wrapped beats
       slot_take_vec[e] = valid_vec[e] && ent_q[e].slot_wait && ent_q[ent_q[e].head_idx].r_sent;
@@ -229,50 +102,7 @@ module dh_port_table
         slot_give_vec[ent_q[e].head_idx] = 1'b1;
       end
     end
-    for (int unsigned e = 0; e < Entries; e++) begin
-      slot_owed_vec[e] = r_live_vec[e] && ent_q[e].needs_slot;
-    end
-    for (int unsigned e = 0; e < Entries; e++) begin
-      head_vec[e] = slot_owed_vec[e] && !(|(slot_owed_vec & older_q[e]));
-    end
   end
-
-  // The oldest line still owed on R through a return slot keeps one slot in
-  // reserve. Older R segments that need no slot do not lift the reserve.
-  // A slot kept for wrapped beats is freed only after the later lines of its
-  // burst, so from the first line's allocation until the wrapped beats leave,
-  // the reserve stays even when the oldest line has its slot.
-  assign head_wait  = |(head_vec & slot_need_vec);
-  assign slot_stuck = |stuck_vec;
-  assign head_needs = head_wait || slot_stuck;
-
-  // A first line that is still to take the slot it keeps needs a second reserve,
-  // one for itself and one for the line after it in R order
-  assign keep_owed = |(keep_vec & slot_need_vec);
-
-  // ===========================================================================
-  // Allocation
-  // ===========================================================================
-  port_slot_t rd_idx;
-  port_slot_t wr_idx;
-  logic       free_any;
-  logic       free_two;
-  entry_vec_t rd_new_vec;
-  entry_vec_t wr_new_vec;
-
-  assign rd_idx        = entry_lowest(~valid_vec);
-  assign wr_idx        = entry_highest(~valid_vec);
-  assign free_any      = !(&valid_vec);
-  assign free_two      = free_any && (rd_idx != wr_idx);
-  assign table_rd_ok   = alive && free_any && !wr_starve_q;
-  assign table_rd_idx  = rd_idx;
-  assign table_rd_keep = |keep_vec;
-  // A write takes the last free entry only in the cycle after it was refused,
-  // when reads are held off
-  assign table_wr_ok   = alive && (free_two || (free_any && wr_starve_q));
-  assign table_wr_idx  = wr_idx;
-  assign rd_new_vec    = rd_alloc_valid ? entry_vec_t'(1) << rd_idx : '0;
-  assign wr_new_vec    = wr_alloc_valid ? entry_vec_t'(1) << wr_idx : '0;
 
   // ===========================================================================
   // Pipeline events
@@ -285,8 +115,6 @@ module dh_port_table
   entry_vec_t                wake_hit;
   entry_vec_t                merge_hit;
   entry_vec_t                data_hit;
-  logic                      mshr_mine;
-  port_slot_t                mshr_idx;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -299,7 +127,7 @@ module dh_port_table
       outcome_hit[e]  = outcome_mine[bank] && (tag_outcome_t3[bank].slot == port_slot_t'(e)) &&
                         (ent_q[e].state == EntIssued);
       outcome_kind[e] = tag_outcome_t3[bank].outcome;
-      outcome_trk[e] = tag_outcome_t3[bank].trk;
+      outcome_trk[e]  = tag_outcome_t3[bank].trk;
       outcome_both[e] = tag_outcome_t3[bank].retry_both_groups;
       wake_hit[e]     = mshr_port_wake.valid && (mshr_port_wake.port == PortId) &&
                         (mshr_port_wake.slot == port_slot_t'(e));
@@ -311,9 +139,6 @@ module dh_port_table
     end
   end
 
-  assign mshr_mine = mshr_port_cpl.valid && (mshr_port_cpl.port == PortId);
-  assign mshr_idx  = mshr_port_cpl.slot;
-
   function automatic logic release_of(trk_idx_t trk);
     logic hit;
     hit = 1'b0;
@@ -324,221 +149,178 @@ module dh_port_table
   endfunction
 
   // ===========================================================================
-  // Presentation pick
+  // Parts
   // ===========================================================================
-  slot_vec_t  slot_free;
-  logic       slot_any;
-  logic       slot_pair;
-  logic       slot_triple;
-  ret_slot_t  slot_low;
-  entry_vec_t eligible_vec;
-  entry_vec_t replay_vec;
-  entry_vec_t cand_vec;
-  entry_vec_t pick_vec;
-  logic       accept;
-  logic       withdraw;
-  logic       pres_load;
-  logic       pick_any;
-  port_slot_t pick_idx;
-  logic       pick_take;
-  logic       new_grant;
+  entry_vec_t rd_new_vec;
+  entry_vec_t wr_new_vec;
+  link_t      rd_link;
+  link_t      wr_link;
+  entry_vec_t line_tail_clear;
+  entry_vec_t r_tail_clear;
+  entry_vec_t b_tail_clear;
   logic       new_hold;
-  logic       pick_new;
-
-  assign slot_free = slot_free_q;
-  assign slot_any  = |slot_free;
-  assign slot_pair = slot_two(slot_free);
-  assign slot_triple = slot_three(slot_free);
-  assign slot_low  = slot_lowest(slot_free);
-
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      eligible_vec[e] = (ent_q[e].state == EntWait) && !ent_q[e].line_wait &&
-                        (!slot_need_vec[e] || (slot_any && (head_vec[e] ||
-                        ((!head_needs || slot_pair) && (!keep_owed || slot_triple)))));
-      replay_vec[e] = eligible_vec[e] && ent_q[e].replay;
-    end
-    cand_vec = (|replay_vec) ? replay_vec : eligible_vec;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      pick_vec[e] = cand_vec[e] && !(|(cand_vec & older_q[e]));
-    end
-  end
-
-  // A held non-replay request gives way to a replay, because the tracker
-  // waiting for that replay may hold the credit the held request needs.
-  assign accept = pres_valid_q && arb_port_req_ready;
-  assign withdraw = pres_valid_q && !arb_port_req_ready && !pres_req_q.replay && (|replay_vec);
-  assign pres_load = !pres_valid_q || arb_port_req_ready || withdraw;
-  assign pick_any = pres_load && (|cand_vec);
-  assign pick_idx = entry_encode(pick_vec);
-  assign pick_take = pick_any && slot_need_vec[pick_idx];
-  // A new read bypasses only when no completion or merge wake of this port
-  // takes a slot this cycle. The slot grants then never wait on the
-  // same-line compare of the AR address.
-  assign new_grant = slot_any && (!head_needs || slot_pair) && (!keep_owed || slot_triple) &&
-                     !mshr_mine &&
-                     !(mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortId]);
-  assign pick_new  = pres_load && !(|cand_vec) && rd_alloc_valid && rd_alloc.line_req &&
-                     !new_hold && new_grant;
-
-  assign ram_re = pick_any;
-  assign ram_raddr = pick_idx;
-
-  // ===========================================================================
-  // Completion from dh_mshr
-  // ===========================================================================
-  slot_vec_t slot_after_pick;
-  logic      head_needs_after;
-  logic      mshr_needs;
-  logic      mshr_grant;
-  logic      mshr_accept;
-  logic      mshr_take;
-  ret_slot_t mshr_slot;
-
-  assign slot_after_pick  = slot_free & ~((pick_take ? slot_vec_t'(1) : '0) << slot_low);
-  assign head_needs_after = slot_stuck || (head_wait && !(pick_take && head_vec[pick_idx]));
-  assign mshr_needs = slot_need_vec[mshr_idx];
-  assign mshr_grant = (|slot_after_pick) && (head_vec[mshr_idx] ||
-                      ((!head_needs_after || slot_two(slot_after_pick)) &&
-                       (!keep_owed || slot_three(slot_after_pick))));
-  assign port_mshr_cpl_ready = !mshr_needs || mshr_grant;
-  assign mshr_accept = mshr_mine && port_mshr_cpl_ready && (ent_q[mshr_idx].state == EntOwned);
-  assign mshr_take = mshr_accept && mshr_needs;
-  assign mshr_slot = slot_highest(slot_after_pick);
-
-  // ===========================================================================
-  // Merge wake
-  // ===========================================================================
-  // A woken read takes its return slot now. Without one it goes back as a new
-  // request, so that no tracker waits on the engine's R channel.
-  slot_vec_t  slot_after_mshr;
-  logic       head_needs_mshr;
-  logic       merge_any;
-  port_slot_t merge_idx;
-  logic       merge_needs;
-  logic       merge_grant;
-  logic       merge_take;
-  logic       merge_back;
-  ret_slot_t  merge_slot;
-
-  assign slot_after_mshr = slot_after_pick & ~((mshr_take ? slot_vec_t'(1) : '0) << mshr_slot);
-  assign head_needs_mshr = slot_stuck || (head_needs_after && !(mshr_take && head_vec[mshr_idx]));
-  assign merge_any = |merge_hit;
-  assign merge_idx = entry_encode(merge_hit);
-  assign merge_needs = merge_any && !mshr_port_merge_wake.retry && slot_need_vec[merge_idx];
-  assign merge_grant = (|slot_after_mshr) && (head_vec[merge_idx] ||
-                       ((!head_needs_mshr || slot_two(slot_after_mshr)) &&
-                        (!keep_owed || slot_three(slot_after_mshr))));
-  assign merge_take = merge_needs && merge_grant;
-  assign merge_back = merge_needs && !merge_grant;
-  assign merge_slot = slot_lowest(slot_after_mshr);
-
-  // ===========================================================================
-  // R and B picks
-  // ===========================================================================
-  entry_vec_t r_cand_vec;
-  entry_vec_t r_data_vec;
-  entry_vec_t r_mshr_vec;
-  entry_vec_t r_pick_vec;
-  port_slot_t r_idx;
-  entry_vec_t b_cand_vec;
-  entry_vec_t b_pick_vec;
-  port_slot_t b_idx;
-
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      logic r_open;
-      r_open = ent_q[e].uses_r && !ent_q[e].r_sent && !ent_q[e].r_wait && !ent_q[e].slot_wait;
-      r_data_vec[e] = r_open && data_hit[e];
-      r_mshr_vec[e] = r_open && mshr_accept && (mshr_idx == port_slot_t'(e));
-      r_cand_vec[e] = r_open && ((ent_q[e].state == EntComplete) || r_data_vec[e] || r_mshr_vec[e]);
-      b_cand_vec[e] = (ent_q[e].state == EntComplete) && ent_q[e].uses_b && !ent_q[e].b_sent &&
-                      !ent_q[e].b_wait && ent_q[e].split_done && !follower_of_vec[e];
-    end
-    for (int unsigned e = 0; e < Entries; e++) begin
-      r_pick_vec[e] = r_take && r_cand_vec[e] && !(|(r_cand_vec & older_q[e]));
-      b_pick_vec[e] = b_take && b_cand_vec[e] && !(|(b_cand_vec & older_q[e]));
-    end
-  end
-
-  assign r_idx = entry_encode(r_pick_vec);
-  assign b_idx = entry_encode(b_pick_vec);
-
-  always_comb begin
-    r_start       = '0;
-    r_start.valid = |r_pick_vec;
-    r_start.idx   = r_idx;
-    r_start.seg   = ent_q[r_idx].seg;
-    r_start.slot  = ent_q[r_idx].slot;
-    r_start.resp  = ent_q[r_idx].resp;
-    if (r_data_vec[r_idx]) begin
-      r_start.src  = RSrcData;
-      r_start.resp = resp_merge(ent_q[r_idx].resp, data_cpl.resp);
-    end else if (r_mshr_vec[r_idx]) begin
-      r_start.src  = RSrcMshr;
-      r_start.resp = resp_merge(ent_q[r_idx].resp, mshr_port_cpl.resp);
-      if (mshr_take) begin
-        r_start.slot = mshr_slot;
-      end
-    end else if (ent_q[r_idx].has_slot) begin
-      r_start.src = RSrcSlot;
-    end else begin
-      r_start.src = RSrcZero;
-    end
-  end
-
-  always_comb begin
-    b_start       = '0;
-    b_start.valid = |b_pick_vec;
-    b_start.id    = ent_q[b_idx].seg.id;
-    b_start.resp  = ent_q[b_idx].resp;
-  end
-
-  // Completion data into the return slots
-  assign slot_data_we  = data_cpl_valid && (ent_q[data_cpl.slot].state == EntDone) &&
-                         ent_q[data_cpl.slot].has_slot;
-  assign slot_data_idx = ent_q[data_cpl.slot].slot;
-  assign slot_mshr_we = mshr_accept && ent_q[mshr_idx].needs_slot;
-  assign slot_mshr_idx = mshr_take ? mshr_slot : ent_q[mshr_idx].slot;
-
-  // ===========================================================================
-  // Ordering links of new entries
-  // ===========================================================================
+  port_slot_t rd_idx;
   entry_vec_t line_done_vec;
   entry_vec_t outcome_done_vec;
   entry_vec_t r_leave_vec;
   entry_vec_t b_leave_vec;
+  port_slot_t b_idx;
   entry_vec_t free_vec;
+  entry_vec_t slot_need_vec;
+  entry_vec_t head_vec;
+  logic       pick_head_ok;
+  logic       pick_other_ok;
+  logic       new_grant;
+  ret_slot_t  pick_slot;
+  logic       accept;
+  logic       withdraw;
+  port_slot_t pres_idx_q;
+  logic       pick_any;
+  entry_vec_t pick_vec;
+  logic       pick_may;
+  logic       pick_take;
+  logic       pick_new;
+  logic       mshr_accept;
+  logic       mshr_take;
+  ret_slot_t  mshr_slot;
+  logic       merge_take;
+  logic       merge_back;
+  ret_slot_t  merge_slot;
+  slot_vec_t  slot_release;
+  slot_vec_t  slot_free_q;
+
+  assign table_rd_idx = rd_idx;
+
+  dh_port_link u_link (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alive           (alive),
+      .ent_q           (ent_q),
+      .valid_vec       (valid_vec),
+      .line_busy_vec   (line_busy_vec),
+      .r_live_vec      (r_live_vec),
+      .b_live_vec      (b_live_vec),
+      .table_room      (table_room),
+      .table_rd_ok     (table_rd_ok),
+      .table_rd_idx    (rd_idx),
+      .table_wr_ok     (table_wr_ok),
+      .table_wr_idx    (table_wr_idx),
+      .rd_alloc_valid  (rd_alloc_valid),
+      .rd_alloc        (rd_alloc),
+      .wr_alloc_valid  (wr_alloc_valid),
+      .wr_alloc        (wr_alloc),
+      .wr_alloc_want   (wr_alloc_want),
+      .rd_lines_new    (rd_lines_new),
+      .wr_lines_new    (wr_lines_new),
+      .rd_new_vec      (rd_new_vec),
+      .wr_new_vec      (wr_new_vec),
+      .line_done_vec   (line_done_vec),
+      .outcome_done_vec(outcome_done_vec),
+      .r_leave_vec     (r_leave_vec),
+      .b_leave_vec     (b_leave_vec),
+      .free_vec        (free_vec),
+      .rd_link         (rd_link),
+      .wr_link         (wr_link),
+      .line_tail_clear (line_tail_clear),
+      .r_tail_clear    (r_tail_clear),
+      .b_tail_clear    (b_tail_clear),
+      .new_hold        (new_hold),
+      .older_q         (older_q)
+  );
+
+  dh_port_slot #(
+      .PortIndex(PortIndex)
+  ) u_slot (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ent_q               (ent_q),
+      .older_q             (older_q),
+      .valid_vec           (valid_vec),
+      .r_live_vec          (r_live_vec),
+      .slot_need_vec       (slot_need_vec),
+      .head_vec            (head_vec),
+      .keep_any            (table_rd_keep),
+      .pick_head_ok        (pick_head_ok),
+      .pick_other_ok       (pick_other_ok),
+      .new_grant           (new_grant),
+      .pick_slot           (pick_slot),
+      .pick_may            (pick_may),
+      .pick_take           (pick_take),
+      .pick_new            (pick_new),
+      .mshr_port_cpl       (mshr_port_cpl),
+      .mshr_port_merge_wake(mshr_port_merge_wake),
+      .data_cpl            (data_cpl),
+      .port_mshr_cpl_ready (port_mshr_cpl_ready),
+      .mshr_accept         (mshr_accept),
+      .mshr_take           (mshr_take),
+      .mshr_slot           (mshr_slot),
+      .merge_hit           (merge_hit),
+      .merge_take          (merge_take),
+      .merge_back          (merge_back),
+      .merge_slot          (merge_slot),
+      .port_mshr_back      (port_mshr_back),
+      .data_cpl_valid      (data_cpl_valid),
+      .slot_data_we        (slot_data_we),
+      .slot_data_idx       (slot_data_idx),
+      .slot_mshr_we        (slot_mshr_we),
+      .slot_mshr_idx       (slot_mshr_idx),
+      .slot_release        (slot_release),
+      .slot_free_q         (slot_free_q)
+  );
+
+  dh_port_pick u_pick (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ent_q             (ent_q),
+      .older_q           (older_q),
+      .slot_need_vec     (slot_need_vec),
+      .head_vec          (head_vec),
+      .follower_of_vec   (follower_of_vec),
+      .pick_head_ok      (pick_head_ok),
+      .pick_other_ok     (pick_other_ok),
+      .new_grant         (new_grant),
+      .rd_alloc_valid    (rd_alloc_valid),
+      .rd_alloc          (rd_alloc),
+      .rd_idx            (rd_idx),
+      .new_hold          (new_hold),
+      .port_arb_req_valid(port_arb_req_valid),
+      .port_arb_req      (port_arb_req),
+      .arb_port_req_ready(arb_port_req_ready),
+      .ram_re            (ram_re),
+      .ram_raddr         (ram_raddr),
+      .accept            (accept),
+      .withdraw          (withdraw),
+      .pres_idx_q        (pres_idx_q),
+      .pick_any          (pick_any),
+      .pick_vec          (pick_vec),
+      .pick_may          (pick_may),
+      .pick_take         (pick_take),
+      .pick_new          (pick_new),
+      .data_hit          (data_hit),
+      .data_resp         (data_cpl.resp),
+      .r_take            (r_take),
+      .r_line_done       (r_line_done),
+      .r_line_idx        (r_line_idx),
+      .r_start           (r_start),
+      .r_leave_vec       (r_leave_vec),
+      .b_take            (b_take),
+      .b_start           (b_start),
+      .b_leave_vec       (b_leave_vec),
+      .b_idx             (b_idx)
+  );
+
+  // ===========================================================================
+  // Entry events
+  // ===========================================================================
   entry_vec_t fold_vec;
-  entry_vec_t rd_line_match;
-  entry_vec_t wr_line_match;
-  entry_vec_t rd_r_match;
-  entry_vec_t wr_r_match;
-  entry_vec_t wr_b_match;
-  logic       same_line;
-  logic       new_wait;
-  logic       same_read_id;
-  logic       wr_line_wait;
-  logic       wr_r_wait;
-  logic       wr_b_wait;
-  logic       rd_r_wait;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       outcome_done_vec[e] = outcome_hit[e] && !(outcome_kind[e] inside {OutOwned, OutParkTrk,
           OutParkEvict, OutParkSet, OutParkCredit, OutParkSlot, OutRetry});
-      line_done_vec[e] = outcome_done_vec[e] || (mshr_accept && (mshr_idx == port_slot_t'(e)));
+      line_done_vec[e] = outcome_done_vec[e] || (mshr_accept && (mshr_port_cpl.slot == port_slot_t'(e)));
       free_vec[e] = (ent_q[e].state == EntComplete) && (!ent_q[e].uses_r || ent_q[e].r_sent) &&
                     (!ent_q[e].uses_b || ent_q[e].b_sent) && !ent_q[e].keep_slot;
-      rd_line_match[e] = rd_alloc.line_req && line_busy_vec[e] && ent_q[e].line_tail &&
-                         (ent_q[e].addr == rd_alloc.addr);
-      wr_line_match[e] = wr_alloc.line_req && line_busy_vec[e] && ent_q[e].line_tail &&
-                         (ent_q[e].addr == wr_alloc.addr);
-      rd_r_match[e] = r_live_vec[e] && ent_q[e].r_tail && (ent_q[e].seg.id == rd_alloc.seg.id);
-      wr_r_match[e] = wr_alloc.uses_r && r_live_vec[e] && ent_q[e].r_tail &&
-                      (ent_q[e].seg.id == wr_alloc.seg.id);
-      wr_b_match[e] = wr_alloc.uses_b && b_live_vec[e] && ent_q[e].b_tail &&
-                      (ent_q[e].seg.id == wr_alloc.seg.id);
     end
     fold_vec = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -548,34 +330,9 @@ module dh_port_table
     end
   end
 
-  assign r_leave_vec = r_done_valid ? entry_vec_t'(1) << r_done_idx : '0;
-  assign b_leave_vec = b_pick_vec;
-  assign same_line = rd_alloc_valid && wr_alloc_valid && rd_alloc.line_req && wr_alloc.line_req &&
-                        (rd_alloc.addr == wr_alloc.addr);
-  assign same_read_id = rd_alloc_valid && wr_alloc_valid && wr_alloc.uses_r && (rd_alloc.seg.id == wr_alloc.seg.id);
-  assign new_wait = |(rd_line_match & ~line_done_vec);
-  assign new_hold = |(rd_line_match & ~outcome_done_vec);
-  assign rd_r_wait = |(rd_r_match & ~r_leave_vec);
-  assign wr_line_wait = same_line || (|(wr_line_match & ~line_done_vec));
-  assign wr_r_wait = same_read_id || (|(wr_r_match & ~r_leave_vec));
-  assign wr_b_wait = |(wr_b_match & ~b_leave_vec);
-
-  // ===========================================================================
-  // Occupancy
-  // ===========================================================================
-  // An accepted burst counts every entry it will take, so the port is full at
-  // 32 line requests even while their W beats or later lines are still to come.
-  held_count_t held_d;
-
-  assign held_d     = held_q + held_count_t'(rd_lines_new) + held_count_t'(wr_lines_new) -
-                      entry_count(free_vec);
-  assign table_room = alive && (held_q < held_count_t'(Entries));
-
   // ===========================================================================
   // Entry next state
   // ===========================================================================
-  slot_vec_t slot_release;
-
   always_comb begin
     slot_release = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -588,31 +345,16 @@ module dh_port_table
 
       if (rd_new_vec[e]) begin
         // New read segment
-        nxt            = new_entry(rd_alloc);
+        nxt            = new_entry(rd_alloc, rd_link);
         nxt.state      = rd_alloc.line_req ? (pick_new ? EntPresent : EntWait) : EntComplete;
         nxt.has_slot   = pick_new;
-        nxt.slot       = slot_low;
-        nxt.line_pred  = entry_encode(rd_line_match);
-        nxt.line_wait  = new_wait;
-        nxt.line_tail  = rd_alloc.line_req && !same_line;
-        nxt.r_pred     = entry_encode(rd_r_match);
-        nxt.r_wait     = rd_r_wait;
-        nxt.r_tail     = !same_read_id;
+        nxt.slot       = pick_slot;
         nxt.head_idx   = rd_alloc.slot_wait ? rd_alloc.head_idx : port_slot_t'(e);
         nxt.split_done = 1'b1;
       end else if (wr_new_vec[e]) begin
         // New write segment
-        nxt           = new_entry(wr_alloc);
-        nxt.state     = EntFill;
-        nxt.line_pred = same_line ? rd_idx : entry_encode(wr_line_match);
-        nxt.line_wait = wr_line_wait;
-        nxt.line_tail = wr_alloc.line_req;
-        nxt.r_pred    = same_read_id ? rd_idx : entry_encode(wr_r_match);
-        nxt.r_wait    = wr_r_wait;
-        nxt.r_tail    = wr_alloc.uses_r;
-        nxt.b_pred    = entry_encode(wr_b_match);
-        nxt.b_wait    = wr_b_wait;
-        nxt.b_tail    = wr_alloc.uses_b;
+        nxt       = new_entry(wr_alloc, wr_link);
+        nxt.state = EntFill;
       end else if (cur.state != EntIdle) begin
         // Order links
         if (line_done_vec[cur.line_pred]) begin
@@ -624,13 +366,13 @@ module dh_port_table
         if (b_leave_vec[cur.b_pred]) begin
           nxt.b_wait = 1'b0;
         end
-        if ((rd_alloc_valid && rd_line_match[e]) || (wr_alloc_valid && wr_line_match[e])) begin
+        if (line_tail_clear[e]) begin
           nxt.line_tail = 1'b0;
         end
-        if ((rd_alloc_valid && rd_r_match[e]) || (wr_alloc_valid && wr_r_match[e])) begin
+        if (r_tail_clear[e]) begin
           nxt.r_tail = 1'b0;
         end
-        if (wr_alloc_valid && wr_b_match[e]) begin
+        if (b_tail_clear[e]) begin
           nxt.b_tail = 1'b0;
         end
 
@@ -643,9 +385,9 @@ module dh_port_table
         end
         if (pick_any && pick_vec[e]) begin
           nxt.state = EntPresent;
-          if (pick_take) begin
+          if (slot_need_vec[e]) begin
             nxt.has_slot = 1'b1;
-            nxt.slot     = slot_low;
+            nxt.slot     = pick_slot;
           end
         end
 
@@ -761,7 +503,7 @@ module dh_port_table
         endcase
 
         // Completions
-        if (mshr_accept && (mshr_idx == port_slot_t'(e))) begin
+        if (mshr_accept && (mshr_port_cpl.slot == port_slot_t'(e))) begin
           nxt.state = EntComplete;
           nxt.resp  = resp_merge(cur.resp, mshr_port_cpl.resp);
           if (mshr_take) begin
@@ -820,102 +562,24 @@ module dh_port_table
   end
 
   // ===========================================================================
-  // Age order
-  // ===========================================================================
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      older_d[e] = older_q[e] & ~rd_new_vec & ~wr_new_vec;
-      if (rd_new_vec[e]) begin
-        older_d[e] = valid_vec;
-      end
-      if (wr_new_vec[e]) begin
-        older_d[e] = valid_vec | rd_new_vec;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Return slots
-  // ===========================================================================
-  always_comb begin
-    slot_free_d = slot_after_mshr;
-    if (merge_take) begin
-      slot_free_d[merge_slot] = 1'b0;
-    end
-    if (pick_new) begin
-      slot_free_d[slot_low] = 1'b0;
-    end
-    slot_free_d |= slot_release;
-  end
-
-  // ===========================================================================
   // Registers
   // ===========================================================================
-  port_req_t pres_req_d;
-
-  always_comb begin
-    pres_req_d = pres_req_q;
-    if (pick_any) begin
-      pres_req_d             = '0;
-      pres_req_d.kind        = ent_q[pick_idx].kind;
-      pres_req_d.addr        = ent_q[pick_idx].addr;
-      pres_req_d.alloc       = ent_q[pick_idx].alloc;
-      pres_req_d.full        = ent_q[pick_idx].full;
-      pres_req_d.amo         = ent_q[pick_idx].amo;
-      pres_req_d.slot        = pick_idx;
-      pres_req_d.replay      = ent_q[pick_idx].replay;
-      pres_req_d.trk         = ent_q[pick_idx].trk;
-      pres_req_d.both_groups = ent_q[pick_idx].both_groups;
-    end else if (pick_new) begin
-      pres_req_d       = '0;
-      pres_req_d.kind  = OpRead;
-      pres_req_d.addr  = rd_alloc.addr;
-      pres_req_d.alloc = rd_alloc.alloc;
-      pres_req_d.slot  = rd_idx;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned e = 0; e < Entries; e++) begin
-        ent_q[e]   <= '0;
-        older_q[e] <= '0;
+        ent_q[e] <= '0;
       end
-      slot_free_q  <= '1;
-      pres_valid_q <= 1'b0;
-      pres_idx_q   <= '0;
-      pres_req_q   <= '0;
-      wr_starve_q  <= 1'b0;
-      tick_q       <= '0;
-      idle_q       <= 1'b1;
-      held_q       <= '0;
-      port_mshr_back <= '0;
+      tick_q <= '0;
+      idle_q <= 1'b1;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
-        ent_q[e]   <= ent_d[e];
-        older_q[e] <= older_d[e];
+        ent_q[e] <= ent_d[e];
       end
-      slot_free_q <= slot_free_d;
-      if (pres_load) begin
-        pres_valid_q <= pick_any || pick_new;
-      end
-      if (pick_any || pick_new) begin
-        pres_idx_q <= pick_any ? pick_idx : rd_idx;
-        pres_req_q <= pres_req_d;
-      end
-      wr_starve_q <= wr_alloc_want;
-      port_mshr_back.valid <= merge_back;
-      if (merge_back) begin
-        port_mshr_back.trk <= mshr_port_merge_wake.trk;
-      end
-      tick_q      <= tick_q + 3'd1;
-      idle_q      <= !(|valid_vec);
-      held_q      <= held_d;
+      tick_q <= tick_q + 3'd1;
+      idle_q <= !(|valid_vec);
     end
   end
 
-  assign port_arb_req_valid = pres_valid_q;
-  assign port_arb_req       = pres_req_q;
-  assign port_arb_idle      = idle_q;
+  assign port_arb_idle = idle_q;
 
 endmodule

@@ -39,6 +39,9 @@ rtl/dh_mshr_table.sv
 rtl/dh_port.sv
 rtl/dh_port_rd.sv
 rtl/dh_port_rsp.sv
+rtl/dh_port_link.sv
+rtl/dh_port_slot.sv
+rtl/dh_port_pick.sv
 rtl/dh_port_table.sv
 rtl/dh_port_wr.sv
 rtl/dh_ram_1r1w.sv

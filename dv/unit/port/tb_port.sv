@@ -503,7 +503,7 @@ module tb_port;
             dut.u_table.ent_q[e].split_done);
       end
     end
-    $display("  slots free %b pres %0d", dut.u_table.slot_free_q, dut.u_table.pres_valid_q);
+    $display("  slots free %b pres %0d", dut.u_table.slot_free_q, dut.u_table.u_pick.pres_valid_q);
   endfunction
 
   always @(posedge clk) begin

@@ -1,0 +1,222 @@
+// -----------------------------------------------------------------------------
+// dh_port_link.sv : entry allocation, order links and age order
+// -----------------------------------------------------------------------------
+module dh_port_link
+  import dh_pkg::*;
+  import dh_port_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         alive,
+    // entries
+    input  entry_t       ent_q           [PortOutstanding],
+    input  entry_vec_t   valid_vec,
+    input  entry_vec_t   line_busy_vec,
+    input  entry_vec_t   r_live_vec,
+    input  entry_vec_t   b_live_vec,
+    // allocation
+    output logic         table_room,
+    output logic         table_rd_ok,
+    output port_slot_t   table_rd_idx,
+    output logic         table_wr_ok,
+    output port_slot_t   table_wr_idx,
+    input  logic         rd_alloc_valid,
+    // Only the line, ID and channel fields of a new entry are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ent_alloc_t   rd_alloc,
+    input  logic         wr_alloc_valid,
+    input  ent_alloc_t   wr_alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         wr_alloc_want,
+    input  burst_lines_t rd_lines_new,
+    input  burst_lines_t wr_lines_new,
+    output entry_vec_t   rd_new_vec,
+    output entry_vec_t   wr_new_vec,
+    // events of this cycle
+    input  entry_vec_t   line_done_vec,
+    input  entry_vec_t   outcome_done_vec,
+    input  entry_vec_t   r_leave_vec,
+    input  entry_vec_t   b_leave_vec,
+    input  entry_vec_t   free_vec,
+    // links
+    output link_t        rd_link,
+    output link_t        wr_link,
+    output entry_vec_t   line_tail_clear,
+    output entry_vec_t   r_tail_clear,
+    output entry_vec_t   b_tail_clear,
+    output logic         new_hold,
+    output entry_vec_t   older_q         [PortOutstanding]
+);
+
+  localparam int unsigned Entries = PortOutstanding;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic port_slot_t entry_lowest(entry_vec_t vec);
+    port_slot_t idx;
+    idx = '0;
+    for (int e = int'(Entries) - 1; e >= 0; e--) begin
+      if (vec[e]) begin
+        idx = port_slot_t'(e);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic port_slot_t entry_highest(entry_vec_t vec);
+    port_slot_t idx;
+    idx = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (vec[e]) begin
+        idx = port_slot_t'(e);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic held_count_t entry_count(entry_vec_t vec);
+    held_count_t sum[Entries];
+    for (int unsigned e = 0; e < Entries; e++) begin
+      sum[e] = held_count_t'(vec[e]);
+    end
+    for (int unsigned width = Entries / 2; width > 0; width = width / 2) begin
+      for (int unsigned e = 0; e < width; e++) begin
+        sum[e] = sum[2*e] + sum[2*e+1];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+  logic        wr_starve_q;
+  held_count_t held_q;
+  port_slot_t  rd_idx;
+  port_slot_t  wr_idx;
+  logic        free_any;
+  logic        free_two;
+
+  assign rd_idx       = entry_lowest(~valid_vec);
+  assign wr_idx       = entry_highest(~valid_vec);
+  assign free_any     = !(&valid_vec);
+  assign free_two     = free_any && (rd_idx != wr_idx);
+  assign table_rd_ok  = alive && free_any && !wr_starve_q;
+  assign table_rd_idx = rd_idx;
+  // A write takes the last free entry only in the cycle after it was refused,
+  // when reads are held off
+  assign table_wr_ok  = alive && (free_two || (free_any && wr_starve_q));
+  assign table_wr_idx = wr_idx;
+  assign rd_new_vec   = rd_alloc_valid ? entry_vec_t'(1) << rd_idx : '0;
+  assign wr_new_vec   = wr_alloc_valid ? entry_vec_t'(1) << wr_idx : '0;
+
+  // ===========================================================================
+  // Matches against the table
+  // ===========================================================================
+  entry_vec_t rd_line_match;
+  entry_vec_t wr_line_match;
+  entry_vec_t rd_r_match;
+  entry_vec_t wr_r_match;
+  entry_vec_t wr_b_match;
+  logic       same_line;
+  logic       same_read_id;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      rd_line_match[e] = rd_alloc.line_req && line_busy_vec[e] && ent_q[e].line_tail &&
+                         (ent_q[e].addr == rd_alloc.addr);
+      wr_line_match[e] = wr_alloc.line_req && line_busy_vec[e] && ent_q[e].line_tail &&
+                         (ent_q[e].addr == wr_alloc.addr);
+      rd_r_match[e] = r_live_vec[e] && ent_q[e].r_tail && (ent_q[e].seg.id == rd_alloc.seg.id);
+      wr_r_match[e] = wr_alloc.uses_r && r_live_vec[e] && ent_q[e].r_tail &&
+                      (ent_q[e].seg.id == wr_alloc.seg.id);
+      wr_b_match[e] = wr_alloc.uses_b && b_live_vec[e] && ent_q[e].b_tail &&
+                      (ent_q[e].seg.id == wr_alloc.seg.id);
+    end
+  end
+
+  assign same_line = rd_alloc_valid && wr_alloc_valid && rd_alloc.line_req && wr_alloc.line_req &&
+                     (rd_alloc.addr == wr_alloc.addr);
+  assign same_read_id = rd_alloc_valid && wr_alloc_valid && wr_alloc.uses_r &&
+                        (rd_alloc.seg.id == wr_alloc.seg.id);
+  assign new_hold = |(rd_line_match & ~outcome_done_vec);
+
+  assign line_tail_clear = (rd_alloc_valid ? rd_line_match : '0) |
+                           (wr_alloc_valid ? wr_line_match : '0);
+  assign r_tail_clear    = (rd_alloc_valid ? rd_r_match : '0) | (wr_alloc_valid ? wr_r_match : '0);
+  assign b_tail_clear    = wr_alloc_valid ? wr_b_match : '0;
+
+  // ===========================================================================
+  // Links of new entries
+  // ===========================================================================
+  // A write beside a read of the same line or ID in one cycle follows the read
+  always_comb begin
+    rd_link           = '0;
+    rd_link.line_pred = entry_encode(rd_line_match);
+    rd_link.line_wait = |(rd_line_match & ~line_done_vec);
+    rd_link.line_tail = rd_alloc.line_req && !same_line;
+    rd_link.r_pred    = entry_encode(rd_r_match);
+    rd_link.r_wait    = |(rd_r_match & ~r_leave_vec);
+    rd_link.r_tail    = !same_read_id;
+
+    wr_link           = '0;
+    wr_link.line_pred = same_line ? rd_idx : entry_encode(wr_line_match);
+    wr_link.line_wait = same_line || (|(wr_line_match & ~line_done_vec));
+    wr_link.line_tail = wr_alloc.line_req;
+    wr_link.r_pred    = same_read_id ? rd_idx : entry_encode(wr_r_match);
+    wr_link.r_wait    = same_read_id || (|(wr_r_match & ~r_leave_vec));
+    wr_link.r_tail    = wr_alloc.uses_r;
+    wr_link.b_pred    = entry_encode(wr_b_match);
+    wr_link.b_wait    = |(wr_b_match & ~b_leave_vec);
+    wr_link.b_tail    = wr_alloc.uses_b;
+  end
+
+  // ===========================================================================
+  // Age order
+  // ===========================================================================
+  entry_vec_t older_d[Entries];
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      older_d[e] = older_q[e] & ~rd_new_vec & ~wr_new_vec;
+      if (rd_new_vec[e]) begin
+        older_d[e] = valid_vec;
+      end
+      if (wr_new_vec[e]) begin
+        older_d[e] = valid_vec | rd_new_vec;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+  // An accepted burst counts every entry it will take, so the port is full at
+  // 32 line requests even while their W beats or later lines are still to come.
+  held_count_t held_d;
+
+  assign held_d     = held_q + held_count_t'(rd_lines_new) + held_count_t'(wr_lines_new) -
+                      entry_count(free_vec);
+  assign table_room = alive && (held_q < held_count_t'(Entries));
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        older_q[e] <= '0;
+      end
+      wr_starve_q <= 1'b0;
+      held_q      <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        older_q[e] <= older_d[e];
+      end
+      wr_starve_q <= wr_alloc_want;
+      held_q      <= held_d;
+    end
+  end
+
+endmodule
