@@ -194,10 +194,13 @@ module dh_port_link
   // ===========================================================================
   // An accepted burst counts every entry it will take, so the port is full at
   // 32 line requests even while their W beats or later lines are still to come.
+  held_count_t held_left;
   held_count_t held_d;
 
-  assign held_d     = held_q + held_count_t'(rd_lines_new) + held_count_t'(wr_lines_new) -
-                      entry_count(free_vec);
+  // Freed entries are taken off first, because they come from registers and
+  // the lines of a new burst arrive late from the address channels
+  assign held_left = held_q - entry_count(free_vec);
+  assign held_d    = held_left + held_count_t'(rd_lines_new) + held_count_t'(wr_lines_new);
   assign table_room = alive && (held_q < held_count_t'(Entries));
 
   // ===========================================================================

@@ -274,14 +274,15 @@ package dh_port_pkg;
     return {addr[LineAddrWidth-1:PageLineWidth], (addr[PageLineWidth-1:0] & ~mask) | (low & mask)};
   endfunction
 
-  // Lines touched by a burst; a WRAP counts its whole region
+  // Lines touched by a burst, counted from the start of its last beat, which
+  // never crosses a line. A WRAP counts its whole region.
   function automatic burst_lines_t burst_lines(axi_burst_e burst, logic [7:0] len, logic [2:0] size,
                                                line_offset_t offset);
     logic [15:0] start;
-    logic [15:0] last_byte;
-    start     = (burst == AxiBurstWrap) ? '0 : 16'(align_offset(offset, size));
-    last_byte = start + ((16'(len) + 16'd1) << size) - 16'd1;
-    return burst_lines_t'(last_byte >> LineOffsetWidth) + burst_lines_t'(1);
+    logic [15:0] last_start;
+    start      = (burst == AxiBurstWrap) ? '0 : 16'(align_offset(offset, size));
+    last_start = start + (16'(len) << size);
+    return burst_lines_t'(last_start >> LineOffsetWidth) + burst_lines_t'(1);
   endfunction
 
   function automatic burst_info_t burst_decode(axi_burst_e burst, logic [7:0] len, logic [2:0] size,

@@ -25,8 +25,8 @@ module dh_port_slot
     input  logic        pick_may,
     input  logic        pick_take,
     input  logic        pick_new,
-    // completion from dh_mshr
-    // Completions are matched by slot
+    // completions and merge wake
+    // Only the port, slot and tracker fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  port_cpl_t   mshr_port_cpl,
     input  merge_wake_t mshr_port_merge_wake,
@@ -36,7 +36,6 @@ module dh_port_slot
     output logic        mshr_accept,
     output logic        mshr_take,
     output ret_slot_t   mshr_slot,
-    // merge wake
     input  entry_vec_t  merge_hit,
     output logic        merge_take,
     output logic        merge_back,
@@ -101,7 +100,7 @@ module dh_port_slot
     return pool;
   endfunction
 
-  // Free slots left when earlier grants of the cycle may take some
+  // Free counts left after earlier requests of the cycle
   function automatic logic [3:1] count_less(slot_count_t count, int unsigned taken);
     logic [3:1] left;
     for (int unsigned k = 1; k <= 3; k++) begin
@@ -156,8 +155,8 @@ module dh_port_slot
   // ===========================================================================
   // Grants
   // ===========================================================================
-  // Each source takes its own pre-selected slot. The pick takes the lowest,
-  // the completion the highest and the merge wake the lowest the pick leaves.
+  // Each source takes its own pre-selected slot: the pick the lowest, the
+  // completion the highest, and the merge wake the lowest the pick cannot take.
   // The completion counts a slot for the pick whenever an eligible entry needs
   // one, and the merge wake counts both requests, so no grant waits on another.
   slot_pool_t       pool_q;
@@ -239,7 +238,7 @@ module dh_port_slot
     end else begin
       slot_free_q          <= slot_free_d;
       pool_q               <= pool_of(slot_free_d);
-      port_mshr_back.valid <= merge_mine && merge_back;
+      port_mshr_back.valid <= merge_back;
       if (merge_back) begin
         port_mshr_back.trk <= mshr_port_merge_wake.trk;
       end
