@@ -318,7 +318,8 @@ module dh_port_table
     for (int unsigned e = 0; e < Entries; e++) begin
       outcome_done_vec[e] = outcome_hit[e] && !(outcome_kind[e] inside {OutOwned, OutParkTrk,
           OutParkEvict, OutParkSet, OutParkCredit, OutParkSlot, OutRetry});
-      line_done_vec[e] = outcome_done_vec[e] || (mshr_accept && (mshr_port_cpl.slot == port_slot_t'(e)));
+      line_done_vec[e] = outcome_done_vec[e] ||
+                         (mshr_accept && (mshr_port_cpl.slot == port_slot_t'(e)));
       free_vec[e] = (ent_q[e].state == EntComplete) && (!ent_q[e].uses_r || ent_q[e].r_sent) &&
                     (!ent_q[e].uses_b || ent_q[e].b_sent) && !ent_q[e].keep_slot;
     end
