@@ -79,7 +79,7 @@ entry's line buffer and is presented only when its last beat is in. An entry is
 presented to ``dh_arb`` when no older entry of the port holds its line.
 
 The outstanding table is divided into the parts given in the table below. Each part
-works from the registered entries of the table and the registered state of its own.
+works from the registered entries and from its own registers.
 
 ==================== ==================================================================
 Module               Contents
@@ -114,12 +114,13 @@ Merge wake             second lowest free when the  when its entry needs a slot
                        pick requests, else lowest
 ====================== ============================ ======================================
 
-A completion refused a slot is held off by ``port_mshr_cpl_ready``, and a read woken by
-a merge wake without a slot goes back to ``dh_mshr`` as a new request. A later source
+A completion refused a slot is held off by ``port_mshr_cpl_ready``. A read woken by a
+merge wake without a slot goes back to its port as a new request, and the port reports
+it to ``dh_mshr`` (``port_mshr_back``). A later source
 keeps the reserve even when an earlier source serves the oldest line in the same cycle,
 so it may wait a cycle longer than the reserve alone requires.
 
-The R line pick uses registered state only. An entry may start on R when it is
+The R line pick is made from registered state. An entry may start on R when it is
 complete, the older line of its ID has left R through its order link, and it is not
 waiting for wrapped beats. The oldest such entry starts when the R channel takes a
 line. When none is ready, the entry named by this cycle's data completion starts
