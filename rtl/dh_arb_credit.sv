@@ -192,7 +192,9 @@ module dh_arb_credit
   // is subtracted before it is counted. A waiting port keeps its permit until
   // it is picked, so its credit stays set aside until then. A partition grants
   // every port at once only if it could serve all its ports, up to one per
-  // bank. Each room is one flat sum with the term it is compared with, so the
+  // bank. The ports beyond one per bank are not counted, so their kept permits
+  // are dropped in any cycle that finds the partition or the pool short of the
+  // permits outstanding, and they wait for a new grant. Each room is one flat sum with the term it is compared with, so the
   // subtractions form one adder tree rather than a chain.
   logic  [     NumPorts-1:0] port_permit_q;
   logic  [    WaitWidth-1:0] flight_count  [NumPartitions];
@@ -207,6 +209,7 @@ module dh_arb_credit
   logic  [NumPartitions-1:0] ample;
   logic  [NumPartitions-1:0] single_ok;
   logic  [NumPartitions-1:0] pool_only;
+  logic  [NumPartitions-1:0] keep_ok;
 
   always_comb begin
     flight_total = '0;
@@ -242,6 +245,7 @@ module dh_arb_credit
                           ((reserve_ahead[n] >= 1) || (pool_ahead >= room_t'(NumBanks)));
       pool_only[n]      = (part_ahead[n] >= 1) && (reserve_ahead[n] < 1) && (pool_ahead >= 1) &&
                           (pool_ahead < room_t'(NumBanks));
+      keep_ok[n]        = (part_ahead[n] >= 0) && ((reserve_ahead[n] >= 0) || (pool_ahead >= 0));
     end
   end
 
@@ -359,7 +363,8 @@ module dh_arb_credit
         port_permit_q[p] <= ample[PartWidth'(port_part[p])] ||
                             (port_first[p] && (single_ok[PartWidth'(port_part[p])] ||
                                                token[PartWidth'(port_part[p])])) ||
-                            (port_permit_q[p] && port_wait[p] && !port_take[p]);
+                            (port_permit_q[p] && port_wait[p] && !port_take[p] &&
+                             keep_ok[PartWidth'(port_part[p])]);
       end
       if (token_start_q == PartWidth'(NumPartitions - 1)) begin
         token_start_q <= '0;
