@@ -255,10 +255,10 @@ figure in the known issues of the README.
        the line holds.
      - medium
      - None in the design, which performs the two writes of A in the order the port
-       formed them and loses the first with the dropped line. The reference model must
-       not count a write already performed as a member of a later request. Until it is
-       corrected the test is a known failure.
-     - top-level ``port_order``
+       formed them and loses the first with the dropped line. The reference model no
+       longer takes the later fetch as the performance time of a write whose data was
+       complete before the DirtyEvict was sent.
+     - top-level ``port_order`` (default and reduced builds), ``random_partitions``
 
 Model counterexamples
 =====================
