@@ -578,7 +578,11 @@ ahead from the credits the partition will have free then. These are its cap less
 held and just-taken credits and less one credit for every waiting port that holds a
 permit in the current cycle, limited by its reserve room or a pool room of at least
 four, because at most four credits are taken per cycle. A waiting port keeps its
-permit until it is picked, so its credit stays set aside. A returned credit is counted
+permit until it is picked, so its credit stays set aside. A partition with more than
+four ports grants every port a permit against a served count of four, so a kept permit
+is dropped in any cycle that finds the partition's room, or the pool room of a partition
+past its reserve, below the permits outstanding, and its port waits for a new grant. A
+returned credit is counted
 one cycle later. The use of the shared pool is registered as two half sums over the
 partitions, the first including the takes of the cycle, so the pool room of a permit is
 summed from registered terms in a single adder tree. Permits are granted as in the table below, where the served count of
