@@ -34,3 +34,10 @@ overwrites any choice made by the two extra steps. Only with no entry free can t
 leave a different `alloc_idx`, and then `alloc_valid` is low and `alloc_idx` is not
 used. `m58.eqy` proves this with the out-of-range reads tied to 0, which is how an if
 on X behaves in simulation.
+
+Row 61 widens the condition of the R start branch of the port's response stage to
+`r_take || r_start.valid`. That branch only computes the first beat's data, last flag
+and done flag, and every flop that takes them loads only when `r_load` and
+`r_start.valid` hold with no line in progress, which is when the original condition
+holds too. `m61.eqy` proves this with the R stage's flops and its take and load terms
+in one partition.
