@@ -80,24 +80,24 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with slang, ccache (optional, used when
-found), and for `make model` the rumur package (`apt-get install rumur`). The test
-command is
+The tools are Verilator 5.052, slang, Yosys with slang, SymbiYosys with Yices and eqy,
+ccache (optional, used when found), and for `make model` the rumur package
+(`apt-get install rumur`). The test command is
 
 ```
 .ci/run
 ```
 
-which runs `make lint`, `make elab`, `make test` and `make mutants` and closes with a
-line `N passed, N failed`. The targets are listed in the table below.
+which runs `make lint`, `make elab`, `make formal`, `make test` and `make mutants` and
+closes with a line `N passed, N failed`. The targets are listed in the table below.
 
-Every build and simulation of `.ci/run` holds one slot of a single job limit (`JOBS`,
-by default the number of cores), which is a GNU make jobserver shared with the C++
-compiles of the Verilator builds. The default, reduced and wide testbenches build at
-once, and each build's tests start as soon as it is ready. Lint and elab run beside
-them. The mutants follow and take their unmutated objects from ccache, so a copy
-recompiles only the files its fault changed, and a mutant's test stops at its first
-failing seed.
+Every build, simulation and proof of `.ci/run` holds one slot of a single job limit
+(`JOBS`, by default the number of cores), which is a GNU make jobserver set up once in
+`scripts/jobserver.sh` and shared with the C++ compiles of the Verilator builds. The
+default, reduced and wide testbenches build at once, and each build's tests start as
+soon as it is ready. Lint, elab and the proofs run beside them. The mutants follow and
+take their unmutated objects from ccache, so a copy recompiles only the files its fault
+changed, and a mutant's test stops at its first failing seed.
 
 | Target | What it runs |
 | --- | --- |
@@ -106,14 +106,16 @@ failing seed.
 | `make test` | every unit test in `dv/unit/`, every top-level test in `dv/tests/list.txt`, and the reduced and wide builds of `dv/tests/params.txt` |
 | `make unit UNIT=name` | one unit test |
 | `make top TEST=name` | one top-level test |
+| `make formal` | the SymbiYosys proofs of `dv/formal/`; any result but a proof fails, except a counterexample to a proof listed in `dv/tests/known_fail.txt` |
+| `make coverage` | line, branch and functional coverage of the full test list in the three builds, per unit (outside CI) |
 | `make model` | the rumur message and bank pipeline models in `dv/model/` (outside CI) |
-| `make synth` | Yosys synthesis of every unit at full default size on its own, with cells, flops and macros per unit (outside CI); `SYNTH_UNITS=dh_top` takes the whole design |
-| `make pnr` | the OpenROAD flow with `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
-| `make unit-timing UNIT=name` | one unit through the OpenROAD flow to floorplan, with its worst paths (outside CI) |
+| `make synth` | Yosys synthesis of every unit at full default size on its own, with cells, flops and macros per unit and a netlist for the flow (outside CI); `SYNTH_UNITS=dh_top` takes the whole design with one row per unit instance |
+| `make unit-timing UNIT=name` | one unit through the OpenROAD flow to floorplan with timing repair, with its worst paths; `NETLIST=1` hands the flow the netlist of `make synth` (outside CI) |
+| `make pnr UNIT=name` | one unit through detailed route, closing with area, utilization, setup slack at the slow corner, hold slack at the fast corner and the DRC count (outside CI) |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree |
 
-A test listed in `dv/tests/known_fail.txt` runs as usual, and its failure is reported
-but does not fail the run. Every such test is in the known-issues list below.
+A test or proof listed in `dv/tests/known_fail.txt` runs as usual, and its failure is
+reported but does not fail the run. Every such entry is in the known-issues list below.
 
 ## Measured results
 
@@ -125,64 +127,199 @@ or the specification's figure.
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
-| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.81 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | 32 cycles | `a2_snoop_latency` |
-| Snoop answer while a partition's quota is exhausted | at most 40 cycles | 31 cycles | `quota_snoops` |
+| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.807 | `a1_stream` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | 28 cycles | `a2_snoop_latency` |
+| Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 7 cycles | `snoop_data_parked` |
-| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 31 to 31 cycles (0%), bandwidth -0.87% | `a3_isolation` |
-| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.39% (misses at 4:2:1:1); equal weights 0.03% | `a4_fairness` |
+| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 loss 0%, bandwidth loss 0.87% | `a3_isolation` |
+| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.46% (misses at 4:2:1:1); equal weights 0.01% | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.26% | `credit_order` |
 | Write-backs per cycle, 144-cycle host | 0.11 (stated limit) | 0.100 | `writeback_rate` |
 | Write pulls per cycle, 144-cycle host | 0.22 (stated limit) | 0.206 | `pull_rate` |
-| Merges in the random merge test (eight ports on a few lines, GO-I, GO-Err, snoops) | at least one | 3,452 merges, 83 GO-I re-issues | `random_merge` |
-| Message model, one line, exhaustive with liveness | no error | 23,316 states, 2 s | `make model` |
-| Message model, two lines in one way, depth 21 | no error | 7,935,797 states, 297 s | `make model` |
-| Bank pipeline model, one bank, exhaustive | no error | 3,058,401 states, 189 s | `make model` |
-| One-line RTL faults in `dv/mutants/table.tsv` (deliberate test bugs, run on copies) | every row killed, at most two waived | 36 killed, 2 waived (rows 2 and 30), of 38 | `make mutants` |
+| Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle (3,650 evictions; up to 209 cycles after the miss request while credits were withheld) | `bound_evict_request` |
+| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | p99 170, worst 215 cycles (4,134 writes) | `bound_interlock` |
+| Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 3 (195 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
+| Peak memory of the largest simulation (`a4_fairness`, `/usr/bin/time -v`) | at most 2 GB | 209 MB (5.88 GB before the reference model pruned settled history) | `make top TEST=a4_fairness` |
 
-Mutant rows 2 and 30 are waived, each with a reason in `dv/mutants/waived.txt` that holds
-for every input. Row 2 sets the read-modify-write busy window of `dh_tag_bank` at reset,
-and no miss reaches T1 before the window has shifted out. Row 30 only lengthens the
-settling wait at the end of a flush walk by two cycles.
+`make test` runs the eleven unit tests, the 115 directed and random top-level runs of
+`dv/tests/list.txt` in the default build, 28 of them again in a reduced build (2 ports,
+32 trackers, 32 KiB, 1 partition) and ten in a wide build (5 ports, 96 trackers,
+256 KiB, 3 partitions). The reference model checks every read value, every beat of
+every burst (wrapped beats included, each byte counted against the burst's size), every
+D2H message and every snoop answer, and the bound checkers hold the AXI, APB and
+host-channel handshakes and credits and the proved properties below. Data errors are
+injected at the top level by flipping stored bits of the data RAM model from the
+testbench. `make lint` is clean, and `make elab` finds no latch, loop, undriven or
+multiply driven net and gives no warning.
 
-The model times were measured on a machine running several other builds at once. The
-depth-bounded run of the two-line message model came within 3 s of the script's
-300-second limit there. An earlier run of the same model to the same depth counted
-7,228,218 states, so its state count varies between runs.
+### Proofs
+
+`make formal` proves the properties below with SymbiYosys. Each proof is complete
+(k-induction or the PDR engine), at the sizes given, and each property is also a
+concurrent assertion in the unit's bound checker, which the unit and top-level tests
+run.
+
+| Proof | Sizes | Properties | Result |
+| --- | --- | --- | --- |
+| `dh_fifo` | depth 3 and 4, width 3 | no write when full, no read when empty, order kept, count in range | proved (PDR) |
+| `dh_mshr_freelist` | 4 trackers | no index handed out twice, every freed index returns, free count matches the free vector, partition reserve and pool cap held | proved (k-induction, depth 1) |
+| `dh_d2hreq` | 4 banks and the eviction buffer, 64 credits | no send without a credit, counters never above their maximum or wrapping, a waiting source granted before 5 sends to others | proved (PDR) |
+| `dh_arb_req` | 3-bit entry | no request lost or duplicated in the two-entry stage | proved (PDR) |
+| `dh_arb_bank` with `dh_arb_wrr` | 3 ports | a grant only to a requester, at most one grant per bank per cycle, a ready port with deficit picked within NumPorts cycles without a snoop pick, deficit within -256 to 255 | proved (PDR) |
+| `dh_ecc` | 64-bit data, any error positions | every single-bit error corrected, every double-bit error flagged | proved (PDR) |
+| `dh_arb_credit` | 2 ports, 2 partitions, 8 trackers | credits a partition holds never above its reserve plus pool cap | proved (k-induction, depth 3) |
+| `dh_arb_credit_wide` | 6 ports, 2 partitions, 8 trackers | as above, with more ports in a partition than banks | proved (k-induction, depth 8) |
+
+The wide credit proof first failed with a counterexample: a partition with more ports
+than banks granted a permit to every port while its room covered one take per bank, and
+the unpicked ports kept their permits. The credit unit now drops a kept permit in any
+cycle that finds its partition or the pool short of the permits outstanding. The same
+assertion in the bound checker had fired in `a1_stream`, `writeback_rate` and
+`a4_fairness` (partition 0 holding 129 credits against 128). The property that the pool
+as a whole stays within the trackers less every reserve has no proof.
+
+### Coverage
+
+`make coverage` builds the three testbenches with Verilator line, branch and
+functional coverage (bound checkers and testbench left out of code coverage), runs the
+test list in each, merges the results with `verilator_coverage`, and prints coverage
+per unit and every functional bin. Lines that no legal build can reach are excluded in
+`dv/coverage/exclude.txt`, each with its reason. The figures below combine one full run
+(`JOBS=3 COVER_SKIP=a4_fairness make coverage`, 54 min 56 s on a loaded eight-core
+machine, without `a4_fairness`) with three tests run again afterwards on the final
+testbench (`credit_order`, `proto_more`, `snoop_states`). A full run on the final tree
+has not been made. `make coverage` stays outside CI, because it would take about 30 to
+35 minutes more on two cores.
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| `dh_port` | 689 of 703 (98.0%) | 280 of 290 (96.6%) |
+| `dh_arb` | 342 of 342 (100%) | 101 of 103 (98.1%) |
+| `dh_tag` | 462 of 477 (96.9%) | 168 of 176 (95.5%) |
+| `dh_data` | 138 of 138 (100%) | 49 of 49 (100%) |
+| `dh_mshr` | 844 of 844 (100%) | 209 of 209 (100%) |
+| `dh_d2hreq` | 35 of 35 (100%) | 12 of 12 (100%) |
+| `dh_h2drx` | 109 of 112 (97.3%) | 37 of 39 (94.9%) |
+| `dh_snp` | 164 of 166 (98.8%) | 50 of 51 (98.0%) |
+| `dh_evict` | 653 of 655 (99.7%) | 210 of 214 (98.1%) |
+| `dh_amo` | 113 of 113 (100%) | 52 of 52 (100%) |
+| `dh_csr` | 448 of 450 (99.6%) | 197 of 200 (98.5%) |
+
+The `dh_port` figures were measured on the request table before its split into
+allocation links, return slots and picks.
+
+The covergroups of `dv/tb/tb_cover.svh` are sampled in the testbench. They hold 206
+bins: every D2H request opcode, each H2D message against the tracker's state, GO before
+and after data for each read opcode, each snoop type against each line state and
+pending tracker or eviction entry, each atomic against E, M and a miss, single and
+double errors on every data path, the three flush kinds, a partition at its quota while
+snoops arrive, each partition's counters, one named point for each corner case of the
+requirements and one for each review finding. `scripts/coverage_report.py` prints every
+bin and fails on a zero one. All 206 were hit.
+
+### Mutants
+
+`make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test bugs, one-line
+faults drawn by `scripts/mutants.sh`, run on copies of the tree) and runs its test.
+All 62 rows were run by `.ci/run`'s mutant stage: 58 are killed, rows 2 and 30 are waived
+and rows 58 and 61 are proved equivalent by eqy. Row 61 survived that run, because the
+port's response stage no longer hands its done flag to the table, and its proof was
+added afterwards and run on its own (`MUTANT_IDS=61 scripts/mutants.sh run`). Every unit
+has at least four rows, and the split port table has seven (rows 5, 14 and 23 followed
+their lines into it, and rows 65 to 68 were drawn on its new files). The rows per unit
+are listed below.
+
+| Unit | Rows |
+| --- | --- |
+| `dh_port` | 10 |
+| `dh_arb` | 4 |
+| `dh_tag` | 7 |
+| `dh_data` | 4 |
+| `dh_mshr` | 4 |
+| `dh_d2hreq` | 4 |
+| `dh_h2drx` | 4 |
+| `dh_snp` | 4 |
+| `dh_evict` | 4 |
+| `dh_amo` | 6 |
+| `dh_csr` | 11 |
+
+Rows 2 and 30 are waived, each with a reason in `dv/mutants/waived.txt` that holds for
+every input. Row 58 is proved equivalent by eqy (`dv/mutants/m58.eqy`, run in the same
+stage).
+
+### Models
+
+`make model` runs the rumur models of `dv/model/` (three threads each). The figures
+below were measured on a loaded machine, where `pipe` took between 169 and 248 s.
+
+| Run | Scope | States | Time | Result |
+| --- | --- | --- | --- | --- |
+| `msg_line` | host, two trackers and a host cache on one line, with liveness | 23,316 | 1 s | no error |
+| `msg_set` | two lines in one way, bounded at depth 19 | 3,804,695 | 117 s | no error |
+| `pipe` | one bank with the request stage, credits and T2 merges, two requests on port 0 and one on port 1, one snoop | 1,397,122 | 169 s | no error |
+| `pipe_stage` | two entries per port, one credit | 82,501 | 17 s | no error |
+| `pipe_fail` | as `pipe` without the snoop, one GO-I or GO-Err | 364,966 | 31 s | no error |
+| `pipe_fail_snoop` | one request per port, one snoop, one GO-I or GO-Err | 425,367 | 46 s | no error |
+
+### Timing
 
 Per-unit timing at the slow corner against the 1739 ps period was measured with
 `make unit-timing UNIT=<unit>` (the OpenROAD flow to floorplan with timing repair, 30% of
-the period as maximum input and output delay). Each row was measured after the unit's
-last change. `dh_evict` was run twice on its final RTL, with the same result.
+the period as maximum input and output delay). Rows marked `NETLIST=1` were taken from
+the netlist of `make synth`, mapped with one round of the flow's speed recipe and its
+fanout buffering, and their cell counts are those of that netlist. The other rows used
+the flow's own synthesis. Each row was measured after the unit's last change.
 
-| Unit | Cells | Worst setup slack |
-| --- | --- | --- |
-| `dh_data` (24 macros) | 171,460 | +742 ps |
-| `dh_h2drx` (128 trackers) | 4,477 | +487 ps |
-| `dh_csr` | 23,976 | +468 ps |
-| `dh_amo` | 11,213 | +457 ps |
-| `dh_snp` | 20,795 | +323 ps |
-| `dh_d2hreq` | 790 | +237 ps |
-| `dh_arb` | 149,994 | +23 ps |
-| `dh_evict` (36 macros) | 45,148 | +2 ps |
-| `dh_tag` (24 macros) | 91,740 | +1 ps |
-| `dh_mshr` (128 trackers, 20 macros) | 336,910 | -85.6 ps (fails) |
-| `dh_port` (one of eight) | 110,511 | -836 ps (fails) |
+| Unit | Cells | Worst setup slack | Target |
+| --- | --- | --- | --- |
+| `dh_data` (24 macros) | 171,460 | +742 ps | `make unit-timing UNIT=dh_data` |
+| `dh_h2drx` (128 trackers) | 4,477 | +487 ps | `make unit-timing UNIT=dh_h2drx` |
+| `dh_csr` | 23,976 | +468 ps | `make unit-timing UNIT=dh_csr` |
+| `dh_amo` | 11,213 | +457 ps | `make unit-timing UNIT=dh_amo` |
+| `dh_snp` | 20,795 | +323 ps | `make unit-timing UNIT=dh_snp` |
+| `dh_d2hreq` | 790 | +237 ps | `make unit-timing UNIT=dh_d2hreq` |
+| `dh_arb` | 152,140 | -6.8 ps, 1 endpoint (fails) | `make unit-timing UNIT=dh_arb NETLIST=1` |
+| `dh_evict` (36 macros) | 45,148 | +2 ps | `make unit-timing UNIT=dh_evict` |
+| `dh_tag` (24 macros) | 91,740 | +1 ps | `make unit-timing UNIT=dh_tag` |
+| `dh_mshr` (128 trackers, 20 macros) | 345,246 | -15.3 ps, 1 endpoint (fails) | `make unit-timing UNIT=dh_mshr NETLIST=1` |
+| `dh_port` (one of eight, 9 macros) | 107,619 | -31.9 ps, 2 endpoints (fails) | `make unit-timing UNIT=dh_port NETLIST=1` |
 
-H2D Rsp and H2D Data are decoded from the input pins without a register stage, because
-`dh_h2drx` keeps +487 ps through its tracker-status multiplexer with the full input
-delay.
+The `dh_mshr` run was stopped during macro placement, after the floorplan's timing
+repair. Its figure is the repair's final result, reported with `syn/report.tcl` from
+that stage; macro placement, tap cells and the power grid do not change the timing at
+floorplan. H2D Rsp and H2D Data are decoded from the input pins without a register
+stage, because `dh_h2drx` keeps its slack through its tracker-status multiplexer with the
+full input delay.
 
-`make synth` synthesizes each unit on its own at the default size. The units below were
-synthesized after their last change. `dh_mshr` took 18 min 25 s on a machine that was
-running other builds.
+### Layout
+
+`make pnr UNIT=<unit>` takes one unit through detailed route with the same flow setup
+and constraints, and `syn/pnr_summary.py` reads its reports. The whole block is laid out
+unit by unit, because about 60,000 ASAP7 cells already take 18 GB of the machines'
+24 GB. `dh_port` (107,619 cells each), `dh_arb` (about 150,000), `dh_tag` (91,740),
+`dh_data` (171,460) and `dh_mshr` (345,246) are timed to floorplan only, for the same
+reason. The routed units are listed below.
+
+| Unit | Cell area | Die area | Utilization | Setup slack, slow corner | Hold slack, fast corner | DRC errors | Run time, peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `dh_d2hreq` | 136.5 um² | 385.8 um² | 44.2% | +134.0 ps | +54.2 ps | 0 | 25 min 41 s, 2.1 GB |
+| `dh_h2drx` | 800.0 um² | 5,898.9 um² | 14.4% | +248.5 ps | +35.2 ps | 0 | 38 min 4 s, 4.4 GB |
+
+`dh_h2drx` is placed at 10% core utilization because its 2,080 pins do not fit the edge
+of a 35% core. Both runs shared the machine with other builds.
+
+### Synthesis
+
+`make synth` synthesizes each unit on its own at the default size. The rows below were
+synthesized after each unit's last change. The `dh_mshr` and `dh_port` rows come from the
+mapping with fanout buffering, the others from the earlier mapping without it.
 
 | Unit | Instances | Cells each | Flops each | Macros each |
 | --- | --- | --- | --- | --- |
-| `dh_mshr` | 1 | 259,251 | 26,611 | 20 |
+| `dh_mshr` | 1 | 345,246 | 26,611 | 20 |
 | `dh_data` | 1 | 143,466 | 24,256 | 24 |
-| `dh_arb` | 1 | 113,004 | 15,585 | 0 |
-| `dh_port` | 8 | 88,232 | 9,132 | 9 |
+| `dh_arb` | 1 | 152,140 | 15,585 | 0 |
+| `dh_port` | 8 | 107,619 | 9,142 | 9 |
 | `dh_tag` | 1 | 73,742 | 11,792 | 24 |
 | `dh_evict` | 1 | 40,468 | 4,470 | 36 |
 | `dh_csr` | 1 | 19,952 | 4,432 | 0 |
@@ -190,76 +327,80 @@ running other builds.
 | `dh_h2drx` | 1 | 4,094 | 590 | 0 |
 | `dh_d2hreq` | 1 | 475 | 73 | 0 |
 
-The whole design has not been synthesized in one run, and `make pnr` has not been run.
+`make synth SYNTH_UNITS=dh_top` keeps each unit instance as its own module and prints
+cells, flops and macros per instance, with `DH_SYNTH_PARAMS` for a reduced build. It
+has not been run to the end on the default or the reduced build. Elaboration of the
+reduced build with that hierarchy found all eleven unit instances (101 s, 750 MB), and a
+check of the default build with the units as black boxes found every unit output read
+at the top except `port_arb_idle`, which only the testbench uses.
 
-Besides the acceptance tests, `make test` runs eleven unit tests and the 105 directed and
-random top-level runs of `dv/tests/list.txt` in the default build, 27 of them again in a
-reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and ten in a wide build
-(5 ports, 96 trackers, 256 KiB, 3 partitions). The reference model checks every read
-value, every D2H message and every snoop answer, and the bound checkers hold the AXI,
-APB and host-channel handshakes and credits. Data errors are injected at the top level
-by flipping stored bits of the data RAM model from the testbench. `make lint` is clean,
-and `make elab` finds no latch, loop, undriven or multiply driven net and gives no
-warning.
+### CI time
 
-`.ci/run` was timed in a fresh clone with an empty HOME. With all eight cores
-(`env -i HOME=<empty folder> PATH=$PATH .ci/run`) it took 12 min 29 s for 156 passed
-checks, while a unit layout run and a synthesis shared the machine. Limited to two cores
-(`env -i HOME=<empty folder> PATH=$PATH JOBS=2 taskset -c 0,1 .ci/run`) it took
-29 min 23 s. That run was made on an earlier commit, before the reference-model fix, the
-owner eviction counter, the eviction-entry GO check, the port's line count and three
-tests were added. Most of that time is the three testbench builds: the tests
-are static methods of one class, so Verilator emits each as its own function, and
-`--output-split-cfuncs` keeps the generated functions small enough for the C++ compiler.
-The 105 default-build runs take about 12 minutes of processor time together, of which
-`a4_fairness` takes about 4.5.
+`.ci/run` was run once on the final design in a fresh clone with an empty HOME and six
+job slots (`env -i HOME=<empty folder> PATH=$PATH JOBS=6 .ci/run`), while a unit timing
+run and a coverage run shared the eight-core machine. It took about 34 minutes: 1,295 s
+for `make test` (164 passed), 37 s for lint, 164 s for elab and 150 s for the proofs
+beside it, and 511 s for the mutants. It has not been timed on two cores since an
+earlier commit, when lint, test and elab took 29 min 23 s there.
 
 ## Known issues
 
 The items below are open. Failing tests among them are listed in
 `dv/tests/known_fail.txt`, which lists none at present.
 
-- `dh_port` misses 575 MHz by 836 ps with 3,306 violating endpoints after floorplan
-  timing repair (`make unit-timing UNIT=dh_port`). The worst paths run from the request
-  table through the R start selection and the return-slot logic, and the worst endpoint
-  is a return-slot free flag. A split of the port's
-  scheduler from its request table, which picked R lines and granted return slots from
-  registered state, measured -73 ps with 4 violating endpoints (all on the new line
-  count), but with it `random_partitions` seeds 2 and 3 returned read data outside the
-  reference model's window (seed 2, cycle 34,632, port 5, line 0x6aa03 byte 33: 0xe4
-  seen, 0x77 or 0xbe expected). The cause was not found, so the split is not in this
-  build.
-- `dh_mshr` at 128 trackers misses 575 MHz by 85.6 ps after floorplan timing repair
-  (`make unit-timing UNIT=dh_mshr`, 336,910 cells after synthesis, 16 violating
-  endpoints). Every failing endpoint is a GO state or GO-seen bit of the T2 lookup
-  result, on the path from the H2D GO through a per-tracker decode and the match
-  multiplexer. Comparing the GO's tracker index once with the index the address search
-  found removes that decode; it passed the tracker tests but could not be timed in the
-  time available, so it is not in this build. The flow's own synthesis of the unit took
-  83 minutes.
-- The whole design has not been synthesized in one run, and `make pnr` has not been run.
-- Write-backs reach 0.100 per cycle (`writeback_rate`) against the specification's
-  stated limit of 0.11. An entry is reused about 9.9 cycles after its pull data: 2.0
-  cycles from the release to the next allocation, 6.5 cycles queued for the eviction
-  table's single request register, because entries free and reallocate in bursts, and
-  0.9 cycles waiting for D2H Req. Giving eviction requests priority on D2H Req raised
-  the rate to 0.102 but lengthened the worst snoop answer of `a2_snoop_latency` from 27
-  to 33 cycles, so it was not kept.
+- `dh_port` misses 575 MHz by 31.9 ps on 2 endpoints after floorplan timing repair
+  (`make unit-timing UNIT=dh_port NETLIST=1`, 107,619 cells). Both paths run from the AR
+  input through the burst decode and the held line count into its adder. The request
+  table's split into allocation links, return slots and picks brought the unit from
+  -836 ps with 3,306 violating endpoints to this figure, and after that and an earlier
+  attempt this is the best figure reached.
+- `dh_mshr` misses 575 MHz by 15.3 ps on 1 endpoint (`make unit-timing UNIT=dh_mshr
+  NETLIST=1`), the `mshr_tag_lookup_t2` output. The path runs from the `tag_outcome_t3`
+  input through a chain of 18 buffers that the mapping built for its fanout of about 180
+  loads, then the snoop-park compare of the merge view. Matching a GO once against the
+  tracker found removed the earlier -85.6 ps on the GO state and GO-seen bits.
+- `dh_arb` misses 575 MHz by 6.8 ps on 1 endpoint after the credit permit change
+  (`make unit-timing UNIT=dh_arb NETLIST=1`, 152,140 cells). The path runs from the
+  `snp_arb_op` input through the snoop slot's same-line compare to the `arb_snp_ready`
+  output, which the change does not touch. With the flow's own synthesis the unit met by
+  23 ps before the change; it has not been timed that way since.
+- The whole design has not been synthesized in one run, at the default or the
+  reduced size, and `dh_snp`, `dh_amo`, `dh_csr` and `dh_evict` have not been routed
+  with `make pnr`. The flow's one-run-at-a-time slot was taken by the `dh_mshr` and
+  `dh_port` timing runs.
+- The synthesis rows of the units other than `dh_mshr` and `dh_port` come from the
+  mapping without fanout buffering, so their cell counts are not comparable with those
+  two rows.
+- Write-backs reach 0.100 per cycle (`writeback_rate`) against the
+  specification's stated limit of 0.11. An entry is reused about 9.9 cycles after its
+  pull data, most of it queued for the eviction table's single request register.
 - `dh_tag` meets 575 MHz by 1 ps and `dh_evict` by 2 ps, so neither has margin for a
   later change or for the whole-design flow.
-- A port held by the same-line interlock keeps its bandwidth share (`deficit_reload`),
-  but no test bounds or reports its latency. With the arbiter before its request stage,
-  its p99 rose from 125 to 171 cycles.
-- The specification gives no bound on how often a merged request can be sent back to
-  its port (after GO-I, a waiting snoop, or no free return slot), and no bound on how
-  late a victim's eviction request may leave after its allocation (53 cycles were seen
-  with D2H credits withheld).
-- The engine agent does not compare the bytes of a WRAP read below the burst's start
-  address, so the data of the wrapped beats of a WRAP read that starts inside its wrap
-  window is not checked (`random_mixed`, `axi_bursts`).
-- The reference model keeps a read history for every line ever read, so `a4_fairness`
-  peaks at about 5.9 GB of memory.
+- The return-slot grants of the split port table count a slot for the pick whenever an
+  eligible entry needs one, so `port_mshr_cpl_ready` is low, and a merged read goes back
+  to its port, somewhat more often than before the split. A `dh_mshr` completion now
+  starts R one cycle after it writes its slot, so a miss returns one cycle later.
+- The property that the tracker pool as a whole stays within the trackers less every
+  reserve has no proof, and the free-list proof runs at four trackers only.
+- The coverage figures combine a full run with three tests run again, the `dh_port`
+  figures predate the port table's split, and `a4_fairness` was not in the coverage run.
+  One error path of `dh_h2drx` (a WritePull naming a read tracker) was reached by
+  `proto_more` but the error was counted under another kind, which has not been
+  explained.
+- The host model returns its initial D2H credits in the two cycles after `rst_n` rises,
+  while the block's reset synchronizer still holds it in reset, so the block runs with
+  30 of the 32 credits the host configures, and a host configured with one credit per
+  channel never gets a D2H Req. The checker now counts credits as the block does.
+- The reference model still lets the bytes of a write be read after a later full-line
+  write of the same port completes, counts a write lost with a dropped line as a member
+  of the next request for that line, and would expect the host's value for an atomic
+  performed before a dropped line whose B comes after the line is fetched again. No test
+  has shown the last case.
+- The pipeline model's counterexamples P7 and P10 have no directed test, and P1 to P6
+  were shown only on the earlier form of the model.
+- `.ci/run` has not been timed on two cores since the proofs, 24 mutant rows and ten
+  top-level runs were added. The six-slot run above used about 34 minutes of a shared
+  machine, so the two-core time may come near the 100-minute limit.
 - The carry of a 48-bit counter into its high half has no top-level test. The counters
   are read-only and the fastest moves once per cycle, so a carry takes 2^32 cycles;
   `counter_latch` checks the latch and the count without a carry.
-- The coverage and formal targets are not built.
