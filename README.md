@@ -184,29 +184,24 @@ as a whole stays within the trackers less every reserve has no proof.
 functional coverage (bound checkers and testbench left out of code coverage), runs the
 test list in each, merges the results with `verilator_coverage`, and prints coverage
 per unit and every functional bin. Lines that no legal build can reach are excluded in
-`dv/coverage/exclude.txt`, each with its reason. The figures below combine one full run
-(`JOBS=3 COVER_SKIP=a4_fairness make coverage`, 54 min 56 s on a loaded eight-core
-machine, without `a4_fairness`) with three tests run again afterwards on the final
-testbench (`credit_order`, `proto_more`, `snoop_states`). A full run on the final tree
-has not been made. `make coverage` stays outside CI, because it would take about 30 to
-35 minutes more on two cores.
+`dv/coverage/exclude.txt`, each with its reason. The figures below are from one run on
+the final design (`JOBS=3 make coverage`, 31 min 25 s on an eight-core machine shared
+with other runs, 153 runs passed, `a4_fairness` included). `make coverage` stays
+outside CI, because it would add about 30 to 35 minutes on two cores.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| `dh_port` | 689 of 703 (98.0%) | 280 of 290 (96.6%) |
-| `dh_arb` | 342 of 342 (100%) | 101 of 103 (98.1%) |
+| `dh_port` | 709 of 723 (98.1%) | 288 of 298 (96.6%) |
+| `dh_arb` | 343 of 343 (100%) | 101 of 103 (98.1%) |
 | `dh_tag` | 462 of 477 (96.9%) | 168 of 176 (95.5%) |
 | `dh_data` | 138 of 138 (100%) | 49 of 49 (100%) |
 | `dh_mshr` | 844 of 844 (100%) | 209 of 209 (100%) |
 | `dh_d2hreq` | 35 of 35 (100%) | 12 of 12 (100%) |
 | `dh_h2drx` | 109 of 112 (97.3%) | 37 of 39 (94.9%) |
 | `dh_snp` | 164 of 166 (98.8%) | 50 of 51 (98.0%) |
-| `dh_evict` | 653 of 655 (99.7%) | 210 of 214 (98.1%) |
+| `dh_evict` | 653 of 655 (99.7%) | 212 of 214 (99.1%) |
 | `dh_amo` | 113 of 113 (100%) | 52 of 52 (100%) |
 | `dh_csr` | 448 of 450 (99.6%) | 197 of 200 (98.5%) |
-
-The `dh_port` figures were measured on the request table before its split into
-allocation links, return slots and picks.
 
 The covergroups of `dv/tb/tb_cover.svh` are sampled in the testbench. They hold 206
 bins: every D2H request opcode, each H2D message against the tracker's state, GO before
@@ -224,7 +219,9 @@ faults drawn by `scripts/mutants.sh`, run on copies of the tree) and runs its te
 All 62 rows were run by `.ci/run`'s mutant stage: 58 are killed, rows 2 and 30 are waived
 and rows 58 and 61 are proved equivalent by eqy. Row 61 survived that run, because the
 port's response stage no longer hands its done flag to the table, and its proof was
-added afterwards and run on its own (`MUTANT_IDS=61 scripts/mutants.sh run`). Every unit
+added afterwards and run on its own (`MUTANT_IDS=61 scripts/mutants.sh run`). Before the
+proof, row 61 was also run against the top-level tests `hit_latency`, `axi_bursts`,
+`random_mixed`, `random_partitions` and `a1_stream`, which all pass with it. Every unit
 has at least four rows, and the split port table has seven (rows 5, 14 and 23 followed
 their lines into it, and rows 65 to 68 were drawn on its new files). The rows per unit
 are listed below.
@@ -382,9 +379,7 @@ The items below are open. Failing tests among them are listed in
   starts R one cycle after it writes its slot, so a miss returns one cycle later.
 - The property that the tracker pool as a whole stays within the trackers less every
   reserve has no proof, and the free-list proof runs at four trackers only.
-- The coverage figures combine a full run with three tests run again, the `dh_port`
-  figures predate the port table's split, and `a4_fairness` was not in the coverage run.
-  One error path of `dh_h2drx` (a WritePull naming a read tracker) was reached by
+- One error path of `dh_h2drx` (a WritePull naming a read tracker) was reached by
   `proto_more` but the error was counted under another kind, which has not been
   explained.
 - The host model returns its initial D2H credits in the two cycles after `rst_n` rises,
