@@ -41,7 +41,8 @@ The specification is in `doc/interface.rst`, the microarchitecture in
   inside a line included), narrow transfers, per-ID ordering, write lines assembled with
   byte masks before issue, AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare executed in
   the cache on lines held E or M. FIXED bursts answer SLVERR, exclusive accesses OKAY
-  with no effect.
+  with no effect. Each port's request table prepares its R order and its return-slot
+  grants from registered state, so a completion only compares an index.
 - Four bank pipelines with a lookup lane and a fill lane, tags in 1R1W register files,
   MESI state, partition-masked tree PLRU, same-line interlock, same-set forwarding and
   bypass of the decisions ahead, data in two way groups per bank with SECDED (72,64).
@@ -283,7 +284,7 @@ the flow's own synthesis. Each row was measured after the unit's last change.
 
 The `dh_mshr` run was stopped during macro placement, after the floorplan's timing
 repair. Its figure is the repair's final result, reported with `syn/report.tcl` from
-that stage; macro placement, tap cells and the power grid do not change the timing at
+that stage. Macro placement, tap cells and the power grid do not change the timing at
 floorplan. H2D Rsp and H2D Data are decoded from the input pins without a register
 stage, because `dh_h2drx` keeps its slack through its tracker-status multiplexer with the
 full input delay.
@@ -293,7 +294,7 @@ full input delay.
 `make pnr UNIT=<unit>` takes one unit through detailed route with the same flow setup
 and constraints, and `syn/pnr_summary.py` reads its reports. The whole block is laid out
 unit by unit, because about 60,000 ASAP7 cells already take 18 GB of the machines'
-24 GB. `dh_port` (107,619 cells each), `dh_arb` (about 150,000), `dh_tag` (91,740),
+24 GB. `dh_port` (107,619 cells each), `dh_arb` (152,140), `dh_tag` (91,740),
 `dh_data` (171,460) and `dh_mshr` (345,246) are timed to floorplan only, for the same
 reason. The routed units are listed below.
 
