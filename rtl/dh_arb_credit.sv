@@ -194,8 +194,9 @@ module dh_arb_credit
   // every port at once only if it could serve all its ports, up to one per
   // bank. The ports beyond one per bank are not counted, so their kept permits
   // are dropped in any cycle that finds the partition or the pool short of the
-  // permits outstanding, and they wait for a new grant. Each room is one flat sum with the term it is compared with, so the
-  // subtractions form one adder tree rather than a chain.
+  // permits outstanding, and they wait for a new grant. Each room is one flat
+  // sum with the term it is compared with, so the subtractions form one adder
+  // tree rather than a chain.
   logic  [     NumPorts-1:0] port_permit_q;
   logic  [    WaitWidth-1:0] flight_count  [NumPartitions];
   logic  [    WaitWidth-1:0] flight_total;
