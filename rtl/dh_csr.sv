@@ -9,56 +9,56 @@
 module dh_csr
   import dh_pkg::*;
 #(
-  parameter int unsigned NumPorts      = DefaultPorts,
-  parameter int unsigned NumPartitions = DefaultPartitions,
-  parameter int unsigned NumTrackers   = DefaultTrackers,
-  parameter int unsigned CapacityKib   = DefaultCapacityKib
+    parameter int unsigned NumPorts      = DefaultPorts,
+    parameter int unsigned NumPartitions = DefaultPartitions,
+    parameter int unsigned NumTrackers   = DefaultTrackers,
+    parameter int unsigned CapacityKib   = DefaultCapacityKib
 ) (
-  input  logic        clk,
-  /* verilator lint_off SYNCASYNCNET */
-  // The bound checker samples rst_n for its disable condition.
-  input  logic        rst_n,
-  /* verilator lint_on SYNCASYNCNET */
+    input  logic        clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // The bound checker samples rst_n for its disable condition.
+    input  logic        rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // APB4
-  input  logic        apb_psel,
-  input  logic        apb_penable,
-  input  logic        apb_pwrite,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Registers are word wide; the byte offset of an address is ignored.
-  input  logic [11:0] apb_paddr,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [31:0] apb_pwdata,
-  input  logic [3:0]  apb_pstrb,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Every access is accepted whatever its protection type.
-  input  logic [2:0]  apb_pprot,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic        apb_pready,
-  output logic [31:0] apb_prdata,
-  output logic        apb_pslverr,
-  output logic        irq,
+    // APB4
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Registers are word wide; the byte offset of an address is ignored.
+    input  logic [11:0] apb_paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [31:0] apb_pwdata,
+    input  logic [3:0]  apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Every access is accepted whatever its protection type.
+    input  logic [2:0]  apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        apb_pready,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pslverr,
+    output logic        irq,
 
-  // configuration
-  output part_idx_t   csr_arb_port_part   [NumPorts],
-  output logic [7:0]  csr_arb_port_weight [NumPorts],
-  output part_cfg_t   csr_part_cfg        [NumPartitions],
+    // configuration
+    output part_idx_t   csr_arb_port_part   [NumPorts],
+    output logic [7:0]  csr_arb_port_weight [NumPorts],
+    output part_cfg_t   csr_part_cfg        [NumPartitions],
 
-  // flush operations
-  output pipe_op_t    csr_arb_flush_op,
-  input  logic        arb_csr_flush_ready,
-  input  outcome_t    tag_outcome_t3      [NumBanks],
+    // flush operations
+    output pipe_op_t    csr_arb_flush_op,
+    input  logic        arb_csr_flush_ready,
+    input  outcome_t    tag_outcome_t3      [NumBanks],
 
-  // events
-  input  perf_event_t tag_csr_perf_t3     [NumBanks],
-  input  logic        arb_csr_trk_full    [NumPartitions],
-  input  ecc_event_t  data_csr_ecc_d4     [NumBanks],
-  input  proto_err_t  h2drx_csr_proto,
-  input  logic        evict_csr_drop,
-  input  logic        evict_csr_empty,
-  input  logic        mshr_csr_trk_live   [NumTrackers],
-  input  logic        mshr_csr_flush_done,
-  output logic        csr_port_flush_done
+    // events
+    input  perf_event_t tag_csr_perf_t3     [NumBanks],
+    input  logic        arb_csr_trk_full    [NumPartitions],
+    input  ecc_event_t  data_csr_ecc_d4     [NumBanks],
+    input  proto_err_t  h2drx_csr_proto,
+    input  logic        evict_csr_drop,
+    input  logic        evict_csr_empty,
+    input  logic        mshr_csr_trk_live   [NumTrackers],
+    input  logic        mshr_csr_flush_done,
+    output logic        csr_port_flush_done
 );
 
   // ===========================================================================
@@ -382,25 +382,25 @@ module dh_csr
   end
 
   dh_csr_flush #(
-    .NumPartitions(NumPartitions),
-    .NumTrackers  (NumTrackers),
-    .CapacityKib  (CapacityKib)
+      .NumPartitions(NumPartitions),
+      .NumTrackers  (NumTrackers),
+      .CapacityKib  (CapacityKib)
   ) u_flush (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .regs_flush_start   (regs_flush_start),
-    .regs_flush_cmd     (regs_flush_cmd),
-    .regs_flush_part    (regs_flush_part),
-    .regs_flush_addr    (flush_addr_q),
-    .flush_regs_busy    (flush_regs_busy),
-    .flush_regs_no_alloc(flush_regs_no_alloc),
-    .flush_regs_done    (flush_regs_done),
-    .csr_arb_flush_op   (csr_arb_flush_op),
-    .arb_csr_flush_ready(arb_csr_flush_ready),
-    .tag_outcome_t3     (tag_outcome_t3),
-    .evict_csr_empty    (evict_csr_empty),
-    .mshr_csr_trk_live  (mshr_csr_trk_live),
-    .mshr_csr_flush_done(mshr_csr_flush_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_flush_start   (regs_flush_start),
+      .regs_flush_cmd     (regs_flush_cmd),
+      .regs_flush_part    (regs_flush_part),
+      .regs_flush_addr    (flush_addr_q),
+      .flush_regs_busy    (flush_regs_busy),
+      .flush_regs_no_alloc(flush_regs_no_alloc),
+      .flush_regs_done    (flush_regs_done),
+      .csr_arb_flush_op   (csr_arb_flush_op),
+      .arb_csr_flush_ready(arb_csr_flush_ready),
+      .tag_outcome_t3     (tag_outcome_t3),
+      .evict_csr_empty    (evict_csr_empty),
+      .mshr_csr_trk_live  (mshr_csr_trk_live),
+      .mshr_csr_flush_done(mshr_csr_flush_done)
   );
 
   assign csr_port_flush_done = flush_regs_done;
@@ -545,17 +545,17 @@ module dh_csr
   logic [31:0] counters_regs_rdata;
 
   dh_csr_counters #(
-    .NumPartitions(NumPartitions)
+      .NumPartitions(NumPartitions)
   ) u_counters (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .tag_csr_perf_t3    (tag_csr_perf_t3),
-    .arb_csr_trk_full   (arb_csr_trk_full),
-    .regs_counters_latch(reg_read && counter_valid),
-    .regs_counters_part (counter_part),
-    .regs_counters_kind (counter_kind),
-    .regs_counters_hi   (counter_hi),
-    .counters_regs_rdata(counters_regs_rdata)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tag_csr_perf_t3    (tag_csr_perf_t3),
+      .arb_csr_trk_full   (arb_csr_trk_full),
+      .regs_counters_latch(reg_read && counter_valid),
+      .regs_counters_part (counter_part),
+      .regs_counters_kind (counter_kind),
+      .regs_counters_hi   (counter_hi),
+      .counters_regs_rdata(counters_regs_rdata)
   );
 
   // ===========================================================================

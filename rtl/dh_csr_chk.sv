@@ -4,37 +4,37 @@
 module dh_csr_chk
   import dh_pkg::*;
 #(
-  parameter int unsigned NumPartitions = DefaultPartitions
+    parameter int unsigned NumPartitions = DefaultPartitions
 ) (
-  input logic                     clk,
-  input logic                     rst_n,
+    input logic                     clk,
+    input logic                     rst_n,
 
-  // APB4
-  input logic                     apb_psel,
-  input logic                     apb_penable,
-  input logic                     apb_pwrite,
-  input logic [11:0]              apb_paddr,
-  input logic [31:0]              apb_pwdata,
-  input logic [3:0]               apb_pstrb,
-  input logic                     apb_pready,
-  input logic                     apb_pslverr,
+    // APB4
+    input logic                     apb_psel,
+    input logic                     apb_penable,
+    input logic                     apb_pwrite,
+    input logic [11:0]              apb_paddr,
+    input logic [31:0]              apb_pwdata,
+    input logic [3:0]               apb_pstrb,
+    input logic                     apb_pready,
+    input logic                     apb_pslverr,
 
-  // interrupt
-  input logic                     irq,
-  input logic [4:0]               irq_status_q,
-  input logic [4:0]               irq_enable_q,
+    // interrupt
+    input logic                     irq,
+    input logic [4:0]               irq_status_q,
+    input logic [4:0]               irq_enable_q,
 
-  // flush
-  input logic                     regs_flush_start,
-  input logic                     flush_regs_busy,
-  input logic [NumPartitions-1:0] flush_regs_no_alloc,
-  input logic                     flush_regs_done,
-  input pipe_op_t                 csr_arb_flush_op,
-  input logic                     arb_csr_flush_ready,
-  input outcome_t                 tag_outcome_t3      [NumBanks],
-  input logic [4:0]               flush_outstanding,
-  input logic [4:0]               flush_inflight,
-  input logic [4:0]               flush_retry
+    // flush
+    input logic                     regs_flush_start,
+    input logic                     flush_regs_busy,
+    input logic [NumPartitions-1:0] flush_regs_no_alloc,
+    input logic                     flush_regs_done,
+    input pipe_op_t                 csr_arb_flush_op,
+    input logic                     arb_csr_flush_ready,
+    input outcome_t                 tag_outcome_t3      [NumBanks],
+    input logic [4:0]               flush_outstanding,
+    input logic [4:0]               flush_inflight,
+    input logic [4:0]               flush_retry
 );
 
   default clocking @(posedge clk);
@@ -129,8 +129,9 @@ module dh_csr_chk
   assert property (regs_flush_start |-> !flush_regs_busy);
 
   a_flush_start_busy :
-  assert property (regs_flush_start |=> flush_regs_busy &&
-                   ((flush_regs_no_alloc != '0) || ($past(apb_pwdata[1:0]) == 2'(FlushAddr))));
+  assert property (regs_flush_start |=> flush_regs_busy && ((flush_regs_no_alloc != '0) || ($past(
+      apb_pwdata[1:0]
+  ) == 2'(FlushAddr))));
 
   a_flush_no_alloc_busy :
   assert property (flush_regs_no_alloc != '0 |-> flush_regs_busy);
@@ -147,29 +148,29 @@ module dh_csr_chk
 endmodule
 
 bind dh_csr dh_csr_chk #(
-  .NumPartitions(NumPartitions)
+    .NumPartitions(NumPartitions)
 ) u_dh_csr_chk (
-  .clk                (clk),
-  .rst_n              (rst_n),
-  .apb_psel           (apb_psel),
-  .apb_penable        (apb_penable),
-  .apb_pwrite         (apb_pwrite),
-  .apb_paddr          (apb_paddr),
-  .apb_pwdata         (apb_pwdata),
-  .apb_pstrb          (apb_pstrb),
-  .apb_pready         (apb_pready),
-  .apb_pslverr        (apb_pslverr),
-  .irq                (irq),
-  .irq_status_q       (irq_status_q),
-  .irq_enable_q       (irq_enable_q),
-  .regs_flush_start   (regs_flush_start),
-  .flush_regs_busy    (flush_regs_busy),
-  .flush_regs_no_alloc(flush_regs_no_alloc),
-  .flush_regs_done    (flush_regs_done),
-  .csr_arb_flush_op   (csr_arb_flush_op),
-  .arb_csr_flush_ready(arb_csr_flush_ready),
-  .tag_outcome_t3     (tag_outcome_t3),
-  .flush_outstanding  (u_flush.outstanding_q),
-  .flush_inflight     (u_flush.inflight_count_q),
-  .flush_retry        (u_flush.retry_count_q)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .apb_psel           (apb_psel),
+    .apb_penable        (apb_penable),
+    .apb_pwrite         (apb_pwrite),
+    .apb_paddr          (apb_paddr),
+    .apb_pwdata         (apb_pwdata),
+    .apb_pstrb          (apb_pstrb),
+    .apb_pready         (apb_pready),
+    .apb_pslverr        (apb_pslverr),
+    .irq                (irq),
+    .irq_status_q       (irq_status_q),
+    .irq_enable_q       (irq_enable_q),
+    .regs_flush_start   (regs_flush_start),
+    .flush_regs_busy    (flush_regs_busy),
+    .flush_regs_no_alloc(flush_regs_no_alloc),
+    .flush_regs_done    (flush_regs_done),
+    .csr_arb_flush_op   (csr_arb_flush_op),
+    .arb_csr_flush_ready(arb_csr_flush_ready),
+    .tag_outcome_t3     (tag_outcome_t3),
+    .flush_outstanding  (u_flush.outstanding_q),
+    .flush_inflight     (u_flush.inflight_count_q),
+    .flush_retry        (u_flush.retry_count_q)
 );

@@ -4,21 +4,21 @@
 module dh_csr_counters
   import dh_pkg::*;
 #(
-  parameter int unsigned NumPartitions = DefaultPartitions
+    parameter int unsigned NumPartitions = DefaultPartitions
 ) (
-  input  logic        clk,
-  input  logic        rst_n,
+    input  logic        clk,
+    input  logic        rst_n,
 
-  // events
-  input  perf_event_t tag_csr_perf_t3       [NumBanks],
-  input  logic        arb_csr_trk_full      [NumPartitions],
+    // events
+    input  perf_event_t tag_csr_perf_t3       [NumBanks],
+    input  logic        arb_csr_trk_full      [NumPartitions],
 
-  // register read port
-  input  logic        regs_counters_latch,
-  input  part_idx_t   regs_counters_part,
-  input  logic [2:0]  regs_counters_kind,
-  input  logic        regs_counters_hi,
-  output logic [31:0] counters_regs_rdata
+    // register read port
+    input  logic        regs_counters_latch,
+    input  part_idx_t   regs_counters_part,
+    input  logic [2:0]  regs_counters_kind,
+    input  logic        regs_counters_hi,
+    output logic [31:0] counters_regs_rdata
 );
 
   // ===========================================================================

@@ -4,31 +4,31 @@
 module dh_csr_flush
   import dh_pkg::*;
 #(
-  parameter int unsigned NumPartitions = DefaultPartitions,
-  parameter int unsigned NumTrackers   = DefaultTrackers,
-  parameter int unsigned CapacityKib   = DefaultCapacityKib
+    parameter int unsigned NumPartitions = DefaultPartitions,
+    parameter int unsigned NumTrackers   = DefaultTrackers,
+    parameter int unsigned CapacityKib   = DefaultCapacityKib
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
+    input  logic                     clk,
+    input  logic                     rst_n,
 
-  // command from the register block
-  input  logic                     regs_flush_start,
-  input  flush_cmd_e               regs_flush_cmd,
-  input  part_idx_t                regs_flush_part,
-  input  line_addr_t               regs_flush_addr,
-  output logic                     flush_regs_busy,
-  output logic [NumPartitions-1:0] flush_regs_no_alloc,
-  output logic                     flush_regs_done,
+    // command from the register block
+    input  logic                     regs_flush_start,
+    input  flush_cmd_e               regs_flush_cmd,
+    input  part_idx_t                regs_flush_part,
+    input  line_addr_t               regs_flush_addr,
+    output logic                     flush_regs_busy,
+    output logic [NumPartitions-1:0] flush_regs_no_alloc,
+    output logic                     flush_regs_done,
 
-  // lookup lane
-  output pipe_op_t                 csr_arb_flush_op,
-  input  logic                     arb_csr_flush_ready,
-  input  outcome_t                 tag_outcome_t3      [NumBanks],
+    // lookup lane
+    output pipe_op_t                 csr_arb_flush_op,
+    input  logic                     arb_csr_flush_ready,
+    input  outcome_t                 tag_outcome_t3      [NumBanks],
 
-  // completion sources
-  input  logic                     evict_csr_empty,
-  input  logic                     mshr_csr_trk_live   [NumTrackers],
-  input  logic                     mshr_csr_flush_done
+    // completion sources
+    input  logic                     evict_csr_empty,
+    input  logic                     mshr_csr_trk_live   [NumTrackers],
+    input  logic                     mshr_csr_flush_done
 );
 
   // ===========================================================================

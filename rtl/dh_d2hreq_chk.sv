@@ -60,9 +60,13 @@ module dh_d2hreq_chk
   else $error("dh_d2hreq: two sources granted");
 
   a_credit_step :
-  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
-                   1'b1 |=> credit_q == $past(credit_q) + CreditWidth'($past(d2h_req_credit_return)) -
-                                        CreditWidth'($past(|ready_vec)))
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) 1'b1 |=> credit_q == $past(
+      credit_q
+  ) + CreditWidth'($past(
+      d2h_req_credit_return
+  )) - CreditWidth'($past(
+      |ready_vec
+  )))
   else $error("dh_d2hreq: credit counter skipped or wrapped");
 
   // ===========================================================================
@@ -112,8 +116,9 @@ module dh_d2hreq_chk
   else $error("dh_d2hreq: message without a grant");
 
   a_output_request :
-  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
-                   |ready_vec |=> d2h_req == $past(granted_req))
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) |ready_vec |=> d2h_req == $past(
+      granted_req
+  ))
   else $error("dh_d2hreq: message differs from the granted request");
 
   for (genvar s = 0; s < NumSources; s++) begin : g_source

@@ -44,15 +44,18 @@ module dh_ecc_chk
   // The decoder has no clock, so these are checked whenever an input changes
   always_comb begin
     if (!$isunknown(syndrome) && !$isunknown(data)) begin
-      a_clean_word : assert (syndrome != '0 || (!ce && !ue && corrected == data))
+      a_clean_word :
+      assert (syndrome != '0 || (!ce && !ue && corrected == data))
       else $error("dh_ecc_dec: clean word changed or flagged");
 
       a_single_corrected :
-      assert (!(data_column || check_column) ||
-              (ce && !ue && $countones(flipped) <= 1 && flipped_check == (check_column ? '0 : syndrome)))
+      assert (!(data_column || check_column) || (ce && !ue && $countones(
+          flipped
+      ) <= 1 && flipped_check == (check_column ? '0 : syndrome)))
       else $error("dh_ecc_dec: single error with syndrome %h not corrected", syndrome);
 
-      a_double_flagged : assert (!even_weight || (ue && !ce && corrected == data))
+      a_double_flagged :
+      assert (!even_weight || (ue && !ce && corrected == data))
       else $error("dh_ecc_dec: double error with syndrome %h not flagged", syndrome);
     end
   end

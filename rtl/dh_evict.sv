@@ -4,51 +4,51 @@
 module dh_evict
   import dh_pkg::*;
 #(
-  parameter int unsigned NumPartitions = DefaultPartitions
+    parameter int unsigned NumPartitions = DefaultPartitions
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // tag pipeline
-  output evict_lookup_t evict_tag_lookup_t2 [NumBanks],
-  output evict_offer_t  evict_tag_offer     [NumBanks],
-  output pull_offer_t   evict_tag_pull_offer[NumBanks],
-  input  pipe_op_t      arb_tag_op_i        [NumBanks],
-  input  evict_alloc_t  tag_evict_alloc_t2  [NumBanks],
-  input  evict_snoop_t  tag_evict_snoop_t2  [NumBanks],
-  input  trk_alloc_t    tag_mshr_alloc_t2   [NumBanks],
-  input  outcome_t      tag_outcome_t3      [NumBanks],
+    // tag pipeline
+    output evict_lookup_t evict_tag_lookup_t2 [NumBanks],
+    output evict_offer_t  evict_tag_offer     [NumBanks],
+    output pull_offer_t   evict_tag_pull_offer[NumBanks],
+    input  pipe_op_t      arb_tag_op_i        [NumBanks],
+    input  evict_alloc_t  tag_evict_alloc_t2  [NumBanks],
+    input  evict_snoop_t  tag_evict_snoop_t2  [NumBanks],
+    input  trk_alloc_t    tag_mshr_alloc_t2   [NumBanks],
+    input  outcome_t      tag_outcome_t3      [NumBanks],
 
-  // data pipeline
-  input evict_line_t data_evict_line_d4[NumBanks],
-  input line_data_t  data_evict_data_d4[NumBanks],
-  input line_strb_t  data_evict_strb_d4[NumBanks],
+    // data pipeline
+    input evict_line_t data_evict_line_d4[NumBanks],
+    input line_data_t  data_evict_data_d4[NumBanks],
+    input line_strb_t  data_evict_strb_d4[NumBanks],
 
-  // D2H Req
-  output logic     evict_d2h_req_valid,
-  output d2h_req_t evict_d2h_req,
-  input  logic     d2h_evict_req_ready,
+    // D2H Req
+    output logic     evict_d2h_req_valid,
+    output d2h_req_t evict_d2h_req,
+    input  logic     d2h_evict_req_ready,
 
-  // host responses and trackers
-  input  evict_rsp_t    h2drx_evict_rsp,
-  output evict_status_t evict_h2drx_status    [NumEvictEntries],
-  output pull_done_t    evict_mshr_pull_done,
-  input  pull_done_t    mshr_evict_pull_cancel,
+    // host responses and trackers
+    input  evict_rsp_t    h2drx_evict_rsp,
+    output evict_status_t evict_h2drx_status    [NumEvictEntries],
+    output pull_done_t    evict_mshr_pull_done,
+    input  pull_done_t    mshr_evict_pull_cancel,
 
-  // D2H Data
-  output logic      d2h_data_valid,
-  output d2h_data_t d2h_data,
-  input  logic      d2h_data_credit_return,
+    // D2H Data
+    output logic      d2h_data_valid,
+    output d2h_data_t d2h_data,
+    input  logic      d2h_data_credit_return,
 
-  // snoop data sent
-  output logic       evict_snp_data_done,
-  output snoop_idx_t evict_snp_data_idx,
+    // snoop data sent
+    output logic       evict_snp_data_done,
+    output snoop_idx_t evict_snp_data_idx,
 
-  // releases and status
-  output evict_release_t evict_rel,
-  output logic           evict_csr_empty,
-  output logic           evict_csr_drop,
-  input  part_cfg_t      csr_evict_part_cfg[NumPartitions]
+    // releases and status
+    output evict_release_t evict_rel,
+    output logic           evict_csr_empty,
+    output logic           evict_csr_drop,
+    input  part_cfg_t      csr_evict_part_cfg[NumPartitions]
 );
 
   localparam int unsigned EvictReserveWidth = 5;
@@ -79,37 +79,37 @@ module dh_evict
   logic           table_drop_now;
 
   dh_evict_table u_table (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .tag_evict_alloc_t2 (tag_evict_alloc_t2),
-    .tag_evict_snoop_t2 (tag_evict_snoop_t2),
-    .data_evict_line_d4 (data_evict_line_d4),
-    .tag_outcome_t3     (tag_outcome_t3),
-    .evict_d2h_req_valid(evict_d2h_req_valid),
-    .evict_d2h_req      (evict_d2h_req),
-    .d2h_evict_req_ready(d2h_evict_req_ready),
-    .h2drx_evict_rsp    (h2drx_evict_rsp),
-    .evict_h2drx_status (evict_h2drx_status),
-    .entry_live         (entry_live),
-    .entry_addr         (entry_addr),
-    .entry_go_seen      (entry_go_seen),
-    .entry_state        (entry_state),
-    .entry_fwd_done     (entry_fwd_done),
-    .entry_part         (entry_part),
-    .entry_fwd_req      (entry_fwd_req),
-    .entry_fwd_uqid     (entry_fwd_uqid),
-    .entry_wb_req       (entry_wb_req),
-    .entry_wb_uqid      (entry_wb_uqid),
-    .entry_stale        (entry_stale),
-    .entry_bank         (entry_bank),
-    .entry_fwd_snoop    (entry_fwd_snoop),
-    .snoop_fwd_t3       (snoop_fwd_t3),
-    .dout_fwd_grant     (dout_fwd_grant),
-    .dout_fwd_idx       (dout_fwd_idx),
-    .dout_wb_grant      (dout_wb_grant),
-    .dout_wb_idx        (dout_wb_idx),
-    .table_release_now  (table_release_now),
-    .table_drop_now     (table_drop_now)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tag_evict_alloc_t2 (tag_evict_alloc_t2),
+      .tag_evict_snoop_t2 (tag_evict_snoop_t2),
+      .data_evict_line_d4 (data_evict_line_d4),
+      .tag_outcome_t3     (tag_outcome_t3),
+      .evict_d2h_req_valid(evict_d2h_req_valid),
+      .evict_d2h_req      (evict_d2h_req),
+      .d2h_evict_req_ready(d2h_evict_req_ready),
+      .h2drx_evict_rsp    (h2drx_evict_rsp),
+      .evict_h2drx_status (evict_h2drx_status),
+      .entry_live         (entry_live),
+      .entry_addr         (entry_addr),
+      .entry_go_seen      (entry_go_seen),
+      .entry_state        (entry_state),
+      .entry_fwd_done     (entry_fwd_done),
+      .entry_part         (entry_part),
+      .entry_fwd_req      (entry_fwd_req),
+      .entry_fwd_uqid     (entry_fwd_uqid),
+      .entry_wb_req       (entry_wb_req),
+      .entry_wb_uqid      (entry_wb_uqid),
+      .entry_stale        (entry_stale),
+      .entry_bank         (entry_bank),
+      .entry_fwd_snoop    (entry_fwd_snoop),
+      .snoop_fwd_t3       (snoop_fwd_t3),
+      .dout_fwd_grant     (dout_fwd_grant),
+      .dout_fwd_idx       (dout_fwd_idx),
+      .dout_wb_grant      (dout_wb_grant),
+      .dout_wb_idx        (dout_wb_idx),
+      .table_release_now  (table_release_now),
+      .table_drop_now     (table_drop_now)
   );
 
   // ===========================================================================
@@ -119,18 +119,18 @@ module dh_evict
   logic cam_op_t2[NumBanks];
 
   dh_evict_cam u_cam (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .arb_tag_op_i       (arb_tag_op_i),
-    .entry_live         (entry_live),
-    .entry_addr         (entry_addr),
-    .entry_go_seen      (entry_go_seen),
-    .entry_state        (entry_state),
-    .entry_fwd_done     (entry_fwd_done),
-    .tag_evict_alloc_t2 (tag_evict_alloc_t2),
-    .evict_tag_lookup_t2(evict_tag_lookup_t2),
-    .cam_op_t1          (cam_op_t1),
-    .cam_op_t2          (cam_op_t2)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .arb_tag_op_i       (arb_tag_op_i),
+      .entry_live         (entry_live),
+      .entry_addr         (entry_addr),
+      .entry_go_seen      (entry_go_seen),
+      .entry_state        (entry_state),
+      .entry_fwd_done     (entry_fwd_done),
+      .tag_evict_alloc_t2 (tag_evict_alloc_t2),
+      .evict_tag_lookup_t2(evict_tag_lookup_t2),
+      .cam_op_t1          (cam_op_t1),
+      .cam_op_t2          (cam_op_t2)
   );
 
   // ===========================================================================
@@ -149,24 +149,24 @@ module dh_evict
   pull_idx_t  dout_slot_sent_idx;
 
   dh_evict_pull u_pull (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
-    .data_evict_line_d4    (data_evict_line_d4),
-    .h2drx_evict_rsp       (h2drx_evict_rsp),
-    .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
-    .evict_mshr_pull_done  (evict_mshr_pull_done),
-    .slot_busy             (slot_busy),
-    .slot_part             (slot_part),
-    .slot_free_early       (slot_free_early),
-    .early_free_parts      (slot_early_parts),
-    .slot_send_req         (slot_send_req),
-    .slot_uqid             (slot_uqid),
-    .slot_bank             (slot_bank),
-    .dout_slot_grant       (dout_slot_grant),
-    .dout_slot_idx         (dout_slot_idx),
-    .dout_slot_sent        (dout_slot_sent),
-    .dout_slot_sent_idx    (dout_slot_sent_idx)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
+      .data_evict_line_d4    (data_evict_line_d4),
+      .h2drx_evict_rsp       (h2drx_evict_rsp),
+      .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
+      .evict_mshr_pull_done  (evict_mshr_pull_done),
+      .slot_busy             (slot_busy),
+      .slot_part             (slot_part),
+      .slot_free_early       (slot_free_early),
+      .early_free_parts      (slot_early_parts),
+      .slot_send_req         (slot_send_req),
+      .slot_uqid             (slot_uqid),
+      .slot_bank             (slot_bank),
+      .dout_slot_grant       (dout_slot_grant),
+      .dout_slot_idx         (dout_slot_idx),
+      .dout_slot_sent        (dout_slot_sent),
+      .dout_slot_sent_idx    (dout_slot_sent_idx)
   );
 
   // ===========================================================================
@@ -218,53 +218,53 @@ module dh_evict
   assign entry_early_parts[0] = '0;
 
   dh_evict_offer #(
-    .NumSlots     (NumEvictEntries),
-    .NumPartitions(NumPartitions),
-    .ReserveWidth (EvictReserveWidth),
-    .NumEarlyFrees(1)
+      .NumSlots     (NumEvictEntries),
+      .NumPartitions(NumPartitions),
+      .ReserveWidth (EvictReserveWidth),
+      .NumEarlyFrees(1)
   ) u_evict_offer (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .slot_busy        (entry_busy_vec),
-    .slot_free_early  (entry_free_vec),
-    .slot_free_valid  (table_release_now.valid),
-    .slot_free_idx    (table_release_now.evict),
-    .slot_part        (entry_part),
-    .part_reserve     (evict_reserve),
-    .early_free_parts (entry_early_parts),
-    .alloc_valid      (evict_alloc_valid),
-    .alloc_part       (evict_alloc_part),
-    .bank_op_t1       (cam_op_t1),
-    .bank_op_t2       (cam_op_t2),
-    .offer_valid      (evict_offer_valid),
-    .offer_idx        (evict_offer_idx),
-    .offer_part_ok    (evict_offer_part_ok),
-    .offer_refused_now(evict_refused_now)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slot_busy        (entry_busy_vec),
+      .slot_free_early  (entry_free_vec),
+      .slot_free_valid  (table_release_now.valid),
+      .slot_free_idx    (table_release_now.evict),
+      .slot_part        (entry_part),
+      .part_reserve     (evict_reserve),
+      .early_free_parts (entry_early_parts),
+      .alloc_valid      (evict_alloc_valid),
+      .alloc_part       (evict_alloc_part),
+      .bank_op_t1       (cam_op_t1),
+      .bank_op_t2       (cam_op_t2),
+      .offer_valid      (evict_offer_valid),
+      .offer_idx        (evict_offer_idx),
+      .offer_part_ok    (evict_offer_part_ok),
+      .offer_refused_now(evict_refused_now)
   );
 
   dh_evict_offer #(
-    .NumSlots     (NumPullSlots),
-    .NumPartitions(NumPartitions),
-    .ReserveWidth (PullReserveWidth),
-    .NumEarlyFrees(NumBanks + 1)
+      .NumSlots     (NumPullSlots),
+      .NumPartitions(NumPartitions),
+      .ReserveWidth (PullReserveWidth),
+      .NumEarlyFrees(NumBanks + 1)
   ) u_pull_offer (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .slot_busy        (slot_busy_vec),
-    .slot_free_early  (slot_free_vec),
-    .slot_free_valid  (dout_slot_sent),
-    .slot_free_idx    (dout_slot_sent_idx),
-    .slot_part        (slot_part),
-    .part_reserve     (pull_reserve),
-    .early_free_parts (slot_early_parts),
-    .alloc_valid      (pull_alloc_valid),
-    .alloc_part       (pull_alloc_part),
-    .bank_op_t1       (cam_op_t1),
-    .bank_op_t2       (cam_op_t2),
-    .offer_valid      (pull_offer_valid),
-    .offer_idx        (pull_offer_idx),
-    .offer_part_ok    (pull_offer_part_ok),
-    .offer_refused_now(pull_refused_now)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slot_busy        (slot_busy_vec),
+      .slot_free_early  (slot_free_vec),
+      .slot_free_valid  (dout_slot_sent),
+      .slot_free_idx    (dout_slot_sent_idx),
+      .slot_part        (slot_part),
+      .part_reserve     (pull_reserve),
+      .early_free_parts (slot_early_parts),
+      .alloc_valid      (pull_alloc_valid),
+      .alloc_part       (pull_alloc_part),
+      .bank_op_t1       (cam_op_t1),
+      .bank_op_t2       (cam_op_t2),
+      .offer_valid      (pull_offer_valid),
+      .offer_idx        (pull_offer_idx),
+      .offer_part_ok    (pull_offer_part_ok),
+      .offer_refused_now(pull_refused_now)
   );
 
   always_comb begin
@@ -289,17 +289,17 @@ module dh_evict
   line_strb_t                      store_read_strb;
 
   dh_evict_store u_store (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .data_evict_line_d4(data_evict_line_d4),
-    .data_evict_data_d4(data_evict_data_d4),
-    .data_evict_strb_d4(data_evict_strb_d4),
-    .snoop_line_idx    (snoop_line_idx),
-    .read_valid        (store_read_valid),
-    .read_idx          (store_read_idx),
-    .read_bank         (store_read_bank),
-    .read_line         (store_read_line),
-    .read_strb         (store_read_strb)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .data_evict_line_d4(data_evict_line_d4),
+      .data_evict_data_d4(data_evict_data_d4),
+      .data_evict_strb_d4(data_evict_strb_d4),
+      .snoop_line_idx    (snoop_line_idx),
+      .read_valid        (store_read_valid),
+      .read_idx          (store_read_idx),
+      .read_bank         (store_read_bank),
+      .read_line         (store_read_line),
+      .read_strb         (store_read_strb)
   );
 
   // ===========================================================================
@@ -308,41 +308,41 @@ module dh_evict
   logic dout_snoop_data_empty;
 
   dh_evict_dout u_dout (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .tag_outcome_t3        (tag_outcome_t3),
-    .snoop_fwd_t3          (snoop_fwd_t3),
-    .data_evict_line_d4    (data_evict_line_d4),
-    .snoop_line_idx        (snoop_line_idx),
-    .entry_fwd_req         (entry_fwd_req),
-    .entry_fwd_uqid        (entry_fwd_uqid),
-    .entry_fwd_snoop       (entry_fwd_snoop),
-    .entry_wb_req          (entry_wb_req),
-    .entry_wb_uqid         (entry_wb_uqid),
-    .entry_stale           (entry_stale),
-    .entry_bank            (entry_bank),
-    .dout_fwd_grant        (dout_fwd_grant),
-    .dout_fwd_idx          (dout_fwd_idx),
-    .dout_wb_grant         (dout_wb_grant),
-    .dout_wb_idx           (dout_wb_idx),
-    .slot_send_req         (slot_send_req),
-    .slot_uqid             (slot_uqid),
-    .slot_bank             (slot_bank),
-    .dout_slot_grant       (dout_slot_grant),
-    .dout_slot_idx         (dout_slot_idx),
-    .dout_slot_sent        (dout_slot_sent),
-    .dout_slot_sent_idx    (dout_slot_sent_idx),
-    .store_read_valid      (store_read_valid),
-    .store_read_idx        (store_read_idx),
-    .store_read_bank       (store_read_bank),
-    .store_read_line       (store_read_line),
-    .store_read_strb       (store_read_strb),
-    .d2h_data_valid        (d2h_data_valid),
-    .d2h_data              (d2h_data),
-    .d2h_data_credit_return(d2h_data_credit_return),
-    .evict_snp_data_done   (evict_snp_data_done),
-    .evict_snp_data_idx    (evict_snp_data_idx),
-    .dout_snoop_data_empty (dout_snoop_data_empty)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tag_outcome_t3        (tag_outcome_t3),
+      .snoop_fwd_t3          (snoop_fwd_t3),
+      .data_evict_line_d4    (data_evict_line_d4),
+      .snoop_line_idx        (snoop_line_idx),
+      .entry_fwd_req         (entry_fwd_req),
+      .entry_fwd_uqid        (entry_fwd_uqid),
+      .entry_fwd_snoop       (entry_fwd_snoop),
+      .entry_wb_req          (entry_wb_req),
+      .entry_wb_uqid         (entry_wb_uqid),
+      .entry_stale           (entry_stale),
+      .entry_bank            (entry_bank),
+      .dout_fwd_grant        (dout_fwd_grant),
+      .dout_fwd_idx          (dout_fwd_idx),
+      .dout_wb_grant         (dout_wb_grant),
+      .dout_wb_idx           (dout_wb_idx),
+      .slot_send_req         (slot_send_req),
+      .slot_uqid             (slot_uqid),
+      .slot_bank             (slot_bank),
+      .dout_slot_grant       (dout_slot_grant),
+      .dout_slot_idx         (dout_slot_idx),
+      .dout_slot_sent        (dout_slot_sent),
+      .dout_slot_sent_idx    (dout_slot_sent_idx),
+      .store_read_valid      (store_read_valid),
+      .store_read_idx        (store_read_idx),
+      .store_read_bank       (store_read_bank),
+      .store_read_line       (store_read_line),
+      .store_read_strb       (store_read_strb),
+      .d2h_data_valid        (d2h_data_valid),
+      .d2h_data              (d2h_data),
+      .d2h_data_credit_return(d2h_data_credit_return),
+      .evict_snp_data_done   (evict_snp_data_done),
+      .evict_snp_data_idx    (evict_snp_data_idx),
+      .dout_snoop_data_empty (dout_snoop_data_empty)
   );
 
   // ===========================================================================

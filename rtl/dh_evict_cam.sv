@@ -4,26 +4,26 @@
 module dh_evict_cam
   import dh_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // search key at I
-  input pipe_op_t arb_tag_op_i[NumBanks],
+    // search key at I
+    input pipe_op_t arb_tag_op_i[NumBanks],
 
-  // entry table
-  input logic       entry_live    [NumEvictEntries],
-  input line_addr_t entry_addr    [NumEvictEntries],
-  input logic       entry_go_seen [NumEvictEntries],
-  input mesi_e      entry_state   [NumEvictEntries],
-  input logic       entry_fwd_done[NumEvictEntries],
+    // entry table
+    input logic       entry_live    [NumEvictEntries],
+    input line_addr_t entry_addr    [NumEvictEntries],
+    input logic       entry_go_seen [NumEvictEntries],
+    input mesi_e      entry_state   [NumEvictEntries],
+    input logic       entry_fwd_done[NumEvictEntries],
 
-  // allocations at T2, bypassed to the next op
-  input evict_alloc_t tag_evict_alloc_t2[NumBanks],
+    // allocations at T2, bypassed to the next op
+    input evict_alloc_t tag_evict_alloc_t2[NumBanks],
 
-  // result at T2
-  output evict_lookup_t evict_tag_lookup_t2[NumBanks],
-  output logic          cam_op_t1          [NumBanks],
-  output logic          cam_op_t2          [NumBanks]
+    // result at T2
+    output evict_lookup_t evict_tag_lookup_t2[NumBanks],
+    output logic          cam_op_t1          [NumBanks],
+    output logic          cam_op_t2          [NumBanks]
 );
 
   typedef logic [NumEvictEntries-1:0] entry_vec_t;

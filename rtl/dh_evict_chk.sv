@@ -4,31 +4,31 @@
 module dh_evict_chk
   import dh_pkg::*;
 #(
-  parameter int unsigned NumPartitions = DefaultPartitions
+    parameter int unsigned NumPartitions = DefaultPartitions
 ) (
-  input logic                           clk,
-  input logic                           rst_n,
-  input evict_offer_t                   evict_tag_offer       [       NumBanks],
-  input pull_offer_t                    evict_tag_pull_offer  [       NumBanks],
-  input evict_alloc_t                   tag_evict_alloc_t2    [       NumBanks],
-  input trk_alloc_t                     tag_mshr_alloc_t2     [       NumBanks],
-  input logic                           evict_d2h_req_valid,
-  input d2h_req_t                       evict_d2h_req,
-  input logic                           d2h_evict_req_ready,
-  input logic                           d2h_data_valid,
-  input logic                           d2h_data_credit_return,
-  input part_cfg_t                      csr_evict_part_cfg    [  NumPartitions],
-  input logic                           entry_live            [NumEvictEntries],
-  input line_addr_t                     entry_addr            [NumEvictEntries],
-  input part_idx_t                      entry_part            [NumEvictEntries],
-  input logic                           slot_busy             [   NumPullSlots],
-  input part_idx_t                      slot_part             [   NumPullSlots],
-  input logic                           slot_free_early       [   NumPullSlots],
-  input logic                           bank_op_t2            [       NumBanks],
-  input logic       [SnoopQueueDepth-1:0] snoop_fill,
-  input logic       [SnoopQueueDepth-1:0] snoop_ready,
-  input logic       [EvictIdxWidth+1:0] evict_count           [  NumPartitions],
-  input logic       [ PullIdxWidth+1:0] pull_count            [  NumPartitions]
+    input logic                           clk,
+    input logic                           rst_n,
+    input evict_offer_t                   evict_tag_offer       [       NumBanks],
+    input pull_offer_t                    evict_tag_pull_offer  [       NumBanks],
+    input evict_alloc_t                   tag_evict_alloc_t2    [       NumBanks],
+    input trk_alloc_t                     tag_mshr_alloc_t2     [       NumBanks],
+    input logic                           evict_d2h_req_valid,
+    input d2h_req_t                       evict_d2h_req,
+    input logic                           d2h_evict_req_ready,
+    input logic                           d2h_data_valid,
+    input logic                           d2h_data_credit_return,
+    input part_cfg_t                      csr_evict_part_cfg    [  NumPartitions],
+    input logic                           entry_live            [NumEvictEntries],
+    input line_addr_t                     entry_addr            [NumEvictEntries],
+    input part_idx_t                      entry_part            [NumEvictEntries],
+    input logic                           slot_busy             [   NumPullSlots],
+    input part_idx_t                      slot_part             [   NumPullSlots],
+    input logic                           slot_free_early       [   NumPullSlots],
+    input logic                           bank_op_t2            [       NumBanks],
+    input logic       [SnoopQueueDepth-1:0] snoop_fill,
+    input logic       [SnoopQueueDepth-1:0] snoop_ready,
+    input logic       [EvictIdxWidth+1:0] evict_count           [  NumPartitions],
+    input logic       [ PullIdxWidth+1:0] pull_count            [  NumPartitions]
 );
 
   // ===========================================================================
@@ -251,18 +251,18 @@ module dh_evict_chk
 endmodule
 
 bind dh_evict dh_evict_chk #(
-  .NumPartitions(NumPartitions)
+    .NumPartitions(NumPartitions)
 ) u_dh_evict_chk (
-  .snoop_fill       (u_dout.snoop_fill_now),
-  .snoop_ready      (u_dout.snoop_ready_q),
-  .evict_count      (u_evict_offer.used_q),
-  .pull_count       (u_pull_offer.used_q),
-  .entry_live       (entry_live),
-  .entry_addr       (entry_addr),
-  .entry_part       (entry_part),
-  .slot_busy        (slot_busy),
-  .slot_part        (slot_part),
-  .slot_free_early  (slot_free_early),
-  .bank_op_t2       (cam_op_t2),
-  .*
+    .snoop_fill       (u_dout.snoop_fill_now),
+    .snoop_ready      (u_dout.snoop_ready_q),
+    .evict_count      (u_evict_offer.used_q),
+    .pull_count       (u_pull_offer.used_q),
+    .entry_live       (entry_live),
+    .entry_addr       (entry_addr),
+    .entry_part       (entry_part),
+    .slot_busy        (slot_busy),
+    .slot_part        (slot_part),
+    .slot_free_early  (slot_free_early),
+    .bank_op_t2       (cam_op_t2),
+    .*
 );

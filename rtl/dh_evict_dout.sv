@@ -4,56 +4,56 @@
 module dh_evict_dout
   import dh_pkg::*;
 #(
-  localparam int unsigned BufferIdxWidth = EvictIdxWidth + 2
+    localparam int unsigned BufferIdxWidth = EvictIdxWidth + 2
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // snoop outcomes and lines
-  // Only the snoop fields of the outcome are read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input outcome_t    tag_outcome_t3    [NumBanks],
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic        snoop_fwd_t3      [NumBanks],
-  input evict_line_t data_evict_line_d4[NumBanks],
-  output snoop_idx_t snoop_line_idx    [NumBanks],
+    // snoop outcomes and lines
+    // Only the snoop fields of the outcome are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input outcome_t    tag_outcome_t3    [NumBanks],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        snoop_fwd_t3      [NumBanks],
+    input evict_line_t data_evict_line_d4[NumBanks],
+    output snoop_idx_t snoop_line_idx    [NumBanks],
 
-  // eviction entries
-  input  logic                 entry_fwd_req  [NumEvictEntries],
-  input  host_id_t             entry_fwd_uqid [NumEvictEntries],
-  input  snoop_idx_t           entry_fwd_snoop[NumEvictEntries],
-  input  logic                 entry_wb_req   [NumEvictEntries],
-  input  host_id_t             entry_wb_uqid  [NumEvictEntries],
-  input  logic                 entry_stale    [NumEvictEntries],
-  input  logic [BankWidth-1:0] entry_bank     [NumEvictEntries],
-  output logic                 dout_fwd_grant,
-  output evict_idx_t           dout_fwd_idx,
-  output logic                 dout_wb_grant,
-  output evict_idx_t           dout_wb_idx,
+    // eviction entries
+    input  logic                 entry_fwd_req  [NumEvictEntries],
+    input  host_id_t             entry_fwd_uqid [NumEvictEntries],
+    input  snoop_idx_t           entry_fwd_snoop[NumEvictEntries],
+    input  logic                 entry_wb_req   [NumEvictEntries],
+    input  host_id_t             entry_wb_uqid  [NumEvictEntries],
+    input  logic                 entry_stale    [NumEvictEntries],
+    input  logic [BankWidth-1:0] entry_bank     [NumEvictEntries],
+    output logic                 dout_fwd_grant,
+    output evict_idx_t           dout_fwd_idx,
+    output logic                 dout_wb_grant,
+    output evict_idx_t           dout_wb_idx,
 
-  // write-pull slots
-  input  logic                 slot_send_req[NumPullSlots],
-  input  host_id_t             slot_uqid    [NumPullSlots],
-  input  logic [BankWidth-1:0] slot_bank    [NumPullSlots],
-  output logic                 dout_slot_grant,
-  output pull_idx_t            dout_slot_idx,
-  output logic                 dout_slot_sent,
-  output pull_idx_t            dout_slot_sent_idx,
+    // write-pull slots
+    input  logic                 slot_send_req[NumPullSlots],
+    input  host_id_t             slot_uqid    [NumPullSlots],
+    input  logic [BankWidth-1:0] slot_bank    [NumPullSlots],
+    output logic                 dout_slot_grant,
+    output pull_idx_t            dout_slot_idx,
+    output logic                 dout_slot_sent,
+    output pull_idx_t            dout_slot_sent_idx,
 
-  // line store
-  output logic                      store_read_valid,
-  output logic [BufferIdxWidth-1:0] store_read_idx,
-  output logic [     BankWidth-1:0] store_read_bank,
-  input  line_data_t                store_read_line,
-  input  line_strb_t                store_read_strb,
+    // line store
+    output logic                      store_read_valid,
+    output logic [BufferIdxWidth-1:0] store_read_idx,
+    output logic [     BankWidth-1:0] store_read_bank,
+    input  line_data_t                store_read_line,
+    input  line_strb_t                store_read_strb,
 
-  // D2H Data and the snoop queue
-  output logic       d2h_data_valid,
-  output d2h_data_t  d2h_data,
-  input  logic       d2h_data_credit_return,
-  output logic       evict_snp_data_done,
-  output snoop_idx_t evict_snp_data_idx,
-  output logic       dout_snoop_data_empty
+    // D2H Data and the snoop queue
+    output logic       d2h_data_valid,
+    output d2h_data_t  d2h_data,
+    input  logic       d2h_data_credit_return,
+    output logic       evict_snp_data_done,
+    output snoop_idx_t evict_snp_data_idx,
+    output logic       dout_snoop_data_empty
 );
 
   // ===========================================================================
@@ -96,18 +96,18 @@ module dh_evict_dout
                            data_evict_line_d4[b].kind == EvictLineSnoop;
 
     dh_fifo #(
-      .Depth(IndexQueueDepth),
-      .Width(SnoopIdxWidth)
+        .Depth(IndexQueueDepth),
+        .Width(SnoopIdxWidth)
     ) u_index_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (index_push[b]),
-      .push_data(tag_outcome_t3[b].snp_idx),
-      .full     (index_full[b]),
-      .pop      (index_pop[b]),
-      .pop_data (snoop_line_idx[b]),
-      .empty    (index_empty[b]),
-      .count    (index_count[b])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (index_push[b]),
+        .push_data(tag_outcome_t3[b].snp_idx),
+        .full     (index_full[b]),
+        .pop      (index_pop[b]),
+        .pop_data (snoop_line_idx[b]),
+        .empty    (index_empty[b]),
+        .count    (index_count[b])
     );
   end
 
@@ -193,39 +193,39 @@ module dh_evict_dout
 
   // Entry forwards go lowest index first
   dh_evict_pick #(
-    .Width(NumEvictEntries)
+      .Width(NumEvictEntries)
   ) u_fwd_pick (
-    .request(fwd_vec),
-    .last   ('1),
-    .valid  (fwd_any),
-    .index  (fwd_pick)
+      .request(fwd_vec),
+      .last   ('1),
+      .valid  (fwd_any),
+      .index  (fwd_pick)
   );
 
   dh_evict_pick #(
-    .Width(NumSnoopEntries)
+      .Width(NumSnoopEntries)
   ) u_snoop_pick (
-    .request(snoop_ready_q),
-    .last   (snoop_last_q),
-    .valid  (snoop_any),
-    .index  (snoop_pick)
+      .request(snoop_ready_q),
+      .last   (snoop_last_q),
+      .valid  (snoop_any),
+      .index  (snoop_pick)
   );
 
   dh_evict_pick #(
-    .Width(NumEvictEntries)
+      .Width(NumEvictEntries)
   ) u_wb_pick (
-    .request(wb_vec),
-    .last   (wb_last_q),
-    .valid  (wb_any),
-    .index  (wb_pick)
+      .request(wb_vec),
+      .last   (wb_last_q),
+      .valid  (wb_any),
+      .index  (wb_pick)
   );
 
   dh_evict_pick #(
-    .Width(NumPullSlots)
+      .Width(NumPullSlots)
   ) u_slot_pick (
-    .request(slot_vec),
-    .last   (slot_last_q),
-    .valid  (slot_any),
-    .index  (slot_pick)
+      .request(slot_vec),
+      .last   (slot_last_q),
+      .valid  (slot_any),
+      .index  (slot_pick)
   );
 
   // ===========================================================================

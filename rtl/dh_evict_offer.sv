@@ -4,39 +4,39 @@
 module dh_evict_offer
   import dh_pkg::*;
 #(
-  parameter  int unsigned NumSlots      = NumEvictEntries,
-  parameter  int unsigned NumPartitions = DefaultPartitions,
-  parameter  int unsigned ReserveWidth  = 5,
-  parameter  int unsigned NumEarlyFrees = 1,
-  localparam int unsigned IdxWidth      = $clog2(NumSlots)
+    parameter  int unsigned NumSlots      = NumEvictEntries,
+    parameter  int unsigned NumPartitions = DefaultPartitions,
+    parameter  int unsigned ReserveWidth  = 5,
+    parameter  int unsigned NumEarlyFrees = 1,
+    localparam int unsigned IdxWidth      = $clog2(NumSlots)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // occupancy
-  input logic      [    NumSlots-1:0] slot_busy,
-  input logic      [    NumSlots-1:0] slot_free_early,
-  input logic                         slot_free_valid,
-  input logic      [    IdxWidth-1:0] slot_free_idx,
-  input part_idx_t                    slot_part      [     NumSlots],
-  input logic      [ReserveWidth-1:0] part_reserve   [NumPartitions],
+    // occupancy
+    input logic      [    NumSlots-1:0] slot_busy,
+    input logic      [    NumSlots-1:0] slot_free_early,
+    input logic                         slot_free_valid,
+    input logic      [    IdxWidth-1:0] slot_free_idx,
+    input part_idx_t                    slot_part      [     NumSlots],
+    input logic      [ReserveWidth-1:0] part_reserve   [NumPartitions],
 
-  // slots that turn early-free next cycle
-  input logic [MaxPartitions-1:0] early_free_parts[NumEarlyFrees],
+    // slots that turn early-free next cycle
+    input logic [MaxPartitions-1:0] early_free_parts[NumEarlyFrees],
 
-  // allocations decided at T2 this cycle
-  input logic      alloc_valid[NumBanks],
-  input part_idx_t alloc_part [NumBanks],
+    // allocations decided at T2 this cycle
+    input logic      alloc_valid[NumBanks],
+    input part_idx_t alloc_part [NumBanks],
 
-  // lookup-lane occupancy
-  input logic bank_op_t1[NumBanks],
-  input logic bank_op_t2[NumBanks],
+    // lookup-lane occupancy
+    input logic bank_op_t1[NumBanks],
+    input logic bank_op_t2[NumBanks],
 
-  // offers
-  output logic                     offer_valid      [NumBanks],
-  output logic [     IdxWidth-1:0] offer_idx        [NumBanks],
-  output logic [MaxPartitions-1:0] offer_part_ok    [NumBanks],
-  output logic                     offer_refused_now
+    // offers
+    output logic                     offer_valid      [NumBanks],
+    output logic [     IdxWidth-1:0] offer_idx        [NumBanks],
+    output logic [MaxPartitions-1:0] offer_part_ok    [NumBanks],
+    output logic                     offer_refused_now
 );
 
   // ===========================================================================
@@ -414,8 +414,7 @@ module dh_evict_offer
     offer_refused_now = 1'b0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       logic limited;
-      limited = offer_valid_q[b] &&
-                ((headroom_live_q & ~offer_ok_q[b][NumPartitions-1:0]) != '0);
+      limited = offer_valid_q[b] && ((headroom_live_q & ~offer_ok_q[b][NumPartitions-1:0]) != '0);
       offer_refused_now |= bank_op_t2[b] && limited && !alloc_valid[b];
     end
   end

@@ -2,13 +2,13 @@
 // dh_evict_pick.sv : round-robin pick in logarithmic depth
 // -----------------------------------------------------------------------------
 module dh_evict_pick #(
-  parameter  int unsigned Width    = 16,
-  localparam int unsigned IdxWidth = $clog2(Width)
+    parameter  int unsigned Width    = 16,
+    localparam int unsigned IdxWidth = $clog2(Width)
 ) (
-  input  logic [   Width-1:0] request,
-  input  logic [IdxWidth-1:0] last,
-  output logic                valid,
-  output logic [IdxWidth-1:0] index
+    input  logic [   Width-1:0] request,
+    input  logic [IdxWidth-1:0] last,
+    output logic                valid,
+    output logic [IdxWidth-1:0] index
 );
 
   // ===========================================================================

@@ -4,35 +4,35 @@
 module dh_evict_pull
   import dh_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // allocation and data
-  input trk_alloc_t  tag_mshr_alloc_t2 [NumBanks],
-  input evict_line_t data_evict_line_d4[NumBanks],
+    // allocation and data
+    input trk_alloc_t  tag_mshr_alloc_t2 [NumBanks],
+    input evict_line_t data_evict_line_d4[NumBanks],
 
-  // pulls and cancels naming a tracker
-  // Slots ignore the entry field.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  evict_rsp_t h2drx_evict_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  pull_done_t mshr_evict_pull_cancel,
-  output pull_done_t evict_mshr_pull_done,
+    // pulls and cancels naming a tracker
+    // Slots ignore the entry field.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  evict_rsp_t h2drx_evict_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  pull_done_t mshr_evict_pull_cancel,
+    output pull_done_t evict_mshr_pull_done,
 
-  // slot view for the offers
-  output logic                     slot_busy       [NumPullSlots],
-  output part_idx_t                slot_part       [NumPullSlots],
-  output logic                     slot_free_early [NumPullSlots],
-  output logic [MaxPartitions-1:0] early_free_parts[  NumBanks+1],
+    // slot view for the offers
+    output logic                     slot_busy       [NumPullSlots],
+    output part_idx_t                slot_part       [NumPullSlots],
+    output logic                     slot_free_early [NumPullSlots],
+    output logic [MaxPartitions-1:0] early_free_parts[  NumBanks+1],
 
-  // D2H Data requests, grant and line read
-  output logic                 slot_send_req   [NumPullSlots],
-  output host_id_t             slot_uqid       [NumPullSlots],
-  output logic [BankWidth-1:0] slot_bank       [NumPullSlots],
-  input  logic                 dout_slot_grant,
-  input  pull_idx_t            dout_slot_idx,
-  input  logic                 dout_slot_sent,
-  input  pull_idx_t            dout_slot_sent_idx
+    // D2H Data requests, grant and line read
+    output logic                 slot_send_req   [NumPullSlots],
+    output host_id_t             slot_uqid       [NumPullSlots],
+    output logic [BankWidth-1:0] slot_bank       [NumPullSlots],
+    input  logic                 dout_slot_grant,
+    input  pull_idx_t            dout_slot_idx,
+    input  logic                 dout_slot_sent,
+    input  pull_idx_t            dout_slot_sent_idx
 );
 
   // ===========================================================================

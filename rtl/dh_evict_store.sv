@@ -4,23 +4,23 @@
 module dh_evict_store
   import dh_pkg::*;
 #(
-  localparam int unsigned BufferIdxWidth = EvictIdxWidth + 2
+    localparam int unsigned BufferIdxWidth = EvictIdxWidth + 2
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // lines from D3, one per bank
-  input evict_line_t data_evict_line_d4 [NumBanks],
-  input line_data_t  data_evict_data_d4 [NumBanks],
-  input line_strb_t  data_evict_strb_d4 [NumBanks],
-  input snoop_idx_t  snoop_line_idx     [NumBanks],
+    // lines from D3, one per bank
+    input evict_line_t data_evict_line_d4 [NumBanks],
+    input line_data_t  data_evict_data_d4 [NumBanks],
+    input line_strb_t  data_evict_strb_d4 [NumBanks],
+    input snoop_idx_t  snoop_line_idx     [NumBanks],
 
-  // read of one store
-  input  logic                      read_valid,
-  input  logic [BufferIdxWidth-1:0] read_idx,
-  input  logic [     BankWidth-1:0] read_bank,
-  output line_data_t                read_line,
-  output line_strb_t                read_strb
+    // read of one store
+    input  logic                      read_valid,
+    input  logic [BufferIdxWidth-1:0] read_idx,
+    input  logic [     BankWidth-1:0] read_bank,
+    output line_data_t                read_line,
+    output line_strb_t                read_strb
 );
 
   // ===========================================================================
@@ -82,17 +82,17 @@ module dh_evict_store
     end
 
     dh_ram_1r1w #(
-      .Depth(Depth),
-      .Width(Width)
+        .Depth(Depth),
+        .Width(Width)
     ) u_ram (
-      .clk  (clk),
-      .re   (read_enable_q),
-      .raddr(read_idx_q),
-      .rdata(read_word[b]),
-      .we   (data_evict_line_d4[b].valid),
-      .waddr(write_idx[b]),
-      .wdata(write_word[b]),
-      .wmask('1)
+        .clk  (clk),
+        .re   (read_enable_q),
+        .raddr(read_idx_q),
+        .rdata(read_word[b]),
+        .we   (data_evict_line_d4[b].valid),
+        .waddr(write_idx[b]),
+        .wdata(write_word[b]),
+        .wmask('1)
     );
   end
 

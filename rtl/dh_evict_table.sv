@@ -4,52 +4,52 @@
 module dh_evict_table
   import dh_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // pipeline
-  input evict_alloc_t tag_evict_alloc_t2[NumBanks],
-  input evict_snoop_t tag_evict_snoop_t2[NumBanks],
-  input evict_line_t  data_evict_line_d4[NumBanks],
-  input outcome_t     tag_outcome_t3    [NumBanks],
+    // pipeline
+    input evict_alloc_t tag_evict_alloc_t2[NumBanks],
+    input evict_snoop_t tag_evict_snoop_t2[NumBanks],
+    input evict_line_t  data_evict_line_d4[NumBanks],
+    input outcome_t     tag_outcome_t3    [NumBanks],
 
-  // D2H Req
-  output logic     evict_d2h_req_valid,
-  output d2h_req_t evict_d2h_req,
-  input  logic     d2h_evict_req_ready,
+    // D2H Req
+    output logic     evict_d2h_req_valid,
+    output d2h_req_t evict_d2h_req,
+    input  logic     d2h_evict_req_ready,
 
-  // host responses
-  // Entries ignore the tracker field.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  evict_rsp_t    h2drx_evict_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output evict_status_t evict_h2drx_status[NumEvictEntries],
+    // host responses
+    // Entries ignore the tracker field.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  evict_rsp_t    h2drx_evict_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output evict_status_t evict_h2drx_status[NumEvictEntries],
 
-  // entry view for the search and the offers
-  output logic       entry_live    [NumEvictEntries],
-  output line_addr_t entry_addr    [NumEvictEntries],
-  output logic       entry_go_seen [NumEvictEntries],
-  output mesi_e      entry_state   [NumEvictEntries],
-  output logic       entry_fwd_done[NumEvictEntries],
-  output part_idx_t  entry_part    [NumEvictEntries],
+    // entry view for the search and the offers
+    output logic       entry_live    [NumEvictEntries],
+    output line_addr_t entry_addr    [NumEvictEntries],
+    output logic       entry_go_seen [NumEvictEntries],
+    output mesi_e      entry_state   [NumEvictEntries],
+    output logic       entry_fwd_done[NumEvictEntries],
+    output part_idx_t  entry_part    [NumEvictEntries],
 
-  // D2H Data requests and grants
-  output logic       entry_fwd_req [NumEvictEntries],
-  output host_id_t   entry_fwd_uqid[NumEvictEntries],
-  output logic       entry_wb_req  [NumEvictEntries],
-  output host_id_t   entry_wb_uqid [NumEvictEntries],
-  output logic       entry_stale   [NumEvictEntries],
-  output logic [BankWidth-1:0] entry_bank     [NumEvictEntries],
-  output snoop_idx_t           entry_fwd_snoop[NumEvictEntries],
-  output logic                 snoop_fwd_t3   [       NumBanks],
-  input  logic       dout_fwd_grant,
-  input  evict_idx_t dout_fwd_idx,
-  input  logic       dout_wb_grant,
-  input  evict_idx_t dout_wb_idx,
+    // D2H Data requests and grants
+    output logic       entry_fwd_req [NumEvictEntries],
+    output host_id_t   entry_fwd_uqid[NumEvictEntries],
+    output logic       entry_wb_req  [NumEvictEntries],
+    output host_id_t   entry_wb_uqid [NumEvictEntries],
+    output logic       entry_stale   [NumEvictEntries],
+    output logic [BankWidth-1:0] entry_bank     [NumEvictEntries],
+    output snoop_idx_t           entry_fwd_snoop[NumEvictEntries],
+    output logic                 snoop_fwd_t3   [       NumBanks],
+    input  logic       dout_fwd_grant,
+    input  evict_idx_t dout_fwd_idx,
+    input  logic       dout_wb_grant,
+    input  evict_idx_t dout_wb_idx,
 
-  // release and drop
-  output evict_release_t table_release_now,
-  output logic           table_drop_now
+    // release and drop
+    output evict_release_t table_release_now,
+    output logic           table_drop_now
 );
 
   typedef logic [NumEvictEntries-1:0] entry_vec_t;
@@ -177,12 +177,12 @@ module dh_evict_table
 
   // round robin from the entry after the last one sent
   dh_evict_pick #(
-    .Width(NumEvictEntries)
+      .Width(NumEvictEntries)
   ) u_req_pick (
-    .request(req_pending),
-    .last   (req_last_q),
-    .valid  (req_pick_valid),
-    .index  (req_pick_idx)
+      .request(req_pending),
+      .last   (req_last_q),
+      .valid  (req_pick_valid),
+      .index  (req_pick_idx)
   );
 
   assign req_load = req_pick_valid && (!req_valid_q || d2h_evict_req_ready);
@@ -233,12 +233,12 @@ module dh_evict_table
 
   // lowest done entry first
   dh_evict_pick #(
-    .Width(NumEvictEntries)
+      .Width(NumEvictEntries)
   ) u_release_pick (
-    .request(done_vec),
-    .last   ('1),
-    .valid  (release_valid),
-    .index  (release_idx)
+      .request(done_vec),
+      .last   ('1),
+      .valid  (release_valid),
+      .index  (release_idx)
   );
 
   always_comb begin

@@ -200,7 +200,9 @@ module dh_mshr_chk
   // A replay free spends one cycle between the table and the ring
   a_conserved :
   assert property (@(posedge clk) disable iff (!check_q) int'(ring_count) + offered + freeing +
-      $countones(trk_live) == int'(NumTrackers))
+      $countones(
+      trk_live
+  ) == int'(NumTrackers))
   else $error("dh_mshr: tracker index lost or duplicated");
 
   // Only an offer that no T2 decision can take goes back to the ring

@@ -78,7 +78,7 @@ module dh_mshr_freelist_chk
 
   always_comb begin
     int unsigned position;
-    position     = int'(ring_head_q) + int'(ring_count_q);
+    position = int'(ring_head_q) + int'(ring_count_q);
     if (position >= NumTrackers) begin
       position = position - NumTrackers;
     end

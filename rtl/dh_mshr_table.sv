@@ -405,8 +405,7 @@ module dh_mshr_table
       end
       done_hit[t] = 1'b0;
       for (int unsigned k = 0; k < NumDone; k++) begin
-        done_hit[t] = done_hit[t] ||
-            names(table_done[k].valid, table_done[k].trk, TrkIdxWidth'(t));
+        done_hit[t] = done_hit[t] || names(table_done[k].valid, table_done[k].trk, TrkIdxWidth'(t));
       end
       free_hit[t] =
           names(fill_table_f2.valid && fill_table_f2.free, fill_table_f2.trk, TrkIdxWidth'(t));
@@ -540,8 +539,9 @@ module dh_mshr_table
           hold_q[t]   <= 1'b0;
         end else begin
           merged_q[t] <= (merged_q[t] | merge_add[t]) & ~merge_clear[t];
-          if (names(wake_pop && !wake_head.retry && !wake_head.primary, wake_head.trk,
-                    TrkIdxWidth'(t))) begin
+          if (names(
+                  wake_pop && !wake_head.retry && !wake_head.primary, wake_head.trk, TrkIdxWidth'(t)
+              )) begin
             woken_q[t] <= 1'b1;
           end
           for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -552,9 +552,11 @@ module dh_mshr_table
               snoop_q[t] <= 1'b1;
             end
           end
-          if (names(back_primary, back_trk, TrkIdxWidth'(t)) ||
-              names(fill_table_f2.valid && fill_table_f2.served, fill_table_f2.trk,
-                    TrkIdxWidth'(t))) begin
+          if (names(
+                  back_primary, back_trk, TrkIdxWidth'(t)
+              ) || names(
+                  fill_table_f2.valid && fill_table_f2.served, fill_table_f2.trk, TrkIdxWidth'(t)
+              )) begin
             served_q[t] <= 1'b1;
           end
           if (names(wake_pop, wake_head.trk, TrkIdxWidth'(t))) begin

@@ -10,56 +10,56 @@ package dh_pkg;
   // ===========================================================================
   // Fixed sizes
   // ===========================================================================
-  localparam int unsigned PaddrWidth       = 52;
-  localparam int unsigned LineBytes        = 64;
-  localparam int unsigned LineOffsetWidth  = 6;
-  localparam int unsigned LineAddrWidth    = PaddrWidth - LineOffsetWidth;
-  localparam int unsigned LineWidth        = 512;
-  localparam int unsigned EccWidth         = 64;
-  localparam int unsigned CodedLineWidth   = LineWidth + EccWidth;
-  localparam int unsigned NumWays          = 8;
-  localparam int unsigned WayWidth         = 3;
-  localparam int unsigned NumWayGroups     = 2;
-  localparam int unsigned WaysPerGroup     = NumWays / NumWayGroups;
-  localparam int unsigned NumBanks         = 4;
-  localparam int unsigned BankWidth        = 2;
-  localparam int unsigned NumEvictEntries  = 16;
-  localparam int unsigned EvictIdxWidth    = 4;
-  localparam int unsigned NumPullSlots     = 32;
-  localparam int unsigned PullIdxWidth     = 5;
-  localparam int unsigned SnoopQueueDepth  = 16;
-  localparam int unsigned SnoopIdxWidth    = 4;
-  localparam int unsigned PortOutstanding  = 32;
-  localparam int unsigned PortSlotWidth    = 5;
-  localparam int unsigned PortReturnSlots  = 4;
-  localparam int unsigned AxiIdWidth       = 8;
-  localparam int unsigned AxiDataWidth     = 256;
-  localparam int unsigned AxiStrbWidth     = AxiDataWidth / 8;
-  localparam int unsigned HostIdWidth      = 12;
-  localparam int unsigned CqidWidth        = 12;
-  localparam int unsigned H2dRspCredits    = 4;
-  localparam int unsigned H2dDataCredits   = 4;
-  localparam int unsigned CounterWidth     = 48;
+  localparam int unsigned PaddrWidth = 52;
+  localparam int unsigned LineBytes = 64;
+  localparam int unsigned LineOffsetWidth = 6;
+  localparam int unsigned LineAddrWidth = PaddrWidth - LineOffsetWidth;
+  localparam int unsigned LineWidth = 512;
+  localparam int unsigned EccWidth = 64;
+  localparam int unsigned CodedLineWidth = LineWidth + EccWidth;
+  localparam int unsigned NumWays = 8;
+  localparam int unsigned WayWidth = 3;
+  localparam int unsigned NumWayGroups = 2;
+  localparam int unsigned WaysPerGroup = NumWays / NumWayGroups;
+  localparam int unsigned NumBanks = 4;
+  localparam int unsigned BankWidth = 2;
+  localparam int unsigned NumEvictEntries = 16;
+  localparam int unsigned EvictIdxWidth = 4;
+  localparam int unsigned NumPullSlots = 32;
+  localparam int unsigned PullIdxWidth = 5;
+  localparam int unsigned SnoopQueueDepth = 16;
+  localparam int unsigned SnoopIdxWidth = 4;
+  localparam int unsigned PortOutstanding = 32;
+  localparam int unsigned PortSlotWidth = 5;
+  localparam int unsigned PortReturnSlots = 4;
+  localparam int unsigned AxiIdWidth = 8;
+  localparam int unsigned AxiDataWidth = 256;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned HostIdWidth = 12;
+  localparam int unsigned CqidWidth = 12;
+  localparam int unsigned H2dRspCredits = 4;
+  localparam int unsigned H2dDataCredits = 4;
+  localparam int unsigned CounterWidth = 48;
 
   // ===========================================================================
   // Top-level parameter ranges
   // ===========================================================================
-  localparam int unsigned MaxPorts         = 8;
-  localparam int unsigned MinPorts         = 2;
-  localparam int unsigned PortIdxWidth     = 3;
-  localparam int unsigned MaxTrackers      = 128;
-  localparam int unsigned MinTrackers      = 32;
-  localparam int unsigned TrkIdxWidth      = 7;
-  localparam int unsigned MaxCapacityKib   = 256;
-  localparam int unsigned MinCapacityKib   = 32;
-  localparam int unsigned MaxPartitions    = 8;
-  localparam int unsigned PartIdxWidth     = 3;
-  localparam int unsigned MaxSetWidth      = 7;
+  localparam int unsigned MaxPorts = 8;
+  localparam int unsigned MinPorts = 2;
+  localparam int unsigned PortIdxWidth = 3;
+  localparam int unsigned MaxTrackers = 128;
+  localparam int unsigned MinTrackers = 32;
+  localparam int unsigned TrkIdxWidth = 7;
+  localparam int unsigned MaxCapacityKib = 256;
+  localparam int unsigned MinCapacityKib = 32;
+  localparam int unsigned MaxPartitions = 8;
+  localparam int unsigned PartIdxWidth = 3;
+  localparam int unsigned MaxSetWidth = 7;
 
-  localparam int unsigned DefaultPorts       = 8;
-  localparam int unsigned DefaultTrackers    = 128;
+  localparam int unsigned DefaultPorts = 8;
+  localparam int unsigned DefaultTrackers = 128;
   localparam int unsigned DefaultCapacityKib = 128;
-  localparam int unsigned DefaultPartitions  = 8;
+  localparam int unsigned DefaultPartitions = 8;
 
   // Sets per bank for a capacity in KiB
   function automatic int unsigned sets_per_bank(int unsigned capacity_kib);
@@ -69,22 +69,22 @@ package dh_pkg;
   // ===========================================================================
   // Basic types
   // ===========================================================================
-  typedef logic [LineAddrWidth-1:0]   line_addr_t;
-  typedef logic [LineWidth-1:0]       line_data_t;
-  typedef logic [LineBytes-1:0]       line_strb_t;
-  typedef logic [TrkIdxWidth-1:0]     trk_idx_t;
-  typedef logic [EvictIdxWidth-1:0]   evict_idx_t;
-  typedef logic [PullIdxWidth-1:0]    pull_idx_t;
-  typedef logic [SnoopIdxWidth-1:0]   snoop_idx_t;
-  typedef logic [PortIdxWidth-1:0]    port_idx_t;
-  typedef logic [PortSlotWidth-1:0]   port_slot_t;
-  typedef logic [PartIdxWidth-1:0]    part_idx_t;
-  typedef logic [WayWidth-1:0]        way_idx_t;
-  typedef logic [NumWays-1:0]         way_mask_t;
-  typedef logic [MaxSetWidth-1:0]     set_idx_t;
-  typedef logic [HostIdWidth-1:0]     host_id_t;
-  typedef logic [CqidWidth-1:0]       cqid_t;
-  typedef logic [AxiIdWidth-1:0]      axi_id_t;
+  typedef logic [LineAddrWidth-1:0] line_addr_t;
+  typedef logic [LineWidth-1:0] line_data_t;
+  typedef logic [LineBytes-1:0] line_strb_t;
+  typedef logic [TrkIdxWidth-1:0] trk_idx_t;
+  typedef logic [EvictIdxWidth-1:0] evict_idx_t;
+  typedef logic [PullIdxWidth-1:0] pull_idx_t;
+  typedef logic [SnoopIdxWidth-1:0] snoop_idx_t;
+  typedef logic [PortIdxWidth-1:0] port_idx_t;
+  typedef logic [PortSlotWidth-1:0] port_slot_t;
+  typedef logic [PartIdxWidth-1:0] part_idx_t;
+  typedef logic [WayWidth-1:0] way_idx_t;
+  typedef logic [NumWays-1:0] way_mask_t;
+  typedef logic [MaxSetWidth-1:0] set_idx_t;
+  typedef logic [HostIdWidth-1:0] host_id_t;
+  typedef logic [CqidWidth-1:0] cqid_t;
+  typedef logic [AxiIdWidth-1:0] axi_id_t;
 
   // ===========================================================================
   // Cache state

@@ -275,7 +275,9 @@ module dh_port_chk
 
   a_slot_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((take_mask & ~slot_free) == '0) && ($countones(take_mask) == takes))
+      ((take_mask & ~slot_free) == '0) && ($countones(
+      take_mask
+  ) == takes))
   else $error("return slot granted twice or while held");
 
   a_slot_reserve :

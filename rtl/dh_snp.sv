@@ -4,28 +4,28 @@
 module dh_snp
   import dh_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // H2D Req
-  input  logic     h2d_req_valid,
-  input  h2d_req_t h2d_req,
-  output logic     h2d_req_credit_return,
+    // H2D Req
+    input  logic     h2d_req_valid,
+    input  h2d_req_t h2d_req,
+    output logic     h2d_req_credit_return,
 
-  // snoop slot of each bank
-  output pipe_op_t snp_arb_op   [NumBanks],
-  input  logic     arb_snp_ready[NumBanks],
+    // snoop slot of each bank
+    output pipe_op_t snp_arb_op   [NumBanks],
+    input  logic     arb_snp_ready[NumBanks],
 
-  // outcomes, tracker releases and forwarded data sent
-  input outcome_t     tag_outcome_t3[NumBanks],
-  input trk_release_t mshr_rel_trk  [NumBanks],
-  input logic         evict_snp_data_done,
-  input snoop_idx_t   evict_snp_data_idx,
+    // outcomes, tracker releases and forwarded data sent
+    input outcome_t     tag_outcome_t3[NumBanks],
+    input trk_release_t mshr_rel_trk  [NumBanks],
+    input logic         evict_snp_data_done,
+    input snoop_idx_t   evict_snp_data_idx,
 
-  // D2H Rsp
-  output logic     d2h_rsp_valid,
-  output d2h_rsp_t d2h_rsp,
-  input  logic     d2h_rsp_credit_return
+    // D2H Rsp
+    output logic     d2h_rsp_valid,
+    output d2h_rsp_t d2h_rsp,
+    input  logic     d2h_rsp_credit_return
 );
 
   // ===========================================================================

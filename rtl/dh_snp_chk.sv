@@ -4,18 +4,18 @@
 module dh_snp_chk
   import dh_pkg::*;
 (
-  input logic                           clk,
-  input logic                           rst_n,
-  input logic                           h2d_req_valid,
-  input logic                           h2d_req_credit_return,
-  input pipe_op_t                       snp_arb_op           [NumBanks],
-  input outcome_t                       tag_outcome_t3       [NumBanks],
-  input logic                           d2h_rsp_valid,
-  input logic                           d2h_rsp_credit_return,
-  input logic                           evict_snp_data_done,
-  input snoop_idx_t                     evict_snp_data_idx,
-  input logic     [SnoopQueueDepth-1:0] free_vec,
-  input logic     [SnoopQueueDepth-1:0] active_vec
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           h2d_req_valid,
+    input logic                           h2d_req_credit_return,
+    input pipe_op_t                       snp_arb_op           [NumBanks],
+    input outcome_t                       tag_outcome_t3       [NumBanks],
+    input logic                           d2h_rsp_valid,
+    input logic                           d2h_rsp_credit_return,
+    input logic                           evict_snp_data_done,
+    input snoop_idx_t                     evict_snp_data_idx,
+    input logic     [SnoopQueueDepth-1:0] free_vec,
+    input logic     [SnoopQueueDepth-1:0] active_vec
 );
 
   // ===========================================================================

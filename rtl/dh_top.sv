@@ -4,63 +4,63 @@
 module dh_top
   import dh_pkg::*;
 #(
-  parameter int unsigned NumPorts      = DefaultPorts,
-  parameter int unsigned NumTrackers   = DefaultTrackers,
-  parameter int unsigned CapacityKib   = DefaultCapacityKib,
-  parameter int unsigned NumPartitions = DefaultPartitions
+    parameter int unsigned NumPorts      = DefaultPorts,
+    parameter int unsigned NumTrackers   = DefaultTrackers,
+    parameter int unsigned CapacityKib   = DefaultCapacityKib,
+    parameter int unsigned NumPartitions = DefaultPartitions
 ) (
-  input  logic                    clk,
-  input  logic                    rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
 
-  // engine ports
-  input  logic     [NumPorts-1:0] eng_awvalid,
-  output logic     [NumPorts-1:0] eng_awready,
-  input  axi_aw_t  [NumPorts-1:0] eng_aw,
-  input  logic     [NumPorts-1:0] eng_wvalid,
-  output logic     [NumPorts-1:0] eng_wready,
-  input  axi_w_t   [NumPorts-1:0] eng_w,
-  output logic     [NumPorts-1:0] eng_bvalid,
-  input  logic     [NumPorts-1:0] eng_bready,
-  output axi_b_t   [NumPorts-1:0] eng_b,
-  input  logic     [NumPorts-1:0] eng_arvalid,
-  output logic     [NumPorts-1:0] eng_arready,
-  input  axi_ar_t  [NumPorts-1:0] eng_ar,
-  output logic     [NumPorts-1:0] eng_rvalid,
-  input  logic     [NumPorts-1:0] eng_rready,
-  output axi_r_t   [NumPorts-1:0] eng_r,
+    // engine ports
+    input  logic     [NumPorts-1:0] eng_awvalid,
+    output logic     [NumPorts-1:0] eng_awready,
+    input  axi_aw_t  [NumPorts-1:0] eng_aw,
+    input  logic     [NumPorts-1:0] eng_wvalid,
+    output logic     [NumPorts-1:0] eng_wready,
+    input  axi_w_t   [NumPorts-1:0] eng_w,
+    output logic     [NumPorts-1:0] eng_bvalid,
+    input  logic     [NumPorts-1:0] eng_bready,
+    output axi_b_t   [NumPorts-1:0] eng_b,
+    input  logic     [NumPorts-1:0] eng_arvalid,
+    output logic     [NumPorts-1:0] eng_arready,
+    input  axi_ar_t  [NumPorts-1:0] eng_ar,
+    output logic     [NumPorts-1:0] eng_rvalid,
+    input  logic     [NumPorts-1:0] eng_rready,
+    output axi_r_t   [NumPorts-1:0] eng_r,
 
-  // host channels
-  output logic                    d2h_req_valid,
-  output d2h_req_t                d2h_req,
-  input  logic                    d2h_req_credit_return,
-  output logic                    d2h_rsp_valid,
-  output d2h_rsp_t                d2h_rsp,
-  input  logic                    d2h_rsp_credit_return,
-  output logic                    d2h_data_valid,
-  output d2h_data_t               d2h_data,
-  input  logic                    d2h_data_credit_return,
-  input  logic                    h2d_req_valid,
-  input  h2d_req_t                h2d_req,
-  output logic                    h2d_req_credit_return,
-  input  logic                    h2d_rsp_valid,
-  input  h2d_rsp_t                h2d_rsp,
-  output logic                    h2d_rsp_credit_return,
-  input  logic                    h2d_data_valid,
-  input  h2d_data_t               h2d_data,
-  output logic                    h2d_data_credit_return,
+    // host channels
+    output logic                    d2h_req_valid,
+    output d2h_req_t                d2h_req,
+    input  logic                    d2h_req_credit_return,
+    output logic                    d2h_rsp_valid,
+    output d2h_rsp_t                d2h_rsp,
+    input  logic                    d2h_rsp_credit_return,
+    output logic                    d2h_data_valid,
+    output d2h_data_t               d2h_data,
+    input  logic                    d2h_data_credit_return,
+    input  logic                    h2d_req_valid,
+    input  h2d_req_t                h2d_req,
+    output logic                    h2d_req_credit_return,
+    input  logic                    h2d_rsp_valid,
+    input  h2d_rsp_t                h2d_rsp,
+    output logic                    h2d_rsp_credit_return,
+    input  logic                    h2d_data_valid,
+    input  h2d_data_t               h2d_data,
+    output logic                    h2d_data_credit_return,
 
-  // APB4
-  input  logic                    apb_psel,
-  input  logic                    apb_penable,
-  input  logic                    apb_pwrite,
-  input  logic             [11:0] apb_paddr,
-  input  logic             [31:0] apb_pwdata,
-  input  logic              [3:0] apb_pstrb,
-  input  logic              [2:0] apb_pprot,
-  output logic                    apb_pready,
-  output logic             [31:0] apb_prdata,
-  output logic                    apb_pslverr,
-  output logic                    irq
+    // APB4
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic             [11:0] apb_paddr,
+    input  logic             [31:0] apb_pwdata,
+    input  logic              [3:0] apb_pstrb,
+    input  logic              [2:0] apb_pprot,
+    output logic                    apb_pready,
+    output logic             [31:0] apb_prdata,
+    output logic                    apb_pslverr,
+    output logic                    irq
 );
 
   // ===========================================================================
@@ -85,9 +85,9 @@ module dh_top
   logic rst_n_sync;
 
   dh_rst_sync u_rst_sync (
-    .clk        (clk),
-    .rst_n_async(rst_n),
-    .rst_n_sync (rst_n_sync)
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (rst_n_sync)
   );
 
   // ===========================================================================
@@ -192,43 +192,43 @@ module dh_top
   // ===========================================================================
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     dh_port #(
-      .PortIndex(p)
+        .PortIndex(p)
     ) u_port (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .eng_awvalid        (eng_awvalid[p]),
-      .eng_awready        (eng_awready[p]),
-      .eng_aw             (eng_aw[p]),
-      .eng_wvalid         (eng_wvalid[p]),
-      .eng_wready         (eng_wready[p]),
-      .eng_w              (eng_w[p]),
-      .eng_bvalid         (eng_bvalid[p]),
-      .eng_bready         (eng_bready[p]),
-      .eng_b              (eng_b[p]),
-      .eng_arvalid        (eng_arvalid[p]),
-      .eng_arready        (eng_arready[p]),
-      .eng_ar             (eng_ar[p]),
-      .eng_rvalid         (eng_rvalid[p]),
-      .eng_rready         (eng_rready[p]),
-      .eng_r              (eng_r[p]),
-      .port_arb_req_valid (port_arb_req_valid[p]),
-      .port_arb_req       (port_arb_req[p]),
-      .port_arb_req_wdata (port_arb_req_wdata[p]),
-      .port_arb_req_wstrb (port_arb_req_wstrb[p]),
-      .arb_port_req_ready (arb_port_req_ready[p]),
-      .tag_outcome_t3     (tag_outcome_t3),
-      .data_port_cpl_d4   (data_port_cpl_d4),
-      .data_port_line_d4  (data_port_line_d4),
-      .mshr_port_cpl      (mshr_port_cpl),
-      .mshr_port_cpl_line (mshr_port_cpl_line),
-      .port_mshr_cpl_ready(port_mshr_cpl_ready[p]),
-      .mshr_port_wake     (mshr_port_wake),
-      .mshr_port_merge_wake(mshr_port_merge_wake),
-      .port_mshr_back     (port_mshr_back[p]),
-      .mshr_rel_trk       (mshr_rel_trk),
-      .evict_rel          (evict_rel),
-      .csr_port_flush_done(csr_port_flush_done),
-      .port_arb_idle      (port_arb_idle[p])
+        .clk                (clk),
+        .rst_n              (rst_n_sync),
+        .eng_awvalid        (eng_awvalid[p]),
+        .eng_awready        (eng_awready[p]),
+        .eng_aw             (eng_aw[p]),
+        .eng_wvalid         (eng_wvalid[p]),
+        .eng_wready         (eng_wready[p]),
+        .eng_w              (eng_w[p]),
+        .eng_bvalid         (eng_bvalid[p]),
+        .eng_bready         (eng_bready[p]),
+        .eng_b              (eng_b[p]),
+        .eng_arvalid        (eng_arvalid[p]),
+        .eng_arready        (eng_arready[p]),
+        .eng_ar             (eng_ar[p]),
+        .eng_rvalid         (eng_rvalid[p]),
+        .eng_rready         (eng_rready[p]),
+        .eng_r              (eng_r[p]),
+        .port_arb_req_valid (port_arb_req_valid[p]),
+        .port_arb_req       (port_arb_req[p]),
+        .port_arb_req_wdata (port_arb_req_wdata[p]),
+        .port_arb_req_wstrb (port_arb_req_wstrb[p]),
+        .arb_port_req_ready (arb_port_req_ready[p]),
+        .tag_outcome_t3     (tag_outcome_t3),
+        .data_port_cpl_d4   (data_port_cpl_d4),
+        .data_port_line_d4  (data_port_line_d4),
+        .mshr_port_cpl      (mshr_port_cpl),
+        .mshr_port_cpl_line (mshr_port_cpl_line),
+        .port_mshr_cpl_ready(port_mshr_cpl_ready[p]),
+        .mshr_port_wake     (mshr_port_wake),
+        .mshr_port_merge_wake(mshr_port_merge_wake),
+        .port_mshr_back     (port_mshr_back[p]),
+        .mshr_rel_trk       (mshr_rel_trk),
+        .evict_rel          (evict_rel),
+        .csr_port_flush_done(csr_port_flush_done),
+        .port_arb_idle      (port_arb_idle[p])
     );
   end
 
@@ -236,166 +236,166 @@ module dh_top
   // Arbiter
   // ===========================================================================
   dh_arb #(
-    .NumPorts     (NumPorts),
-    .NumPartitions(NumPartitions),
-    .NumTrackers  (NumTrackers)
+      .NumPorts     (NumPorts),
+      .NumPartitions(NumPartitions),
+      .NumTrackers  (NumTrackers)
   ) u_arb (
-    .clk                (clk),
-    .rst_n              (rst_n_sync),
-    .port_arb_req_valid (port_arb_req_valid),
-    .port_arb_req       (port_arb_req),
-    .port_arb_req_wdata (port_arb_req_wdata),
-    .port_arb_req_wstrb (port_arb_req_wstrb),
-    .arb_port_req_ready (arb_port_req_ready),
-    .snp_arb_op         (snp_arb_op),
-    .arb_snp_ready      (arb_snp_ready),
-    .csr_arb_flush_op   (csr_arb_flush_op),
-    .arb_csr_flush_ready(arb_csr_flush_ready),
-    .mshr_arb_fill_req  (mshr_arb_fill_req),
-    .mshr_arb_fill_group(mshr_arb_fill_group),
-    .arb_mshr_fill_grant(arb_mshr_fill_grant),
-    .arb_tag_op_i       (arb_tag_op_i),
-    .arb_data_wdata_i   (arb_data_wdata_i),
-    .arb_data_wstrb_i   (arb_data_wstrb_i),
-    .tag_outcome_t3     (tag_outcome_t3),
-    .mshr_arb_credit    (mshr_arb_credit),
-    .csr_arb_port_part  (csr_arb_port_part),
-    .csr_arb_port_weight(csr_arb_port_weight),
-    .csr_arb_part_cfg   (csr_part_cfg),
-    .arb_csr_trk_full   (arb_csr_trk_full)
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .port_arb_req_valid (port_arb_req_valid),
+      .port_arb_req       (port_arb_req),
+      .port_arb_req_wdata (port_arb_req_wdata),
+      .port_arb_req_wstrb (port_arb_req_wstrb),
+      .arb_port_req_ready (arb_port_req_ready),
+      .snp_arb_op         (snp_arb_op),
+      .arb_snp_ready      (arb_snp_ready),
+      .csr_arb_flush_op   (csr_arb_flush_op),
+      .arb_csr_flush_ready(arb_csr_flush_ready),
+      .mshr_arb_fill_req  (mshr_arb_fill_req),
+      .mshr_arb_fill_group(mshr_arb_fill_group),
+      .arb_mshr_fill_grant(arb_mshr_fill_grant),
+      .arb_tag_op_i       (arb_tag_op_i),
+      .arb_data_wdata_i   (arb_data_wdata_i),
+      .arb_data_wstrb_i   (arb_data_wstrb_i),
+      .tag_outcome_t3     (tag_outcome_t3),
+      .mshr_arb_credit    (mshr_arb_credit),
+      .csr_arb_port_part  (csr_arb_port_part),
+      .csr_arb_port_weight(csr_arb_port_weight),
+      .csr_arb_part_cfg   (csr_part_cfg),
+      .arb_csr_trk_full   (arb_csr_trk_full)
   );
 
   // ===========================================================================
   // Tag pipelines
   // ===========================================================================
   dh_tag #(
-    .NumPartitions(NumPartitions),
-    .CapacityKib  (CapacityKib)
+      .NumPartitions(NumPartitions),
+      .CapacityKib  (CapacityKib)
   ) u_tag (
-    .clk                 (clk),
-    .rst_n               (rst_n_sync),
-    .arb_tag_op_i        (arb_tag_op_i),
-    .csr_tag_part_cfg    (csr_part_cfg),
-    .mshr_tag_lookup_t2  (mshr_tag_lookup_t2),
-    .mshr_tag_member_t2  (mshr_tag_member_t2),
-    .mshr_tag_offer      (mshr_tag_offer),
-    .evict_tag_lookup_t2 (evict_tag_lookup_t2),
-    .evict_tag_offer     (evict_tag_offer),
-    .evict_tag_pull_offer(evict_tag_pull_offer),
-    .mshr_tag_fill_f2    (mshr_tag_fill_f2),
-    .tag_data_op_t2      (tag_data_op_t2),
-    .tag_mshr_alloc_t2   (tag_mshr_alloc_t2),
-    .tag_mshr_merge_t2   (tag_mshr_merge_t2),
-    .tag_evict_alloc_t2  (tag_evict_alloc_t2),
-    .tag_evict_snoop_t2  (tag_evict_snoop_t2),
-    .tag_outcome_t3      (tag_outcome_t3),
-    .tag_csr_perf_t3     (tag_csr_perf_t3)
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .arb_tag_op_i        (arb_tag_op_i),
+      .csr_tag_part_cfg    (csr_part_cfg),
+      .mshr_tag_lookup_t2  (mshr_tag_lookup_t2),
+      .mshr_tag_member_t2  (mshr_tag_member_t2),
+      .mshr_tag_offer      (mshr_tag_offer),
+      .evict_tag_lookup_t2 (evict_tag_lookup_t2),
+      .evict_tag_offer     (evict_tag_offer),
+      .evict_tag_pull_offer(evict_tag_pull_offer),
+      .mshr_tag_fill_f2    (mshr_tag_fill_f2),
+      .tag_data_op_t2      (tag_data_op_t2),
+      .tag_mshr_alloc_t2   (tag_mshr_alloc_t2),
+      .tag_mshr_merge_t2   (tag_mshr_merge_t2),
+      .tag_evict_alloc_t2  (tag_evict_alloc_t2),
+      .tag_evict_snoop_t2  (tag_evict_snoop_t2),
+      .tag_outcome_t3      (tag_outcome_t3),
+      .tag_csr_perf_t3     (tag_csr_perf_t3)
   );
 
   // ===========================================================================
   // Data arrays
   // ===========================================================================
   dh_data #(
-    .CapacityKib(CapacityKib)
+      .CapacityKib(CapacityKib)
   ) u_data (
-    .clk                   (clk),
-    .rst_n                 (rst_n_sync),
-    .arb_data_wdata_i      (arb_data_wdata_i),
-    .arb_data_wstrb_i      (arb_data_wstrb_i),
-    .tag_data_op_t2        (tag_data_op_t2),
-    .mshr_data_fill_f2     (mshr_data_fill_f2),
-    .mshr_data_fill_line_f2(mshr_data_fill_line_f2),
-    .data_port_cpl_d4      (data_port_cpl_d4),
-    .data_port_line_d4     (data_port_line_d4),
-    .data_evict_line_d4    (data_evict_line_d4),
-    .data_evict_data_d4    (data_evict_data_d4),
-    .data_evict_strb_d4    (data_evict_strb_d4),
-    .data_csr_ecc_d4       (data_csr_ecc_d4)
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .arb_data_wdata_i      (arb_data_wdata_i),
+      .arb_data_wstrb_i      (arb_data_wstrb_i),
+      .tag_data_op_t2        (tag_data_op_t2),
+      .mshr_data_fill_f2     (mshr_data_fill_f2),
+      .mshr_data_fill_line_f2(mshr_data_fill_line_f2),
+      .data_port_cpl_d4      (data_port_cpl_d4),
+      .data_port_line_d4     (data_port_line_d4),
+      .data_evict_line_d4    (data_evict_line_d4),
+      .data_evict_data_d4    (data_evict_data_d4),
+      .data_evict_strb_d4    (data_evict_strb_d4),
+      .data_csr_ecc_d4       (data_csr_ecc_d4)
   );
 
   // ===========================================================================
   // Trackers
   // ===========================================================================
   dh_mshr #(
-    .NumTrackers  (NumTrackers),
-    .NumPorts     (NumPorts),
-    .NumPartitions(NumPartitions),
-    .CapacityKib  (CapacityKib)
+      .NumTrackers  (NumTrackers),
+      .NumPorts     (NumPorts),
+      .NumPartitions(NumPartitions),
+      .CapacityKib  (CapacityKib)
   ) u_mshr (
-    .clk                   (clk),
-    .rst_n                 (rst_n_sync),
-    .arb_tag_op_i          (arb_tag_op_i),
-    .mshr_tag_lookup_t2    (mshr_tag_lookup_t2),
-    .mshr_tag_offer        (mshr_tag_offer),
-    .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
-    .tag_outcome_t3        (tag_outcome_t3),
-    .h2drx_mshr_go         (h2drx_mshr_go),
-    .h2drx_mshr_data       (h2drx_mshr_data),
-    .h2drx_mshr_data_line  (h2drx_mshr_data_line),
-    .mshr_h2drx_status     (mshr_h2drx_status),
-    .tag_mshr_merge_t2     (tag_mshr_merge_t2),
-    .mshr_tag_member_t2    (mshr_tag_member_t2),
-    .mshr_port_merge_wake  (mshr_port_merge_wake),
-    .port_mshr_back        (port_mshr_back),
-    .mshr_d2h_req_valid    (mshr_d2h_req_valid),
-    .mshr_d2h_req          (mshr_d2h_req),
-    .d2h_mshr_req_ready    (d2h_mshr_req_ready),
-    .mshr_arb_fill_req     (mshr_arb_fill_req),
-    .mshr_arb_fill_group   (mshr_arb_fill_group),
-    .arb_mshr_fill_grant   (arb_mshr_fill_grant),
-    .mshr_data_fill_f2     (mshr_data_fill_f2),
-    .mshr_data_fill_line_f2(mshr_data_fill_line_f2),
-    .mshr_tag_fill_f2      (mshr_tag_fill_f2),
-    .mshr_port_wake        (mshr_port_wake),
-    .mshr_port_cpl         (mshr_port_cpl),
-    .mshr_port_cpl_line    (mshr_port_cpl_line),
-    .port_mshr_cpl_ready   (port_mshr_cpl_ready),
-    .mshr_rel_trk          (mshr_rel_trk),
-    .mshr_arb_credit       (mshr_arb_credit),
-    .evict_mshr_pull_done  (evict_mshr_pull_done),
-    .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
-    .mshr_csr_trk_live     (mshr_csr_trk_live),
-    .mshr_csr_flush_done   (mshr_csr_flush_done)
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .arb_tag_op_i          (arb_tag_op_i),
+      .mshr_tag_lookup_t2    (mshr_tag_lookup_t2),
+      .mshr_tag_offer        (mshr_tag_offer),
+      .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
+      .tag_outcome_t3        (tag_outcome_t3),
+      .h2drx_mshr_go         (h2drx_mshr_go),
+      .h2drx_mshr_data       (h2drx_mshr_data),
+      .h2drx_mshr_data_line  (h2drx_mshr_data_line),
+      .mshr_h2drx_status     (mshr_h2drx_status),
+      .tag_mshr_merge_t2     (tag_mshr_merge_t2),
+      .mshr_tag_member_t2    (mshr_tag_member_t2),
+      .mshr_port_merge_wake  (mshr_port_merge_wake),
+      .port_mshr_back        (port_mshr_back),
+      .mshr_d2h_req_valid    (mshr_d2h_req_valid),
+      .mshr_d2h_req          (mshr_d2h_req),
+      .d2h_mshr_req_ready    (d2h_mshr_req_ready),
+      .mshr_arb_fill_req     (mshr_arb_fill_req),
+      .mshr_arb_fill_group   (mshr_arb_fill_group),
+      .arb_mshr_fill_grant   (arb_mshr_fill_grant),
+      .mshr_data_fill_f2     (mshr_data_fill_f2),
+      .mshr_data_fill_line_f2(mshr_data_fill_line_f2),
+      .mshr_tag_fill_f2      (mshr_tag_fill_f2),
+      .mshr_port_wake        (mshr_port_wake),
+      .mshr_port_cpl         (mshr_port_cpl),
+      .mshr_port_cpl_line    (mshr_port_cpl_line),
+      .port_mshr_cpl_ready   (port_mshr_cpl_ready),
+      .mshr_rel_trk          (mshr_rel_trk),
+      .mshr_arb_credit       (mshr_arb_credit),
+      .evict_mshr_pull_done  (evict_mshr_pull_done),
+      .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
+      .mshr_csr_trk_live     (mshr_csr_trk_live),
+      .mshr_csr_flush_done   (mshr_csr_flush_done)
   );
 
   // ===========================================================================
   // D2H requests
   // ===========================================================================
   dh_d2hreq u_d2hreq (
-    .clk                  (clk),
-    .rst_n                (rst_n_sync),
-    .mshr_d2h_req_valid   (mshr_d2h_req_valid),
-    .mshr_d2h_req         (mshr_d2h_req),
-    .d2h_mshr_req_ready   (d2h_mshr_req_ready),
-    .evict_d2h_req_valid  (evict_d2h_req_valid),
-    .evict_d2h_req        (evict_d2h_req),
-    .d2h_evict_req_ready  (d2h_evict_req_ready),
-    .d2h_req_valid        (d2h_req_valid),
-    .d2h_req              (d2h_req),
-    .d2h_req_credit_return(d2h_req_credit_return)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .mshr_d2h_req_valid   (mshr_d2h_req_valid),
+      .mshr_d2h_req         (mshr_d2h_req),
+      .d2h_mshr_req_ready   (d2h_mshr_req_ready),
+      .evict_d2h_req_valid  (evict_d2h_req_valid),
+      .evict_d2h_req        (evict_d2h_req),
+      .d2h_evict_req_ready  (d2h_evict_req_ready),
+      .d2h_req_valid        (d2h_req_valid),
+      .d2h_req              (d2h_req),
+      .d2h_req_credit_return(d2h_req_credit_return)
   );
 
   // ===========================================================================
   // H2D responses and data
   // ===========================================================================
   dh_h2drx #(
-    .NumTrackers(NumTrackers)
+      .NumTrackers(NumTrackers)
   ) u_h2drx (
-    .clk                   (clk),
-    .rst_n                 (rst_n_sync),
-    .h2d_rsp_valid         (h2d_rsp_valid),
-    .h2d_rsp               (h2d_rsp),
-    .h2d_data_valid        (h2d_data_valid),
-    .h2d_data              (h2d_data),
-    .h2d_rsp_credit_return (h2d_rsp_credit_return),
-    .h2d_data_credit_return(h2d_data_credit_return),
-    .mshr_h2drx_status     (mshr_h2drx_status),
-    .evict_h2drx_status    (evict_h2drx_status),
-    .h2drx_mshr_go         (h2drx_mshr_go),
-    .h2drx_mshr_data       (h2drx_mshr_data),
-    .h2drx_mshr_data_line  (h2drx_mshr_data_line),
-    .h2drx_evict_rsp       (h2drx_evict_rsp),
-    .h2drx_csr_proto       (h2drx_csr_proto)
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .h2d_rsp_valid         (h2d_rsp_valid),
+      .h2d_rsp               (h2d_rsp),
+      .h2d_data_valid        (h2d_data_valid),
+      .h2d_data              (h2d_data),
+      .h2d_rsp_credit_return (h2d_rsp_credit_return),
+      .h2d_data_credit_return(h2d_data_credit_return),
+      .mshr_h2drx_status     (mshr_h2drx_status),
+      .evict_h2drx_status    (evict_h2drx_status),
+      .h2drx_mshr_go         (h2drx_mshr_go),
+      .h2drx_mshr_data       (h2drx_mshr_data),
+      .h2drx_mshr_data_line  (h2drx_mshr_data_line),
+      .h2drx_evict_rsp       (h2drx_evict_rsp),
+      .h2drx_csr_proto       (h2drx_csr_proto)
   );
 
   // ===========================================================================
@@ -405,96 +405,96 @@ module dh_top
   snoop_idx_t evict_snp_data_idx;
 
   dh_snp u_snp (
-    .clk                  (clk),
-    .rst_n                (rst_n_sync),
-    .h2d_req_valid        (h2d_req_valid),
-    .h2d_req              (h2d_req),
-    .h2d_req_credit_return(h2d_req_credit_return),
-    .snp_arb_op           (snp_arb_op),
-    .arb_snp_ready        (arb_snp_ready),
-    .tag_outcome_t3       (tag_outcome_t3),
-    .mshr_rel_trk         (mshr_rel_trk),
-    .evict_snp_data_done  (evict_snp_data_done),
-    .evict_snp_data_idx   (evict_snp_data_idx),
-    .d2h_rsp_valid        (d2h_rsp_valid),
-    .d2h_rsp              (d2h_rsp),
-    .d2h_rsp_credit_return(d2h_rsp_credit_return)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .h2d_req_valid        (h2d_req_valid),
+      .h2d_req              (h2d_req),
+      .h2d_req_credit_return(h2d_req_credit_return),
+      .snp_arb_op           (snp_arb_op),
+      .arb_snp_ready        (arb_snp_ready),
+      .tag_outcome_t3       (tag_outcome_t3),
+      .mshr_rel_trk         (mshr_rel_trk),
+      .evict_snp_data_done  (evict_snp_data_done),
+      .evict_snp_data_idx   (evict_snp_data_idx),
+      .d2h_rsp_valid        (d2h_rsp_valid),
+      .d2h_rsp              (d2h_rsp),
+      .d2h_rsp_credit_return(d2h_rsp_credit_return)
   );
 
   // ===========================================================================
   // Evictions and write pulls
   // ===========================================================================
   dh_evict #(
-    .NumPartitions(NumPartitions)
+      .NumPartitions(NumPartitions)
   ) u_evict (
-    .clk                   (clk),
-    .rst_n                 (rst_n_sync),
-    .evict_tag_lookup_t2   (evict_tag_lookup_t2),
-    .evict_tag_offer       (evict_tag_offer),
-    .evict_tag_pull_offer  (evict_tag_pull_offer),
-    .arb_tag_op_i          (arb_tag_op_i),
-    .tag_evict_alloc_t2    (tag_evict_alloc_t2),
-    .tag_evict_snoop_t2    (tag_evict_snoop_t2),
-    .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
-    .tag_outcome_t3        (tag_outcome_t3),
-    .data_evict_line_d4    (data_evict_line_d4),
-    .data_evict_data_d4    (data_evict_data_d4),
-    .data_evict_strb_d4    (data_evict_strb_d4),
-    .evict_d2h_req_valid   (evict_d2h_req_valid),
-    .evict_d2h_req         (evict_d2h_req),
-    .d2h_evict_req_ready   (d2h_evict_req_ready),
-    .h2drx_evict_rsp       (h2drx_evict_rsp),
-    .evict_h2drx_status    (evict_h2drx_status),
-    .evict_mshr_pull_done  (evict_mshr_pull_done),
-    .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
-    .d2h_data_valid        (d2h_data_valid),
-    .d2h_data              (d2h_data),
-    .d2h_data_credit_return(d2h_data_credit_return),
-    .evict_snp_data_done   (evict_snp_data_done),
-    .evict_snp_data_idx    (evict_snp_data_idx),
-    .evict_rel             (evict_rel),
-    .evict_csr_empty       (evict_csr_empty),
-    .evict_csr_drop        (evict_csr_drop),
-    .csr_evict_part_cfg    (csr_part_cfg)
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .evict_tag_lookup_t2   (evict_tag_lookup_t2),
+      .evict_tag_offer       (evict_tag_offer),
+      .evict_tag_pull_offer  (evict_tag_pull_offer),
+      .arb_tag_op_i          (arb_tag_op_i),
+      .tag_evict_alloc_t2    (tag_evict_alloc_t2),
+      .tag_evict_snoop_t2    (tag_evict_snoop_t2),
+      .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
+      .tag_outcome_t3        (tag_outcome_t3),
+      .data_evict_line_d4    (data_evict_line_d4),
+      .data_evict_data_d4    (data_evict_data_d4),
+      .data_evict_strb_d4    (data_evict_strb_d4),
+      .evict_d2h_req_valid   (evict_d2h_req_valid),
+      .evict_d2h_req         (evict_d2h_req),
+      .d2h_evict_req_ready   (d2h_evict_req_ready),
+      .h2drx_evict_rsp       (h2drx_evict_rsp),
+      .evict_h2drx_status    (evict_h2drx_status),
+      .evict_mshr_pull_done  (evict_mshr_pull_done),
+      .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
+      .d2h_data_valid        (d2h_data_valid),
+      .d2h_data              (d2h_data),
+      .d2h_data_credit_return(d2h_data_credit_return),
+      .evict_snp_data_done   (evict_snp_data_done),
+      .evict_snp_data_idx    (evict_snp_data_idx),
+      .evict_rel             (evict_rel),
+      .evict_csr_empty       (evict_csr_empty),
+      .evict_csr_drop        (evict_csr_drop),
+      .csr_evict_part_cfg    (csr_part_cfg)
   );
 
   // ===========================================================================
   // Registers and flush sequencer
   // ===========================================================================
   dh_csr #(
-    .NumPorts     (NumPorts),
-    .NumPartitions(NumPartitions),
-    .NumTrackers  (NumTrackers),
-    .CapacityKib  (CapacityKib)
+      .NumPorts     (NumPorts),
+      .NumPartitions(NumPartitions),
+      .NumTrackers  (NumTrackers),
+      .CapacityKib  (CapacityKib)
   ) u_csr (
-    .clk                (clk),
-    .rst_n              (rst_n_sync),
-    .apb_psel           (apb_psel),
-    .apb_penable        (apb_penable),
-    .apb_pwrite         (apb_pwrite),
-    .apb_paddr          (apb_paddr),
-    .apb_pwdata         (apb_pwdata),
-    .apb_pstrb          (apb_pstrb),
-    .apb_pprot          (apb_pprot),
-    .apb_pready         (apb_pready),
-    .apb_prdata         (apb_prdata),
-    .apb_pslverr        (apb_pslverr),
-    .irq                (irq),
-    .csr_arb_port_part  (csr_arb_port_part),
-    .csr_arb_port_weight(csr_arb_port_weight),
-    .csr_part_cfg       (csr_part_cfg),
-    .csr_arb_flush_op   (csr_arb_flush_op),
-    .arb_csr_flush_ready(arb_csr_flush_ready),
-    .tag_outcome_t3     (tag_outcome_t3),
-    .tag_csr_perf_t3    (tag_csr_perf_t3),
-    .arb_csr_trk_full   (arb_csr_trk_full),
-    .data_csr_ecc_d4    (data_csr_ecc_d4),
-    .h2drx_csr_proto    (h2drx_csr_proto),
-    .evict_csr_drop     (evict_csr_drop),
-    .evict_csr_empty    (evict_csr_empty),
-    .mshr_csr_trk_live  (mshr_csr_trk_live),
-    .mshr_csr_flush_done(mshr_csr_flush_done),
-    .csr_port_flush_done(csr_port_flush_done)
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_pprot          (apb_pprot),
+      .apb_pready         (apb_pready),
+      .apb_prdata         (apb_prdata),
+      .apb_pslverr        (apb_pslverr),
+      .irq                (irq),
+      .csr_arb_port_part  (csr_arb_port_part),
+      .csr_arb_port_weight(csr_arb_port_weight),
+      .csr_part_cfg       (csr_part_cfg),
+      .csr_arb_flush_op   (csr_arb_flush_op),
+      .arb_csr_flush_ready(arb_csr_flush_ready),
+      .tag_outcome_t3     (tag_outcome_t3),
+      .tag_csr_perf_t3    (tag_csr_perf_t3),
+      .arb_csr_trk_full   (arb_csr_trk_full),
+      .data_csr_ecc_d4    (data_csr_ecc_d4),
+      .h2drx_csr_proto    (h2drx_csr_proto),
+      .evict_csr_drop     (evict_csr_drop),
+      .evict_csr_empty    (evict_csr_empty),
+      .mshr_csr_trk_live  (mshr_csr_trk_live),
+      .mshr_csr_flush_done(mshr_csr_flush_done),
+      .csr_port_flush_done(csr_port_flush_done)
   );
 
 endmodule

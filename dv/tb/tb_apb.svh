@@ -21,8 +21,8 @@ class apb_agent;
     vif.pprot   = '0;
   endfunction
 
-  task access(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
-              output logic slverr);
+  task access (bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+               output logic slverr);
     int waited = 0;
     @(negedge vif.clk);
     vif.psel    = 1'b1;
@@ -50,11 +50,11 @@ class apb_agent;
   task write(logic [11:0] addr, logic [31:0] data);
     logic [31:0] unused_data;
     logic        unused_err;
-    access(1, addr, data, unused_data, unused_err);
+    access (1, addr, data, unused_data, unused_err);
   endtask
 
   task read(logic [11:0] addr, output logic [31:0] data);
     logic unused_err;
-    access(0, addr, '0, data, unused_err);
+    access (0, addr, '0, data, unused_err);
   endtask
 endclass

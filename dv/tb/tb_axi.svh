@@ -56,9 +56,18 @@ class eng_op;
   endfunction
 
   function string name();
-    return $sformatf("port %0d %s id 0x%0h addr 0x%0h len %0d size %0d %s",
-                     port, is_atomic ? $sformatf("atomic 0x%0h", aw.atop) : (is_write ? "write" : "read"),
-                     aw.id, aw.addr, aw.len, aw.size, aw.burst.name());
+    return $sformatf(
+        "port %0d %s id 0x%0h addr 0x%0h len %0d size %0d %s",
+        port,
+        is_atomic ? $sformatf(
+            "atomic 0x%0h", aw.atop
+        ) : (is_write ? "write" : "read"),
+        aw.id,
+        aw.addr,
+        aw.len,
+        aw.size,
+        aw.burst.name()
+    );
   endfunction
 
   // Per-line data and byte mask of the write beats
@@ -101,7 +110,8 @@ function automatic logic [63:0] amo_apply(logic [5:0] atop, logic [63:0] old_val
   old_lt = (old_value & mask) < (operand & mask);
   old_lt_signed = ((old_value ^ sign) & mask) < ((operand ^ sign) & mask);
   if (atop == 6'b110000) return operand & mask;
-  if (atop == 6'b110001) return ((old_value & mask) == (operand & mask)) ? (swap_value & mask) : (old_value & mask);
+  if (atop == 6'b110001)
+    return ((old_value & mask) == (operand & mask)) ? (swap_value & mask) : (old_value & mask);
   case (atop[2:0])
     3'd0:    result = old_value + operand;
     3'd1:    result = old_value & ~operand;
@@ -232,7 +242,7 @@ class eng_agent;
         logic [PaddrWidth-1:0] a = beat_addr(addr, 8'(len), 3'(size), burst, n);
         int unsigned           nbytes = 1 << size;
         logic [AxiStrbWidth-1:0] strb = '0;
-        for (int unsigned k = 0; k < nbytes; k++) strb[(int'(a[4:0]) & ~(nbytes - 1)) + k] = 1'b1;
+        for (int unsigned k = 0; k < nbytes; k++) strb[(int'(a[4:0])&~(nbytes-1))+k] = 1'b1;
         op.wdata.push_back({tb_rand::next(), tb_rand::next(), tb_rand::next(), tb_rand::next()});
         op.wstrb.push_back(strb);
       end
@@ -318,7 +328,7 @@ class eng_agent;
   // ===========================================================================
   // Sample, before the clock edge
   // ===========================================================================
-  function void sample();
+  function void sample ();
     aw_shake = vif.awvalid && vif.awready;
     w_shake  = vif.wvalid && vif.wready;
     ar_shake = vif.arvalid && vif.arready;
@@ -329,11 +339,28 @@ class eng_agent;
 
     if (trace) begin
       if (aw_shake) $display("[%0d] AW %s", model.now, aw_cur.name());
-      if (w_shake) $display("[%0d] W port %0d last %0b strb %h data %h", model.now, port, vif.w.last, vif.w.strb, vif.w.data);
+      if (w_shake)
+        $display(
+            "[%0d] W port %0d last %0b strb %h data %h",
+            model.now,
+            port,
+            vif.w.last,
+            vif.w.strb,
+            vif.w.data
+        );
       if (ar_shake) $display("[%0d] AR %s", model.now, ar_cur.name());
-      if (b_shake) $display("[%0d] B port %0d id 0x%0h %s", model.now, port, b_seen.id, b_seen.resp.name());
-      if (r_shake) $display("[%0d] R port %0d id 0x%0h %s last %0b data %h", model.now, port, r_seen.id,
-                            r_seen.resp.name(), r_seen.last, r_seen.data);
+      if (b_shake)
+        $display("[%0d] B port %0d id 0x%0h %s", model.now, port, b_seen.id, b_seen.resp.name());
+      if (r_shake)
+        $display(
+            "[%0d] R port %0d id 0x%0h %s last %0b data %h",
+            model.now,
+            port,
+            r_seen.id,
+            r_seen.resp.name(),
+            r_seen.last,
+            r_seen.data
+        );
     end
     if (aw_shake) begin
       aw_cur.t_addr = model.now;
@@ -373,8 +400,9 @@ class eng_agent;
     op.line_bytes(data, mask);
     foreach (mask[line]) begin
       op.lines.push_back(line);
-      op.access.push_back(model.eng_open(line, port, op.is_write && !op.is_atomic, op.is_atomic,
-                                         op.alloc(), mask[line] == '1));
+      op.access.push_back(
+          model.eng_open(
+          line, port, op.is_write && !op.is_atomic, op.is_atomic, op.alloc(), mask[line] == '1));
     end
     functional_cover.eng_open(op);
   endfunction
@@ -405,8 +433,8 @@ class eng_agent;
     end
     op.line_bytes(data, mask);
     foreach (op.last_beat[line])
-      if (op.last_beat[line] == beat && mask.exists(line))
-        op.wids.push_back(model.write_begin(line, data[line], mask[line], model.now));
+    if (op.last_beat[line] == beat && mask.exists(line))
+      op.wids.push_back(model.write_begin(line, data[line], mask[line], model.now));
   endfunction
 
   function eng_op oldest(ref eng_op list[$], input axi_id_t id, input bit want_r, output int index);
@@ -442,7 +470,8 @@ class eng_agent;
     if (op == null) begin
       op = oldest(wr_out, r_seen.id, 1, index);
       if (op == null || !op.is_atomic) begin
-        model.error($sformatf("port %0d: R with id 0x%0h and no read outstanding", port, r_seen.id));
+        model.error($sformatf("port %0d: R with id 0x%0h and no read outstanding", port, r_seen.id
+                    ));
         return;
       end
     end
@@ -516,12 +545,26 @@ class eng_agent;
 
     // every byte of the burst, wrapped beats included, is held against the model
     if (!op.error_data_any && compared + skipped != op.burst_bytes())
-      model.tb_error($sformatf("%s: %0d bytes compared and %0d skipped of %0d", op.name(), compared, skipped,
-                               op.burst_bytes()));
+      model.tb_error($sformatf(
+                     "%s: %0d bytes compared and %0d skipped of %0d",
+                     op.name(),
+                     compared,
+                     skipped,
+                     op.burst_bytes()
+                     ));
     if (!op.check_off)
       foreach (seen[line])
-        void'(model.check_bytes(line, model.ecc_unflip(line, seen[line]), seen_mask[line], op.t_addr,
-                                op.t_end, 1, op.name()));
+      void'(model.check_bytes(
+          line,
+          model.ecc_unflip(
+              line, seen[line]
+          ),
+          seen_mask[line],
+          op.t_addr,
+          op.t_end,
+          1,
+          op.name()
+      ));
     model.read_close(op.read_token);
     close_lines(op, !error_beat);
     reads_done++;
@@ -579,7 +622,8 @@ class eng_agent;
       if (compare) swap_value[k*8+:8] = op.wdata[0][(lane+vbytes+k)*8+:8];
     end
     if (op.bresp != AxiRespOkay) begin
-      if (op.bresp != AxiRespSlvErr) model.error($sformatf("%s: B response %s", op.name(), op.bresp.name()));
+      if (op.bresp != AxiRespSlvErr)
+        model.error($sformatf("%s: B response %s", op.name(), op.bresp.name()));
       close_lines(op, 0);
       return;
     end
@@ -601,15 +645,28 @@ class eng_agent;
       if (op.rresp[0] != AxiRespOkay)
         model.error($sformatf("%s: R response %s with B OKAY", op.name(), op.rresp[0].name()));
       else if (op.amo_known && returned !== old_value)
-        model.error($sformatf("%s: returned 0x%0h, expected original 0x%0h", op.name(), returned, old_value));
+        model.error($sformatf(
+                    "%s: returned 0x%0h, expected original 0x%0h", op.name(), returned, old_value));
     end
 
     // big-endian operands are byte-reversed around the arithmetic
     if (compare) begin
       result = (old_value == operand) ? swap_value : old_value;
     end else if (big) begin
-      result = 128'(byte_swap(amo_apply(op.aw.atop, byte_swap(old_value[63:0], vbytes),
-                                        byte_swap(operand[63:0], vbytes), '0, vbytes), vbytes));
+      result = 128'(byte_swap(
+          amo_apply(
+              op.aw.atop,
+              byte_swap(
+                  old_value[63:0], vbytes
+              ),
+              byte_swap(
+                  operand[63:0], vbytes
+              ),
+              '0,
+              vbytes
+          ),
+          vbytes
+      ));
     end else begin
       result = 128'(amo_apply(op.aw.atop, old_value[63:0], operand[63:0], '0, vbytes));
     end
@@ -664,9 +721,17 @@ class eng_agent;
       else ar_cur = ar_q.pop_front();
     end
     vif.arvalid = (ar_cur != null);
-    if (ar_cur != null) vif.ar = '{id: ar_cur.aw.id, addr: ar_cur.aw.addr, len: ar_cur.aw.len,
-                                   size: ar_cur.aw.size, burst: ar_cur.aw.burst, lock: ar_cur.aw.lock,
-                                   cache: ar_cur.aw.cache, prot: ar_cur.aw.prot};
+    if (ar_cur != null)
+      vif.ar = '{
+          id: ar_cur.aw.id,
+          addr: ar_cur.aw.addr,
+          len: ar_cur.aw.len,
+          size: ar_cur.aw.size,
+          burst: ar_cur.aw.burst,
+          lock: ar_cur.aw.lock,
+          cache: ar_cur.aw.cache,
+          prot: ar_cur.aw.prot
+      };
 
     // B and R ready
     vif.bready = tb_rand::chance(cfg.ready_pct);
@@ -747,26 +812,62 @@ class eng_agent;
       endcase
       addr = paddr_of(aline) + PaddrWidth'(tb_rand::below(64 >> asize) << asize);
       begin
-        eng_op op = atomic(addr, atop, asize, 128'(tb_rand::chance(50) ? 64'(tb_rand::below(16)) : tb_rand::next()),
-                           128'(tb_rand::next()), aid);
+        eng_op op = atomic(
+            addr,
+            atop,
+            asize,
+            128'(tb_rand::chance(
+                50
+            ) ? 64'(tb_rand::below(
+                16
+            )) : tb_rand::next()),
+            128'(tb_rand::next()),
+            aid
+        );
         // the line counts as busy from now, so no other atomic joins it
         void'(model.eng_open(aline, port, 0, 1, 1, 0));
-        model.inflight[aline][model.inflight[aline].size() - 1].t_begin = -1;
+        model.inflight[aline][model.inflight[aline].size()-1].t_begin = -1;
         op.lines.push_back(aline);
-        op.access.push_back(model.inflight[aline][model.inflight[aline].size() - 1]);
+        op.access.push_back(model.inflight[aline][model.inflight[aline].size()-1]);
         push(op);
       end
       return;
     end
 
     // plain burst shapes
-    case (tb_rand::below(6))
-      0: begin size = 5; len = 1; burst = AxiBurstIncr; end
-      1: begin size = 5; len = 0; burst = AxiBurstIncr; end
-      2: begin size = 5; len = 3; burst = AxiBurstIncr; end
-      3: begin size = int'(tb_rand::below(5)); len = int'(tb_rand::below(4)); burst = AxiBurstIncr; end
-      4: begin size = 5; len = 1; burst = AxiBurstWrap; end
-      default: begin size = 4; len = 3; burst = AxiBurstWrap; end
+    case (tb_rand::below(
+        6
+    ))
+      0: begin
+        size = 5;
+        len = 1;
+        burst = AxiBurstIncr;
+      end
+      1: begin
+        size = 5;
+        len = 0;
+        burst = AxiBurstIncr;
+      end
+      2: begin
+        size = 5;
+        len = 3;
+        burst = AxiBurstIncr;
+      end
+      3: begin
+        size = int'(tb_rand::below(5));
+        len = int'(tb_rand::below(4));
+        burst = AxiBurstIncr;
+      end
+      4: begin
+        size = 5;
+        len = 1;
+        burst = AxiBurstWrap;
+      end
+      default: begin
+        size = 4;
+        len = 3;
+        burst = AxiBurstWrap;
+      end
     endcase
     addr = paddr_of(line) + PaddrWidth'(tb_rand::below(64));
     addr = addr & ~PaddrWidth'((1 << size) - 1);
@@ -774,8 +875,13 @@ class eng_agent;
       // keep the burst inside the region and a 4 KiB page
       logic [PaddrWidth-1:0] last = addr + PaddrWidth'(32'((len + 1) << size) - 1);
       if (last[PaddrWidth-1:12] != addr[PaddrWidth-1:12]) return;
-      if (line_of(last) != line && (line_of(last) != line + 1 || index + 1 >= region_lines ||
-                                    map_line(index + 1) != line + 1))
+      if (line_of(
+              last
+          ) != line && (line_of(
+              last
+          ) != line + 1 || index + 1 >= region_lines || map_line(
+              index + 1
+          ) != line + 1))
         return;
     end
     if (pick < 55) begin

@@ -37,9 +37,32 @@ typedef enum int {
 
 // Review rows, in the order of the review table
 typedef enum int {
-  Dr01, Dr02, Dr03, Dr04, Dr05, Dr06, Dr07, Dr08, Dr09, Dr10, Dr11,
-  Dr12, Dr13, Dr14, Dr15, Dr16, Dr17, Dr18, Dr19, Dr20, Dr21, Dr22,
-  Rc1, Rc2, Rc3, Rc4,
+  Dr01,
+  Dr02,
+  Dr03,
+  Dr04,
+  Dr05,
+  Dr06,
+  Dr07,
+  Dr08,
+  Dr09,
+  Dr10,
+  Dr11,
+  Dr12,
+  Dr13,
+  Dr14,
+  Dr15,
+  Dr16,
+  Dr17,
+  Dr18,
+  Dr19,
+  Dr20,
+  Dr21,
+  Dr22,
+  Rc1,
+  Rc2,
+  Rc3,
+  Rc4,
   ReviewRows
 } review_row_e;
 
@@ -81,117 +104,100 @@ class tb_cover;
   // ===========================================================================
   covergroup cg_request with function sample (d2h_req_opcode_e code);
     opcode: coverpoint code {
-      bins rd_curr        = {D2hRdCurr};
-      bins rd_shared      = {D2hRdShared};
-      bins rd_own         = {D2hRdOwn};
-      bins rd_any         = {D2hRdAny};
+      bins rd_curr = {D2hRdCurr};
+      bins rd_shared = {D2hRdShared};
+      bins rd_own = {D2hRdOwn};
+      bins rd_any = {D2hRdAny};
       bins rd_own_no_data = {D2hRdOwnNoData};
-      bins ito_m_wr       = {D2hItoMWr};
-      bins wr_cur         = {D2hWrCur};
-      bins wr_inv         = {D2hWrInv};
-      bins cl_flush       = {D2hClFlush};
-      bins clean_evict    = {D2hCleanEvict};
-      bins dirty_evict    = {D2hDirtyEvict};
-      bins cache_flushed  = {D2hCacheFlushed};
+      bins ito_m_wr = {D2hItoMWr};
+      bins wr_cur = {D2hWrCur};
+      bins wr_inv = {D2hWrInv};
+      bins cl_flush = {D2hClFlush};
+      bins clean_evict = {D2hCleanEvict};
+      bins dirty_evict = {D2hDirtyEvict};
+      bins cache_flushed = {D2hCacheFlushed};
     }
   endgroup
 
   covergroup cg_response with function sample (msg_met_e found);
     met: coverpoint found {
-      bins go_waiting       = {MsgGoWaiting};
-      bins go_after_data    = {MsgGoAfterData};
-      bins go_after_pull    = {MsgGoAfterPull};
-      bins pull_waiting     = {MsgPullWaiting};
-      bins pull_after_go    = {MsgPullAfterGo};
-      bins go_pull_waiting  = {MsgGoPullWaiting};
-      bins data_waiting     = {MsgDataWaiting};
-      bins data_after_go    = {MsgDataAfterGo};
+      bins go_waiting = {MsgGoWaiting};
+      bins go_after_data = {MsgGoAfterData};
+      bins go_after_pull = {MsgGoAfterPull};
+      bins pull_waiting = {MsgPullWaiting};
+      bins pull_after_go = {MsgPullAfterGo};
+      bins go_pull_waiting = {MsgGoPullWaiting};
+      bins data_waiting = {MsgDataWaiting};
+      bins data_after_go = {MsgDataAfterGo};
     }
   endgroup
 
   // GO states against the tracker state, for GO messages only
   covergroup cg_go with function sample (go_state_e state, bit after_data);
     go_state: coverpoint state {
-      bins go_i   = {GoI};
-      bins go_s   = {GoS};
-      bins go_e   = {GoE};
-      bins go_m   = {GoM};
+      bins go_i = {GoI};
+      bins go_s = {GoS};
+      bins go_e = {GoE};
+      bins go_m = {GoM};
       bins go_err = {GoErr};
     }
-    order: coverpoint after_data {
-      bins waiting    = {0};
-      bins after_data = {1};
-    }
+    order: coverpoint after_data {bins waiting = {0}; bins after_data = {1};}
     state_order: cross go_state, order;
   endgroup
 
   covergroup cg_read_order with function sample (d2h_req_opcode_e code, bit go_first);
     opcode: coverpoint code {
-      bins rd_shared = {D2hRdShared};
-      bins rd_any    = {D2hRdAny};
-      bins rd_own    = {D2hRdOwn};
+      bins rd_shared = {D2hRdShared}; bins rd_any = {D2hRdAny}; bins rd_own = {D2hRdOwn};
     }
-    order: coverpoint go_first {
-      bins data_first = {0};
-      bins go_first   = {1};
-    }
+    order: coverpoint go_first {bins data_first = {0}; bins go_first = {1};}
     opcode_order: cross opcode, order;
   endgroup
 
   covergroup cg_snoop with function sample (h2d_snp_opcode_e code, snoop_met_e found);
     opcode: coverpoint code {
-      bins snp_data = {SnpData};
-      bins snp_inv  = {SnpInv};
-      bins snp_cur  = {SnpCur};
+      bins snp_data = {SnpData}; bins snp_inv = {SnpInv}; bins snp_cur = {SnpCur};
     }
     met: coverpoint found {
-      bins line_i              = {SnoopMetI};
-      bins line_s              = {SnoopMetS};
-      bins line_e              = {SnoopMetE};
-      bins line_m              = {SnoopMetM};
-      bins tracker_before_go   = {SnoopMetTrackerBeforeGo};
-      bins tracker_after_go    = {SnoopMetTrackerAfterGo};
-      bins evict_before_pull   = {SnoopMetEvictBeforePull};
-      bins evict_after_pull    = {SnoopMetEvictAfterPull};
+      bins line_i = {SnoopMetI};
+      bins line_s = {SnoopMetS};
+      bins line_e = {SnoopMetE};
+      bins line_m = {SnoopMetM};
+      bins tracker_before_go = {SnoopMetTrackerBeforeGo};
+      bins tracker_after_go = {SnoopMetTrackerAfterGo};
+      bins evict_before_pull = {SnoopMetEvictBeforePull};
+      bins evict_after_pull = {SnoopMetEvictAfterPull};
     }
     opcode_met: cross opcode, met;
   endgroup
 
   covergroup cg_atomic with function sample (amo_kind_e amo, mesi_e held);
     kind: coverpoint amo {
-      bins store   = {AmoStore};
-      bins load    = {AmoLoad};
-      bins swap    = {AmoSwap};
+      bins store = {AmoStore};
+      bins load = {AmoLoad};
+      bins swap = {AmoSwap};
       bins compare = {AmoCompare};
     }
     state: coverpoint held {
-      bins miss   = {MesiI, MesiS};
-      bins line_e = {MesiE};
-      bins line_m = {MesiM};
+      bins miss = {MesiI, MesiS}; bins line_e = {MesiE}; bins line_m = {MesiM};
     }
     kind_state: cross kind, state;
   endgroup
 
   covergroup cg_ecc with function sample (ecc_use_e where, bit is_double);
     usage: coverpoint where {
-      bins read          = {EccOnRead};
+      bins read = {EccOnRead};
       bins partial_write = {EccOnPartialWrite};
-      bins atomic        = {EccOnAtomic};
-      bins snoop_data    = {EccOnSnoopData};
-      bins evict_data    = {EccOnEvictData};
+      bins atomic = {EccOnAtomic};
+      bins snoop_data = {EccOnSnoopData};
+      bins evict_data = {EccOnEvictData};
     }
-    error: coverpoint is_double {
-      bins single = {0};
-      bins double = {1};
-    }
+    error: coverpoint is_double {bins single = {0}; bins double = {1};}
     usage_error: cross usage, error;
   endgroup
 
   covergroup cg_flush with function sample (flush_cmd_e code);
     command: coverpoint code {
-      bins by_address   = {FlushAddr};
-      bins by_partition = {FlushPartition};
-      bins all          = {FlushAll};
+      bins by_address = {FlushAddr}; bins by_partition = {FlushPartition}; bins all = {FlushAll};
     }
   endgroup
 
@@ -207,10 +213,10 @@ class tb_cover;
       bins part7 = {7};
     }
     kind: coverpoint kind_index {
-      bins hits         = {0};
-      bins misses       = {1};
-      bins snoops       = {2};
-      bins evictions    = {3};
+      bins hits = {0};
+      bins misses = {1};
+      bins snoops = {2};
+      bins evictions = {3};
       bins tracker_full = {4};
     }
     partition_kind: cross partition, kind;
@@ -302,10 +308,10 @@ class tb_cover;
 
   function pin_req request_on(line_addr_t line, bit eviction);
     foreach (model.reqs[c])
-      if (model.reqs[c].req.addr == line &&
+    if (model.reqs[c].req.addr == line &&
           (model.reqs[c].req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) == eviction &&
           model.reqs[c].req.opcode != D2hCacheFlushed)
-        return model.reqs[c];
+      return model.reqs[c];
     return null;
   endfunction
 
@@ -362,7 +368,7 @@ class tb_cover;
   function int evictions_live();
     int count = 0;
     foreach (model.reqs[c])
-      if (model.reqs[c].req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) count++;
+    if (model.reqs[c].req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) count++;
     return count;
   endfunction
 
@@ -411,7 +417,8 @@ class tb_cover;
     if (go_cycle[bank] >= model.now - 1) review(Dr05);
     full = (model.reqs.size() > 0) ? at_quota() : '0;
     if (full[part] && op.access[0].group != null) review(Dr07);
-    if (full[part] && pool_cap[part] < int'(cfg.num_trackers) && ports_busy(part) >= 4) review(Dr13);
+    if (full[part] && pool_cap[part] < int'(cfg.num_trackers) && ports_busy(part) >= 4)
+      review(Dr13);
     for (int n = 0; n < int'(cfg.num_partitions); n++) if (full[n] && n != part) review(Dr19);
     if (flush_busy) review(Dr22);
     if (op.is_atomic) begin
@@ -427,14 +434,27 @@ class tb_cover;
       eng_access  a = op.access[i];
       pin_req     live = model.live_req.exists(line) ? model.live_req[line] : null;
       bit         writer = op.is_write || op.is_atomic;
-      if (writer && line_state(line) inside {MesiE, MesiM} &&
-          (access_of(line, 1, op.port) || access_of(line, 2, op.port)))
+      if (writer && line_state(
+              line
+          ) inside {MesiE, MesiM} && (access_of(
+              line, 1, op.port
+          ) || access_of(
+              line, 2, op.port
+          )))
         review(Dr01);
-      if (fill_group.exists(line) && group_of(part) >= 0 && fill_group[line] >= 0 &&
-          fill_group[line] != group_of(part) && line_state(line) != MesiI)
+      if (fill_group.exists(
+              line
+          ) && group_of(
+              part
+          ) >= 0 && fill_group[line] >= 0 && fill_group[line] != group_of(
+              part
+          ) && line_state(
+              line
+          ) != MesiI)
         review(Rc4);
       if (live == null) continue;
-      if (op.is_write && !op.is_atomic && !a.full && live.req.opcode inside {D2hRdShared, D2hRdAny}) review(Dr02);
+      if (op.is_write && !op.is_atomic && !a.full && live.req.opcode inside {D2hRdShared, D2hRdAny})
+        review(Dr02);
       if (a.group != null && !writer && (live.member_ports & ~(MaxPorts'(1) << op.port)) != '0) begin
         review(Rc3);
         if (live.req.opcode == D2hRdOwnNoData) review(Dr18);
@@ -461,7 +481,8 @@ class tb_cover;
       if (model.snoop_pending(req.addr)) review(Dr03);
       if (evictions_live() + 1 >= 16) review(Dr16);
       if (evict_reserved && evictions_live() + 1 >= 13) review(Dr21);
-      if (req.opcode == D2hDirtyEvict && (access_of(req.addr, 1, -1) || access_of(req.addr, 2, -1))) review(Rc1);
+      if (req.opcode == D2hDirtyEvict && (access_of(req.addr, 1, -1) || access_of(req.addr, 2, -1)))
+        review(Rc1);
       return;
     end
     if (id.kind != CqidTracker || req.opcode == D2hCacheFlushed) return;
@@ -475,9 +496,13 @@ class tb_cover;
     end
     // a second RdCurr while the one read that asked for it is still open
     if (req.opcode == D2hRdCurr) begin
-      if (rdcurr_cycle.exists(req.addr) && model.inflight.exists(req.addr) &&
-          model.inflight[req.addr].size() == 1 && !model.inflight[req.addr][0].is_write &&
-          !model.inflight[req.addr][0].is_atomic && model.inflight[req.addr][0].t_begin <= rdcurr_cycle[req.addr])
+      if (rdcurr_cycle.exists(
+              req.addr
+          ) && model.inflight.exists(
+              req.addr
+          ) && model.inflight[req.addr].size() == 1 && !model.inflight[req.addr][0].is_write &&
+              !model.inflight[req.addr][0].is_atomic &&
+              model.inflight[req.addr][0].t_begin <= rdcurr_cycle[req.addr])
         review(Rc2);
       rdcurr_cycle[req.addr] = model.now;
     end
@@ -546,7 +571,8 @@ class tb_cover;
     end
     cg_snoop.sample(req.opcode, met);
 
-    if (own_go_cycle.exists(line) && model.now - own_go_cycle[line] <= 4) corner(CornerSnoopAfterGoE);
+    if (own_go_cycle.exists(line) && model.now - own_go_cycle[line] <= 4)
+      corner(CornerSnoopAfterGoE);
 
     if (access_of(line, 2, -1)) review(Dr06);
     if (model.snoops.size() >= 15) review(Dr20);
@@ -557,8 +583,9 @@ class tb_cover;
   function void d2h_data(d2h_data_t data);
     if (model.snoops.exists(data.uqid)) begin
       ecc_used(model.snoops[data.uqid].req.addr, EccOnSnoopData);
-    end else if (model.pulls.exists(data.uqid) &&
-                 model.pulls[data.uqid].req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) begin
+    end else if (model.pulls.exists(
+            data.uqid
+        ) && model.pulls[data.uqid].req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) begin
       ecc_used(model.pulls[data.uqid].req.addr, EccOnEvictData);
     end
   endfunction

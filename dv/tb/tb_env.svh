@@ -92,12 +92,19 @@ class tb_env;
 
   function void watchdog();
     if (cycle > watchdog_limit)
-      $fatal(1, "[%0d] %s: watchdog, test did not finish in %0d cycles", cycle, test_name, watchdog_limit);
+      $fatal(
+          1,
+          "[%0d] %s: watchdog, test did not finish in %0d cycles",
+          cycle,
+          test_name,
+          watchdog_limit
+      );
     foreach (ports[p]) begin
       if (ports[p].outstanding() == 0) ports[p].last_progress = cycle;
       else if (cycle - ports[p].last_progress > hang_limit) begin
         report_outstanding();
-        $fatal(1, "[%0d] %s: port %0d made no progress for %0d cycles", cycle, test_name, p, hang_limit);
+        $fatal(1, "[%0d] %s: port %0d made no progress for %0d cycles", cycle, test_name, p,
+               hang_limit);
       end
     end
   endfunction
@@ -105,24 +112,46 @@ class tb_env;
   function void report_outstanding();
     foreach (ports[p]) begin
       foreach (ports[p].rd_out[i])
-        $display("  outstanding %s since %0d, %0d beats", ports[p].rd_out[i].name(),
-                 ports[p].rd_out[i].t_addr, ports[p].rd_out[i].rdata.size());
+      $display(
+          "  outstanding %s since %0d, %0d beats",
+          ports[p].rd_out[i].name(),
+          ports[p].rd_out[i].t_addr,
+          ports[p].rd_out[i].rdata.size()
+      );
       foreach (ports[p].wr_out[i])
-        $display("  outstanding %s since %0d, %0d beats sent, b %0b r %0b", ports[p].wr_out[i].name(),
-                 ports[p].wr_out[i].t_addr, ports[p].wr_out[i].beats_sent, ports[p].wr_out[i].got_b,
-                 ports[p].wr_out[i].got_r);
+      $display(
+          "  outstanding %s since %0d, %0d beats sent, b %0b r %0b",
+          ports[p].wr_out[i].name(),
+          ports[p].wr_out[i].t_addr,
+          ports[p].wr_out[i].beats_sent,
+          ports[p].wr_out[i].got_b,
+          ports[p].wr_out[i].got_r
+      );
       if (ports[p].aw_cur != null) $display("  AW waiting %s", ports[p].aw_cur.name());
       if (ports[p].ar_cur != null) $display("  AR waiting %s", ports[p].ar_cur.name());
     end
     foreach (model.reqs[c])
-      $display("  D2H %s line 0x%0h cqid 0x%0h sent %0d go %0b data %0b pull %0b pulldata %0b",
-               model.reqs[c].req.opcode.name(), model.reqs[c].req.addr, c, model.reqs[c].time_sent,
-               model.reqs[c].go_seen, model.reqs[c].data_seen, model.reqs[c].pull_seen,
-               model.reqs[c].pull_data_seen);
+    $display(
+        "  D2H %s line 0x%0h cqid 0x%0h sent %0d go %0b data %0b pull %0b pulldata %0b",
+        model.reqs[c].req.opcode.name(),
+        model.reqs[c].req.addr,
+        c,
+        model.reqs[c].time_sent,
+        model.reqs[c].go_seen,
+        model.reqs[c].data_seen,
+        model.reqs[c].pull_seen,
+        model.reqs[c].pull_data_seen
+    );
     foreach (model.snoops[u])
-      $display("  snoop %s line 0x%0h uqid 0x%0h sent %0d rsp %0b data %0b", model.snoops[u].req.opcode.name(),
-               model.snoops[u].req.addr, u, model.snoops[u].time_sent, model.snoops[u].rsp_seen,
-               model.snoops[u].data_seen);
+    $display(
+        "  snoop %s line 0x%0h uqid 0x%0h sent %0d rsp %0b data %0b",
+        model.snoops[u].req.opcode.name(),
+        model.snoops[u].req.addr,
+        u,
+        model.snoops[u].time_sent,
+        model.snoops[u].rsp_seen,
+        model.snoops[u].data_seen
+    );
     $display("  host credits held: req %0d rsp %0d data %0d; queued req %0d rsp %0d data %0d",
              host.cred_req, host.cred_rsp, host.cred_data, host.req_q.size(), host.rsp_q.size(),
              host.data_q.size());
@@ -187,7 +216,7 @@ class tb_env;
 
   // Port by number, folded onto the ports of a smaller build
   function eng_agent port_agent(int port);
-    return ports[port % ports.size()];
+    return ports[port%ports.size()];
   endfunction
 
   // Read one line on a port and wait for it
@@ -198,7 +227,8 @@ class tb_env;
     wait_op(op);
   endtask
 
-  task write_bytes(int port, line_addr_t line, line_t data, mask_t mask, bit alloc, output eng_op op);
+  task write_bytes(int port, line_addr_t line, line_t data, mask_t mask, bit alloc,
+                   output eng_op op);
     port = port % ports.size();
     op = ports[port].write_bytes(line, data, mask, alloc, axi_id_t'(port * 16 + 1));
     ports[port].push(op);
@@ -281,7 +311,8 @@ class tb_env;
     csr_write(12'h034, {paddr[31:6], 6'd0});
     csr_write(12'h038, {12'd0, paddr[51:32]});
     csr_write(12'h030, {25'd0, 3'(part), 2'd0, 2'(cmd)});
-    $display("[%0d] %s: %s partition %0d line 0x%0h written", cycle, test_name, cmd.name(), part, line);
+    $display("[%0d] %s: %s partition %0d line 0x%0h written", cycle, test_name, cmd.name(), part,
+             line);
   endtask
 
   // Poll FLUSH_STATUS until done; last_busy is the last cycle busy was read
@@ -301,7 +332,8 @@ class tb_env;
     end
     done_at = cycle;
     functional_cover.flush_done();
-    if (!status[1]) model.error($sformatf("FLUSH_STATUS 0x%0h: busy cleared without last flush done", status));
+    if (!status[1])
+      model.error($sformatf("FLUSH_STATUS 0x%0h: busy cleared without last flush done", status));
   endtask
 
   // ===========================================================================
@@ -315,13 +347,14 @@ class tb_env;
     string text = "";
     $display("[%0d] %s: %0d checks, %0d errors, %0d snoops, %0d GO, %0d H2D data", cycle, test_name,
              model.checks, model.errors, host.snoops_sent, host.go_sent, host.data_sent);
-    foreach (model.d2h_count[op]) text = {text, $sformatf(" %s=%0d", op.name(), model.d2h_count[op])};
+    foreach (model.d2h_count[op])
+    text = {text, $sformatf(" %s=%0d", op.name(), model.d2h_count[op])};
     $display("  D2H requests:%s", text);
     text = "";
     foreach (model.rsp_count[k]) text = {text, $sformatf(" [%s]=%0d", k, model.rsp_count[k])};
     $display("  snoop outcomes:%s", text);
     foreach (ports[p])
-      $display("  port %0d: %0d reads, %0d writes", p, ports[p].reads_done, ports[p].writes_done);
+    $display("  port %0d: %0d reads, %0d writes", p, ports[p].reads_done, ports[p].writes_done);
   endfunction
 
   task finish(bit target_met = 1, string why = "");

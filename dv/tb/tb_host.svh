@@ -159,20 +159,51 @@ class host_agent;
 
   function void trace_pins();
     if (vif.d2h_req_valid === 1'b1)
-      $display("[%0d] D2H Req %s line 0x%0h cqid 0x%0h", model.now, vif.d2h_req.opcode.name(),
-               vif.d2h_req.addr, vif.d2h_req.cqid);
+      $display(
+          "[%0d] D2H Req %s line 0x%0h cqid 0x%0h",
+          model.now,
+          vif.d2h_req.opcode.name(),
+          vif.d2h_req.addr,
+          vif.d2h_req.cqid
+      );
     if (vif.d2h_rsp_valid === 1'b1)
-      $display("[%0d] D2H Rsp uqid 0x%0h %s->%s fwd %0b", model.now, vif.d2h_rsp.uqid,
-               mesi_name(vif.d2h_rsp.prior_state), mesi_name(vif.d2h_rsp.final_state), vif.d2h_rsp.fwd_data);
+      $display(
+          "[%0d] D2H Rsp uqid 0x%0h %s->%s fwd %0b",
+          model.now,
+          vif.d2h_rsp.uqid,
+          mesi_name(
+              vif.d2h_rsp.prior_state
+          ),
+          mesi_name(
+              vif.d2h_rsp.final_state
+          ),
+          vif.d2h_rsp.fwd_data
+      );
     if (vif.d2h_data_valid === 1'b1)
-      $display("[%0d] D2H Data uqid 0x%0h stale %0b byte_en %h", model.now, vif.d2h_data.uqid,
-               vif.d2h_data.stale, vif.d2h_data.byte_en);
+      $display(
+          "[%0d] D2H Data uqid 0x%0h stale %0b byte_en %h",
+          model.now,
+          vif.d2h_data.uqid,
+          vif.d2h_data.stale,
+          vif.d2h_data.byte_en
+      );
     if (vif.h2d_req_valid === 1'b1)
-      $display("[%0d] H2D Req %s line 0x%0h uqid 0x%0h", model.now, vif.h2d_req.opcode.name(),
-               vif.h2d_req.addr, vif.h2d_req.uqid);
+      $display(
+          "[%0d] H2D Req %s line 0x%0h uqid 0x%0h",
+          model.now,
+          vif.h2d_req.opcode.name(),
+          vif.h2d_req.addr,
+          vif.h2d_req.uqid
+      );
     if (vif.h2d_rsp_valid === 1'b1)
-      $display("[%0d] H2D Rsp %s %s cqid 0x%0h uqid 0x%0h", model.now, vif.h2d_rsp.opcode.name(),
-               vif.h2d_rsp.state.name(), vif.h2d_rsp.cqid, vif.h2d_rsp.uqid);
+      $display(
+          "[%0d] H2D Rsp %s %s cqid 0x%0h uqid 0x%0h",
+          model.now,
+          vif.h2d_rsp.opcode.name(),
+          vif.h2d_rsp.state.name(),
+          vif.h2d_rsp.cqid,
+          vif.h2d_rsp.uqid
+      );
     if (vif.h2d_data_valid === 1'b1)
       $display("[%0d] H2D Data cqid 0x%0h", model.now, vif.h2d_data.cqid);
   endfunction
@@ -199,7 +230,9 @@ class host_agent;
     do begin
       id        = host_id_t'(uqid_next);
       uqid_next = (uqid_next + 1) % (1 << HostIdWidth);
-    end while (by_uqid.exists(id));
+    end while (by_uqid.exists(
+        id
+    ));
     return id;
   endfunction
 
@@ -255,7 +288,7 @@ class host_agent;
   // ===========================================================================
   // Sample, before the clock edge
   // ===========================================================================
-  function void sample();
+  function void sample ();
     if (vif.h2d_req_credit_return === 1'b1) cred_req++;
     if (vif.h2d_rsp_credit_return === 1'b1) cred_rsp++;
     if (vif.h2d_data_credit_return === 1'b1) cred_data++;
@@ -343,8 +376,11 @@ class host_agent;
     if (fwd_waiting > peak_fwd_waiting) peak_fwd_waiting = fwd_waiting;
     if (fwd_waiting >= int'(SnoopQueueDepth)) data_full_cycles++;
     if (check_snoop_credits && credits_in[0] > longint'(SnoopQueueDepth) + snoops_closed)
-      model.error($sformatf("H2D Req credit %0d returned with only %0d snoops answered and their data sent",
-                            credits_in[0], snoops_closed));
+      model.error($sformatf(
+                  "H2D Req credit %0d returned with only %0d snoops answered and their data sent",
+                  credits_in[0],
+                  snoops_closed
+                  ));
   endfunction
 
   // ===========================================================================
@@ -454,8 +490,8 @@ class host_agent;
       model.on_h2d_req(m.req);
       // a GO decided for this line and not yet sent would be overtaken
       foreach (rsp_q[i])
-        if (rsp_q[i].txn.addr == m.req.addr && rsp_q[i].rsp.opcode != H2dWritePull)
-          vif.model_snoop_before_go = 1'b1;
+      if (rsp_q[i].txn.addr == m.req.addr && rsp_q[i].rsp.opcode != H2dWritePull)
+        vif.model_snoop_before_go = 1'b1;
     end
   endfunction
 
@@ -468,7 +504,9 @@ class host_agent;
       end else if (init_left[c] > 0) begin
         pulse[c] = 1'b1;
         init_left[c]--;
-      end else if (owed[c] > 0 && (!cfg.credit_sparse || tb_rand::below(cfg.sparse_period) == 0)) begin
+      end else if (owed[c] > 0 && (!cfg.credit_sparse || tb_rand::below(
+              cfg.sparse_period
+          ) == 0)) begin
         pulse[c] = 1'b1;
         owed[c]--;
       end
@@ -507,13 +545,22 @@ class host_agent;
   function void check_writer(host_line l);
     if (((l.dev inside {MesiE, MesiM}) && l.cpu != MesiI) || (l.cpu == MesiM && l.dev != MesiI)) begin
       vif.model_writer_conflict = 1'b1;
-      model.tb_error($sformatf("snoop filter line 0x%0h: device %s with host CPU %s", l.addr,
-                               mesi_name(l.dev), mesi_name(l.cpu)));
+      model.tb_error($sformatf(
+                     "snoop filter line 0x%0h: device %s with host CPU %s",
+                     l.addr,
+                     mesi_name(
+                         l.dev
+                     ),
+                     mesi_name(
+                         l.cpu
+                     )
+                     ));
     end
   endfunction
 
   function longint due_time(host_txn t);
-    if (cfg.fixed_latency) return (t.t_req + longint'(cfg.fixed_lat) > model.now) ?
+    if (cfg.fixed_latency)
+      return (t.t_req + longint'(cfg.fixed_lat) > model.now) ?
                                   t.t_req + longint'(cfg.fixed_lat) : model.now;
     return model.now + longint'(tb_rand::range(cfg.lat_min, cfg.lat_max));
   endfunction
@@ -588,24 +635,26 @@ class host_agent;
     t.stage = 0;
     case (t.kind)
       TxnDev:      start_dev(l, t);
-      TxnCpuRead:  if (l.cpu != MesiI) begin
-                     cpu_read_done(l, t, l.cpu_data);
-                   end else if (l.dev inside {MesiE, MesiM}) begin
-                     send_snoop_msg(t, tb_rand::chance(70) ? SnpData : SnpCur);
-                     t.stage = 1;
-                   end else begin
-                     l.cpu      = MesiS;
-                     l.cpu_data = l.mem;
-                     cpu_read_done(l, t, l.cpu_data);
-                   end
-      TxnCpuWrite: if (l.cpu == MesiM) begin
-                     cpu_write_apply(l, t);
-                   end else if (l.dev != MesiI) begin
-                     send_snoop_msg(t, SnpInv);
-                     t.stage = 1;
-                   end else begin
-                     cpu_write_apply(l, t);
-                   end
+      TxnCpuRead:
+      if (l.cpu != MesiI) begin
+        cpu_read_done(l, t, l.cpu_data);
+      end else if (l.dev inside {MesiE, MesiM}) begin
+        send_snoop_msg(t, tb_rand::chance(70) ? SnpData : SnpCur);
+        t.stage = 1;
+      end else begin
+        l.cpu      = MesiS;
+        l.cpu_data = l.mem;
+        cpu_read_done(l, t, l.cpu_data);
+      end
+      TxnCpuWrite:
+      if (l.cpu == MesiM) begin
+        cpu_write_apply(l, t);
+      end else if (l.dev != MesiI) begin
+        send_snoop_msg(t, SnpInv);
+        t.stage = 1;
+      end else begin
+        cpu_write_apply(l, t);
+      end
       TxnCpuEvict: begin
         if (l.cpu == MesiM) l.mem = l.cpu_data;
         l.cpu  = MesiI;
@@ -621,8 +670,9 @@ class host_agent;
 
   function void cpu_read_done(host_line l, host_txn t, line_t value);
     t.value = value;
-    void'(model.check_bytes(l.addr, value, '1, model.now, model.now, 1,
-                            $sformatf("host CPU read line 0x%0h", l.addr)));
+    void'(model.check_bytes(
+        l.addr, value, '1, model.now, model.now, 1, $sformatf("host CPU read line 0x%0h", l.addr)
+    ));
     t.done = 1;
     if (t.cpu_owned) cpu_open--;
   endfunction
@@ -630,8 +680,7 @@ class host_agent;
   function void cpu_write_apply(host_line l, host_txn t);
     if (l.cpu != MesiM) l.cpu_data = l.mem;
     l.cpu = MesiM;
-    for (int b = 0; b < LineBytesTb; b++)
-      if (t.wmask[b]) l.cpu_data[b*8+:8] = t.wdata[b*8+:8];
+    for (int b = 0; b < LineBytesTb; b++) if (t.wmask[b]) l.cpu_data[b*8+:8] = t.wdata[b*8+:8];
     model.write_now(l.addr, t.wdata, t.wmask);
     t.done = 1;
     if (t.cpu_owned) cpu_open--;
@@ -780,7 +829,7 @@ class host_agent;
     if (t.wait_data) begin
       if (!t.data.stale)
         for (int b = 0; b < LineBytesTb; b++)
-          if (t.data.byte_en[b]) l.mem[b*8+:8] = t.data.data[b*8+:8];
+        if (t.data.byte_en[b]) l.mem[b*8+:8] = t.data.data[b*8+:8];
       by_uqid.delete(t.data_uqid);
     end
     t.done = 1;
@@ -866,8 +915,8 @@ class host_agent;
     burst_next  = model.now + longint'(tb_rand::range(burst_gap_min, burst_gap_max));
     burst_until = model.now + longint'(burst_hold);
     foreach (lines[a])
-      if (lines[a].dev inside {MesiE, MesiM} && lines[a].cur == null && lines[a].q.size() == 0)
-        owned.push_back(a);
+    if (lines[a].dev inside {MesiE, MesiM} && lines[a].cur == null && lines[a].q.size() == 0)
+      owned.push_back(a);
     for (int i = 0; i < int'(burst_snoops) && owned.size() > 0; i++) begin
       int pick = int'(tb_rand::below(owned.size()));
       int op   = int'(tb_rand::below(3));

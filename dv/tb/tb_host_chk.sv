@@ -7,23 +7,23 @@
 module tb_host_chk
   import dh_pkg::*;
 (
-  input logic      clk,
-  input logic      rst_n,
-  input logic      d2h_req_valid,
-  input d2h_req_t  d2h_req,
-  input logic      d2h_req_credit_return,
-  input logic      d2h_rsp_valid,
-  input d2h_rsp_t  d2h_rsp,
-  input logic      d2h_rsp_credit_return,
-  input logic      d2h_data_valid,
-  input d2h_data_t d2h_data,
-  input logic      d2h_data_credit_return,
-  input logic      h2d_req_valid,
-  input logic      h2d_req_credit_return,
-  input logic      h2d_rsp_valid,
-  input logic      h2d_rsp_credit_return,
-  input logic      h2d_data_valid,
-  input logic      h2d_data_credit_return
+    input logic      clk,
+    input logic      rst_n,
+    input logic      d2h_req_valid,
+    input d2h_req_t  d2h_req,
+    input logic      d2h_req_credit_return,
+    input logic      d2h_rsp_valid,
+    input d2h_rsp_t  d2h_rsp,
+    input logic      d2h_rsp_credit_return,
+    input logic      d2h_data_valid,
+    input d2h_data_t d2h_data,
+    input logic      d2h_data_credit_return,
+    input logic      h2d_req_valid,
+    input logic      h2d_req_credit_return,
+    input logic      h2d_rsp_valid,
+    input logic      h2d_rsp_credit_return,
+    input logic      h2d_data_valid,
+    input logic      h2d_data_credit_return
 );
 
   // ===========================================================================
@@ -45,7 +45,7 @@ module tb_host_chk
   // ===========================================================================
   // Credit counters
   // ===========================================================================
-  localparam int unsigned CountWidth     = 8;
+  localparam int unsigned CountWidth = 8;
   localparam logic [CountWidth-1:0] D2hCreditLimit = 8'd64;
 
   logic [CountWidth-1:0] d2h_req_credits;
@@ -84,51 +84,53 @@ module tb_host_chk
   // ===========================================================================
   // Device to host: send only with a credit
   // ===========================================================================
-  a_d2h_req_credit : assert property (@(posedge clk) disable iff (!rst_n)
-    d2h_req_valid |-> d2h_req_credits != '0)
+  a_d2h_req_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) d2h_req_valid |-> d2h_req_credits != '0)
   else $error("D2H Req sent without a credit");
 
-  a_d2h_rsp_credit : assert property (@(posedge clk) disable iff (!rst_n)
-    d2h_rsp_valid |-> d2h_rsp_credits != '0)
+  a_d2h_rsp_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) d2h_rsp_valid |-> d2h_rsp_credits != '0)
   else $error("D2H Rsp sent without a credit");
 
-  a_d2h_data_credit : assert property (@(posedge clk) disable iff (!rst_n)
-    d2h_data_valid |-> d2h_data_credits != '0)
+  a_d2h_data_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) d2h_data_valid |-> d2h_data_credits != '0)
   else $error("D2H Data sent without a credit");
 
-  a_d2h_credit_limit : assert property (@(posedge clk) disable iff (!rst_n)
+  a_d2h_credit_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
     d2h_req_credits <= D2hCreditLimit && d2h_rsp_credits <= D2hCreditLimit &&
     d2h_data_credits <= D2hCreditLimit)
   else $error("host returned more D2H credits than the block counts");
 
-  a_d2h_req_known : assert property (@(posedge clk) disable iff (!rst_n)
-    d2h_req_valid |-> !$isunknown(d2h_req))
+  a_d2h_req_known :
+  assert property (@(posedge clk) disable iff (!rst_n) d2h_req_valid |-> !$isunknown(d2h_req))
   else $error("D2H Req with unknown bits");
 
-  a_d2h_rsp_known : assert property (@(posedge clk) disable iff (!rst_n)
-    d2h_rsp_valid |-> !$isunknown(d2h_rsp))
+  a_d2h_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) d2h_rsp_valid |-> !$isunknown(d2h_rsp))
   else $error("D2H Rsp with unknown bits");
 
-  a_d2h_data_known : assert property (@(posedge clk) disable iff (!rst_n)
-    d2h_data_valid |-> !$isunknown(d2h_data))
+  a_d2h_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) d2h_data_valid |-> !$isunknown(d2h_data))
   else $error("D2H Data with unknown bits");
 
   // ===========================================================================
   // Host to device: the block returns at most its buffer depth
   // ===========================================================================
-  a_h2d_req_credit : assert property (@(posedge clk) disable iff (!rst_n)
-    h2d_req_valid |-> h2d_req_credits != '0)
+  a_h2d_req_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_req_valid |-> h2d_req_credits != '0)
   else $error("H2D Req sent without a credit");
 
-  a_h2d_rsp_credit : assert property (@(posedge clk) disable iff (!rst_n)
-    h2d_rsp_valid |-> h2d_rsp_credits != '0)
+  a_h2d_rsp_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_rsp_valid |-> h2d_rsp_credits != '0)
   else $error("H2D Rsp sent without a credit");
 
-  a_h2d_data_credit : assert property (@(posedge clk) disable iff (!rst_n)
-    h2d_data_valid |-> h2d_data_credits != '0)
+  a_h2d_data_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_data_valid |-> h2d_data_credits != '0)
   else $error("H2D Data sent without a credit");
 
-  a_h2d_depth : assert property (@(posedge clk) disable iff (!rst_n)
+  a_h2d_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
     h2d_req_credits <= CountWidth'(SnoopQueueDepth) && h2d_rsp_credits <= CountWidth'(H2dRspCredits) &&
     h2d_data_credits <= CountWidth'(H2dDataCredits))
   else $error("block returned more H2D credits than its buffers hold");
@@ -136,7 +138,8 @@ module tb_host_chk
   // ===========================================================================
   // Reset
   // ===========================================================================
-  a_reset_quiet : assert property (@(posedge clk)
+  a_reset_quiet :
+  assert property (@(posedge clk)
     !rst_n |-> !d2h_req_valid && !d2h_rsp_valid && !d2h_data_valid && !h2d_req_credit_return &&
                !h2d_rsp_credit_return && !h2d_data_credit_return)
   else $error("host channel active in reset");

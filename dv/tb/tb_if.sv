@@ -7,7 +7,7 @@
 /* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
 interface tb_eng_if (
-  input logic clk
+    input logic clk
 );
   import dh_pkg::*;
 
@@ -29,7 +29,7 @@ interface tb_eng_if (
 endinterface
 
 interface tb_host_if (
-  input logic clk
+    input logic clk
 );
   import dh_pkg::*;
 
@@ -61,7 +61,7 @@ interface tb_host_if (
 endinterface
 
 interface tb_apb_if (
-  input logic clk
+    input logic clk
 );
   logic        psel;
   logic        penable;

@@ -6,10 +6,10 @@ module tb_top
   import dh_tb_pkg::*;
   import dh_tb_tests_pkg::*;
 #(
-  parameter int unsigned NumPorts      = DefaultPorts,
-  parameter int unsigned NumTrackers   = DefaultTrackers,
-  parameter int unsigned CapacityKib   = DefaultCapacityKib,
-  parameter int unsigned NumPartitions = DefaultPartitions
+    parameter int unsigned NumPorts      = DefaultPorts,
+    parameter int unsigned NumTrackers   = DefaultTrackers,
+    parameter int unsigned CapacityKib   = DefaultCapacityKib,
+    parameter int unsigned NumPartitions = DefaultPartitions
 );
 
   localparam int HalfPeriod = 5;
@@ -22,9 +22,9 @@ module tb_top
   initial clk = 1'b0;
   always #HalfPeriod clk = ~clk;
 
-  tb_eng_if  eng_if[MaxPorts] (.clk(clk));
+  tb_eng_if eng_if[MaxPorts] (.clk(clk));
   tb_host_if host_if (.clk(clk));
-  tb_apb_if  apb_if (.clk(clk));
+  tb_apb_if apb_if (.clk(clk));
 
   virtual tb_eng_if eng_vif[MaxPorts];
 
@@ -80,71 +80,71 @@ module tb_top
   // Design
   // ===========================================================================
   dh_top #(
-    .NumPorts     (NumPorts),
-    .NumTrackers  (NumTrackers),
-    .CapacityKib  (CapacityKib),
-    .NumPartitions(NumPartitions)
+      .NumPorts     (NumPorts),
+      .NumTrackers  (NumTrackers),
+      .CapacityKib  (CapacityKib),
+      .NumPartitions(NumPartitions)
   ) u_dut (
-    .clk                   (clk),
-    .rst_n                 (host_if.rst_n),
-    .eng_awvalid           (eng_awvalid),
-    .eng_awready           (eng_awready),
-    .eng_aw                (eng_aw),
-    .eng_wvalid            (eng_wvalid),
-    .eng_wready            (eng_wready),
-    .eng_w                 (eng_w),
-    .eng_bvalid            (eng_bvalid),
-    .eng_bready            (eng_bready),
-    .eng_b                 (eng_b),
-    .eng_arvalid           (eng_arvalid),
-    .eng_arready           (eng_arready),
-    .eng_ar                (eng_ar),
-    .eng_rvalid            (eng_rvalid),
-    .eng_rready            (eng_rready),
-    .eng_r                 (eng_r),
-    .d2h_req_valid         (host_if.d2h_req_valid),
-    .d2h_req               (host_if.d2h_req),
-    .d2h_req_credit_return (host_if.d2h_req_credit_return),
-    .d2h_rsp_valid         (host_if.d2h_rsp_valid),
-    .d2h_rsp               (host_if.d2h_rsp),
-    .d2h_rsp_credit_return (host_if.d2h_rsp_credit_return),
-    .d2h_data_valid        (host_if.d2h_data_valid),
-    .d2h_data              (host_if.d2h_data),
-    .d2h_data_credit_return(host_if.d2h_data_credit_return),
-    .h2d_req_valid         (host_if.h2d_req_valid),
-    .h2d_req               (host_if.h2d_req),
-    .h2d_req_credit_return (host_if.h2d_req_credit_return),
-    .h2d_rsp_valid         (host_if.h2d_rsp_valid),
-    .h2d_rsp               (host_if.h2d_rsp),
-    .h2d_rsp_credit_return (host_if.h2d_rsp_credit_return),
-    .h2d_data_valid        (host_if.h2d_data_valid),
-    .h2d_data              (host_if.h2d_data),
-    .h2d_data_credit_return(host_if.h2d_data_credit_return),
-    .apb_psel              (apb_if.psel),
-    .apb_penable           (apb_if.penable),
-    .apb_pwrite            (apb_if.pwrite),
-    .apb_paddr             (apb_if.paddr),
-    .apb_pwdata            (apb_if.pwdata),
-    .apb_pstrb             (apb_if.pstrb),
-    .apb_pprot             (apb_if.pprot),
-    .apb_pready            (apb_if.pready),
-    .apb_prdata            (apb_if.prdata),
-    .apb_pslverr           (apb_if.pslverr),
-    .irq                   (apb_if.irq)
+      .clk                   (clk),
+      .rst_n                 (host_if.rst_n),
+      .eng_awvalid           (eng_awvalid),
+      .eng_awready           (eng_awready),
+      .eng_aw                (eng_aw),
+      .eng_wvalid            (eng_wvalid),
+      .eng_wready            (eng_wready),
+      .eng_w                 (eng_w),
+      .eng_bvalid            (eng_bvalid),
+      .eng_bready            (eng_bready),
+      .eng_b                 (eng_b),
+      .eng_arvalid           (eng_arvalid),
+      .eng_arready           (eng_arready),
+      .eng_ar                (eng_ar),
+      .eng_rvalid            (eng_rvalid),
+      .eng_rready            (eng_rready),
+      .eng_r                 (eng_r),
+      .d2h_req_valid         (host_if.d2h_req_valid),
+      .d2h_req               (host_if.d2h_req),
+      .d2h_req_credit_return (host_if.d2h_req_credit_return),
+      .d2h_rsp_valid         (host_if.d2h_rsp_valid),
+      .d2h_rsp               (host_if.d2h_rsp),
+      .d2h_rsp_credit_return (host_if.d2h_rsp_credit_return),
+      .d2h_data_valid        (host_if.d2h_data_valid),
+      .d2h_data              (host_if.d2h_data),
+      .d2h_data_credit_return(host_if.d2h_data_credit_return),
+      .h2d_req_valid         (host_if.h2d_req_valid),
+      .h2d_req               (host_if.h2d_req),
+      .h2d_req_credit_return (host_if.h2d_req_credit_return),
+      .h2d_rsp_valid         (host_if.h2d_rsp_valid),
+      .h2d_rsp               (host_if.h2d_rsp),
+      .h2d_rsp_credit_return (host_if.h2d_rsp_credit_return),
+      .h2d_data_valid        (host_if.h2d_data_valid),
+      .h2d_data              (host_if.h2d_data),
+      .h2d_data_credit_return(host_if.h2d_data_credit_return),
+      .apb_psel              (apb_if.psel),
+      .apb_penable           (apb_if.penable),
+      .apb_pwrite            (apb_if.pwrite),
+      .apb_paddr             (apb_if.paddr),
+      .apb_pwdata            (apb_if.pwdata),
+      .apb_pstrb             (apb_if.pstrb),
+      .apb_pprot             (apb_if.pprot),
+      .apb_pready            (apb_if.pready),
+      .apb_prdata            (apb_if.prdata),
+      .apb_pslverr           (apb_if.pslverr),
+      .irq                   (apb_if.irq)
   );
 
   tb_model_chk u_model_chk (
-    .clk                  (clk),
-    .rst_n                (host_if.rst_n),
-    .model_snoop_before_go(host_if.model_snoop_before_go),
-    .model_writer_conflict(host_if.model_writer_conflict)
+      .clk                  (clk),
+      .rst_n                (host_if.rst_n),
+      .model_snoop_before_go(host_if.model_snoop_before_go),
+      .model_writer_conflict(host_if.model_writer_conflict)
   );
 
 `ifdef DH_RAM_BACKDOOR
   // ===========================================================================
   // Data RAM backdoor
   // ===========================================================================
-  localparam int unsigned RamRowWidth  = $clog2(sets_per_bank(CapacityKib) * WaysPerGroup);
+  localparam int unsigned RamRowWidth = $clog2(sets_per_bank(CapacityKib) * WaysPerGroup);
   localparam int unsigned CodeBitWidth = $clog2(CodedLineWidth);
 
   // Flip at the falling edge, away from the RAM's own writes
@@ -155,7 +155,9 @@ module tb_top
         ram_flip_t               flip     = env.ram_flips.pop_front();
         logic [ RamRowWidth-1:0] row      = RamRowWidth'(flip.row);
         logic [CodeBitWidth-1:0] position = CodeBitWidth'(flip.position);
-        case ({flip.bank[1:0], flip.group[0]})
+        case ({
+          flip.bank[1:0], flip.group[0]
+        })
           3'b000:  u_dut.u_data.gen_bank[0].u_bank.gen_group[0].u_ram.gen_flop.backdoor_flip(row, position);
           3'b001:  u_dut.u_data.gen_bank[0].u_bank.gen_group[1].u_ram.gen_flop.backdoor_flip(row, position);
           3'b010:  u_dut.u_data.gen_bank[1].u_bank.gen_group[0].u_ram.gen_flop.backdoor_flip(row, position);
@@ -199,8 +201,8 @@ module tb_top
     env.model.test_name = name;
     for (int p = 0; p < NumPorts; p++) env.add_port(p, eng_vif[p]);
     env.reset_left = 10;
-    $display("tb_top: test %s seed %0d, %0d ports, %0d trackers, %0d KiB, %0d partitions", name, seed,
-             NumPorts, NumTrackers, CapacityKib, NumPartitions);
+    $display("tb_top: test %s seed %0d, %0d ports, %0d trackers, %0d KiB, %0d partitions", name,
+             seed, NumPorts, NumTrackers, CapacityKib, NumPartitions);
 `ifdef DH_RAM_BACKDOOR
     env.backdoor_built = 1'b1;
     fork

@@ -5,10 +5,10 @@
 // =============================================================================
 // Constants
 // =============================================================================
-localparam longint Never        = 64'sh3fff_ffff_ffff_ffff;
-localparam int     LineBytesTb  = 64;
-localparam int     HalfPeriodTb = 5;
-localparam longint PrunePeriod  = 512;
+localparam longint Never = 64'sh3fff_ffff_ffff_ffff;
+localparam int LineBytesTb = 64;
+localparam int HalfPeriodTb = 5;
+localparam longint PrunePeriod = 512;
 
 typedef logic [LineWidth-1:0] line_t;
 typedef logic [LineBytes-1:0] mask_t;
@@ -140,8 +140,7 @@ endfunction
 
 // Address of beat n of an AXI burst
 function automatic logic [PaddrWidth-1:0] beat_addr(logic [PaddrWidth-1:0] addr, logic [7:0] len,
-                                                    logic [2:0] size, axi_burst_e burst,
-                                                    int beat);
+                                                    logic [2:0] size, axi_burst_e burst, int beat);
   logic [PaddrWidth-1:0] bytes;
   logic [PaddrWidth-1:0] aligned;
   logic [PaddrWidth-1:0] total;

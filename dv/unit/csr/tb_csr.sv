@@ -134,39 +134,39 @@ module tb_csr;
   logic        csr_port_flush_done;
 
   dh_csr #(
-    .NumPorts     (NumPorts),
-    .NumPartitions(NumPartitions),
-    .NumTrackers  (NumTrackers),
-    .CapacityKib  (CapacityKib)
+      .NumPorts     (NumPorts),
+      .NumPartitions(NumPartitions),
+      .NumTrackers  (NumTrackers),
+      .CapacityKib  (CapacityKib)
   ) u_dut (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .apb_psel           (apb_psel),
-    .apb_penable        (apb_penable),
-    .apb_pwrite         (apb_pwrite),
-    .apb_paddr          (apb_paddr),
-    .apb_pwdata         (apb_pwdata),
-    .apb_pstrb          (apb_pstrb),
-    .apb_pprot          (apb_pprot),
-    .apb_pready         (apb_pready),
-    .apb_prdata         (apb_prdata),
-    .apb_pslverr        (apb_pslverr),
-    .irq                (irq),
-    .csr_arb_port_part  (csr_arb_port_part),
-    .csr_arb_port_weight(csr_arb_port_weight),
-    .csr_part_cfg       (csr_part_cfg),
-    .csr_arb_flush_op   (csr_arb_flush_op),
-    .arb_csr_flush_ready(arb_csr_flush_ready),
-    .tag_outcome_t3     (tag_outcome_t3),
-    .tag_csr_perf_t3    (tag_csr_perf_t3),
-    .arb_csr_trk_full   (arb_csr_trk_full),
-    .data_csr_ecc_d4    (data_csr_ecc_d4),
-    .h2drx_csr_proto    (h2drx_csr_proto),
-    .evict_csr_drop     (evict_csr_drop),
-    .evict_csr_empty    (evict_csr_empty),
-    .mshr_csr_trk_live  (mshr_csr_trk_live),
-    .mshr_csr_flush_done(mshr_csr_flush_done),
-    .csr_port_flush_done(csr_port_flush_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_pprot          (apb_pprot),
+      .apb_pready         (apb_pready),
+      .apb_prdata         (apb_prdata),
+      .apb_pslverr        (apb_pslverr),
+      .irq                (irq),
+      .csr_arb_port_part  (csr_arb_port_part),
+      .csr_arb_port_weight(csr_arb_port_weight),
+      .csr_part_cfg       (csr_part_cfg),
+      .csr_arb_flush_op   (csr_arb_flush_op),
+      .arb_csr_flush_ready(arb_csr_flush_ready),
+      .tag_outcome_t3     (tag_outcome_t3),
+      .tag_csr_perf_t3    (tag_csr_perf_t3),
+      .arb_csr_trk_full   (arb_csr_trk_full),
+      .data_csr_ecc_d4    (data_csr_ecc_d4),
+      .h2drx_csr_proto    (h2drx_csr_proto),
+      .evict_csr_drop     (evict_csr_drop),
+      .evict_csr_empty    (evict_csr_empty),
+      .mshr_csr_trk_live  (mshr_csr_trk_live),
+      .mshr_csr_flush_done(mshr_csr_flush_done),
+      .csr_port_flush_done(csr_port_flush_done)
   );
 
   // ===========================================================================
@@ -274,7 +274,9 @@ module tb_csr;
         event_now = '0;
         if (perf_mode == EventsRandom) begin
           // one event per bank and cycle, as a T2 decision gives
-          case ($urandom_range(5))
+          case ($urandom_range(
+              5
+          ))
             0: event_now.hit = 1'b1;
             1: event_now.miss = 1'b1;
             2: {event_now.miss, event_now.evict} = 2'b11;
@@ -1338,10 +1340,13 @@ module tb_csr;
     evict_late_delay = 0;
 
     check(late_evict_phase == LateHighAgain, "late eviction seen low, then high");
-    check(late_evict_low_cycle >= late_evict_outcome_cycle + 3 &&
-          late_evict_low_cycle <= late_evict_outcome_cycle + 64'(FlushSettleCycles), $sformatf(
-          "late eviction low %0d cycles after the last walk outcome",
-          late_evict_low_cycle - late_evict_outcome_cycle));
+    check(
+        late_evict_low_cycle >= late_evict_outcome_cycle + 3 &&
+          late_evict_low_cycle <= late_evict_outcome_cycle + 64'(FlushSettleCycles),
+        $sformatf(
+        "late eviction low %0d cycles after the last walk outcome",
+        late_evict_low_cycle - late_evict_outcome_cycle
+        ));
     late_evict_phase = LateNone;
   endtask
 

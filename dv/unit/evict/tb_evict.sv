@@ -66,37 +66,37 @@ module tb_evict;
   part_cfg_t      csr_evict_part_cfg     [       NumParts];
 
   dh_evict #(
-    .NumPartitions(NumParts)
+      .NumPartitions(NumParts)
   ) u_dut (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .evict_tag_lookup_t2   (evict_tag_lookup_t2),
-    .evict_tag_offer       (evict_tag_offer),
-    .evict_tag_pull_offer  (evict_tag_pull_offer),
-    .arb_tag_op_i          (arb_tag_op_i),
-    .tag_evict_alloc_t2    (tag_evict_alloc_t2),
-    .tag_evict_snoop_t2    (tag_evict_snoop_t2),
-    .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
-    .tag_outcome_t3        (tag_outcome_t3),
-    .data_evict_line_d4    (data_evict_line_d4),
-    .data_evict_data_d4    (data_evict_data_d4),
-    .data_evict_strb_d4    (data_evict_strb_d4),
-    .evict_d2h_req_valid   (evict_d2h_req_valid),
-    .evict_d2h_req         (evict_d2h_req),
-    .d2h_evict_req_ready   (d2h_evict_req_ready),
-    .h2drx_evict_rsp       (h2drx_evict_rsp),
-    .evict_h2drx_status    (evict_h2drx_status),
-    .evict_mshr_pull_done  (evict_mshr_pull_done),
-    .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
-    .d2h_data_valid        (d2h_data_valid),
-    .d2h_data              (d2h_data),
-    .d2h_data_credit_return(d2h_data_credit_return),
-    .evict_snp_data_done   (evict_snp_data_done),
-    .evict_snp_data_idx    (evict_snp_data_idx),
-    .evict_rel             (evict_rel),
-    .evict_csr_empty       (evict_csr_empty),
-    .evict_csr_drop        (evict_csr_drop),
-    .csr_evict_part_cfg    (csr_evict_part_cfg)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .evict_tag_lookup_t2   (evict_tag_lookup_t2),
+      .evict_tag_offer       (evict_tag_offer),
+      .evict_tag_pull_offer  (evict_tag_pull_offer),
+      .arb_tag_op_i          (arb_tag_op_i),
+      .tag_evict_alloc_t2    (tag_evict_alloc_t2),
+      .tag_evict_snoop_t2    (tag_evict_snoop_t2),
+      .tag_mshr_alloc_t2     (tag_mshr_alloc_t2),
+      .tag_outcome_t3        (tag_outcome_t3),
+      .data_evict_line_d4    (data_evict_line_d4),
+      .data_evict_data_d4    (data_evict_data_d4),
+      .data_evict_strb_d4    (data_evict_strb_d4),
+      .evict_d2h_req_valid   (evict_d2h_req_valid),
+      .evict_d2h_req         (evict_d2h_req),
+      .d2h_evict_req_ready   (d2h_evict_req_ready),
+      .h2drx_evict_rsp       (h2drx_evict_rsp),
+      .evict_h2drx_status    (evict_h2drx_status),
+      .evict_mshr_pull_done  (evict_mshr_pull_done),
+      .mshr_evict_pull_cancel(mshr_evict_pull_cancel),
+      .d2h_data_valid        (d2h_data_valid),
+      .d2h_data              (d2h_data),
+      .d2h_data_credit_return(d2h_data_credit_return),
+      .evict_snp_data_done   (evict_snp_data_done),
+      .evict_snp_data_idx    (evict_snp_data_idx),
+      .evict_rel             (evict_rel),
+      .evict_csr_empty       (evict_csr_empty),
+      .evict_csr_drop        (evict_csr_drop),
+      .csr_evict_part_cfg    (csr_evict_part_cfg)
   );
 
   initial clk = 1'b0;
@@ -457,11 +457,27 @@ module tb_evict;
             count_quota_full[k]++;
         end
         if (granted > limit)
-          $fatal(1, "%s partition %0d granted to %0d banks at %0d beyond quota room %0d, %0d ops",
-                 name, p, granted, cycle, headroom, ops);
+          $fatal(
+              1,
+              "%s partition %0d granted to %0d banks at %0d beyond quota room %0d, %0d ops",
+              name,
+              p,
+              granted,
+              cycle,
+              headroom,
+              ops
+          );
         if (granted < limit - invalid)
-          $fatal(1, "%s partition %0d refused at %0d: %0d banks offered, quota room %0d, %0d ops",
-                 name, p, cycle, granted, headroom, ops);
+          $fatal(
+              1,
+              "%s partition %0d refused at %0d: %0d banks offered, quota room %0d, %0d ops",
+              name,
+              p,
+              cycle,
+              granted,
+              headroom,
+              ops
+          );
         over_parts += int'(quota_used(pull, p) > quota_reserve(pull, p));
       end
       if (over_parts >= 3) count_multi_over[k]++;
@@ -1323,13 +1339,25 @@ module tb_evict;
     @(posedge clk);
     directed_misses('1, '0);
     if (quota_used(1'b0, 0) != NumEvictEntries - 2 || quota_used(1'b0, 1) != 0)
-      $fatal(1, "same-cycle misses left partitions 0 and 1 with %0d and %0d entries",
-             quota_used(1'b0, 0), quota_used(1'b0, 1));
+      $fatal(
+          1,
+          "same-cycle misses left partitions 0 and 1 with %0d and %0d entries",
+          quota_used(
+              1'b0, 0
+          ),
+          quota_used(
+              1'b0, 1
+          )
+      );
     for (int b = 0; b < NumBanks; b++) begin
       if (evict_tag_offer[b].valid &&
           (evict_tag_offer[b].part_ok[0] || !evict_tag_offer[b].part_ok[1]))
-        $fatal(1, "bank %0d offer after the same-cycle misses: partitions %b", b,
-               evict_tag_offer[b].part_ok);
+        $fatal(
+            1,
+            "bank %0d offer after the same-cycle misses: partitions %b",
+            b,
+            evict_tag_offer[b].part_ok
+        );
     end
 
     // partition 1 then takes both, one miss at a time
@@ -1361,8 +1389,15 @@ module tb_evict;
       int order[NumBanks];
       bit tail;
       tail = round >= 40;
-      if (tail && quota_used(1'b0, 3) >= quota_reserve(1'b0, 3) &&
-          quota_used(1'b1, 3) >= quota_reserve(1'b1, 3))
+      if (tail && quota_used(
+              1'b0, 3
+          ) >= quota_reserve(
+              1'b0, 3
+          ) && quota_used(
+              1'b1, 3
+          ) >= quota_reserve(
+              1'b1, 3
+          ))
         break;
       order = '{0, 1, 2, 3};
       order.shuffle();
@@ -1399,13 +1434,26 @@ module tb_evict;
         used = quota_used(pull, p);
         if (used > quota_reserve(pull, p)) shared_used += used - quota_reserve(pull, p);
         if (used < quota_reserve(pull, p))
-          $fatal(1, "partition %0d holds %0d of its %0d reserved %s", p, used,
-                 quota_reserve(pull, p), pull ? "slots" : "entries");
+          $fatal(
+              1,
+              "partition %0d holds %0d of its %0d reserved %s",
+              p,
+              used,
+              quota_reserve(
+                  pull, p
+              ),
+              pull ? "slots" : "entries"
+          );
       end
       total = quota_shared_total(pull);
       if (shared_used != total)
-        $fatal(1, "%0d of %0d shared %s in use after the fill", shared_used, total,
-               pull ? "slots" : "entries");
+        $fatal(
+            1,
+            "%0d of %0d shared %s in use after the fill",
+            shared_used,
+            total,
+            pull ? "slots" : "entries"
+        );
     end
     host_hold = 1'b0;
     drain();
@@ -1441,8 +1489,7 @@ module tb_evict;
         if (entries[e].live) $fatal(1, "entry %0d live in the pull-only case", e);
       end
       if (held == 0) $fatal(1, "no write-pull slot held in the pull-only case");
-      if (!evict_csr_empty)
-        $fatal(1, "empty flag low with %0d pull slots and no entry held", held);
+      if (!evict_csr_empty) $fatal(1, "empty flag low with %0d pull slots and no entry held", held);
     end
     host_hold = 1'b0;
     drain();

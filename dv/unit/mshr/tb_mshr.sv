@@ -649,8 +649,9 @@ module tb_mshr;
       for (int k = 0; k < NumBanks; k++) begin
         int b;
         b = int'((cyc + longint'(k)) % longint'(NumBanks));
-        if (chance(new_percent) && waiting[b] < 6 &&
-            (mode != ModeSkew || (b == 0 && skew_left > 0))) begin
+        if (chance(
+                new_percent
+            ) && waiting[b] < 6 && (mode != ModeSkew || (b == 0 && skew_left > 0))) begin
           int id;
           id = find_free_req();
           if (id >= 0) begin
@@ -737,7 +738,9 @@ module tb_mshr;
           tag_mshr_alloc_t2[b].pull         = pull_idx_t'(r.slot);
           tag_mshr_alloc_t2[b].pull_valid   = kind_write(r.tkind);
         end else if (r.replay && r.pkind == OpWrite && tm[int'(r.trk)].live &&
-                     tm[int'(r.trk)].replay_wait && reissues(int'(r.trk))) begin
+                     tm[int'(r.trk)].replay_wait && reissues(
+                int'(r.trk)
+            )) begin
           tag_mshr_alloc_t2[b].valid        = 1'b1;
           tag_mshr_alloc_t2[b].trk          = r.trk;
           tag_mshr_alloc_t2[b].kind         = r.tkind == TrkRdOwnNoData ? TrkItoMWr : TrkWrInv;
@@ -838,8 +841,15 @@ module tb_mshr;
     end
 
     if (look.hit && look.accepts_merge != expect_accepts(id, live_trk)) begin
-      fail($sformatf("tracker %0d accepts merge %0b for request %0d, model %0b", live_trk,
-                     look.accepts_merge, id, expect_accepts(id, live_trk)));
+      fail($sformatf(
+           "tracker %0d accepts merge %0b for request %0d, model %0b",
+           live_trk,
+           look.accepts_merge,
+           id,
+           expect_accepts(
+               id, live_trk
+           )
+           ));
     end
 
     if (reqs[id].replay && !kind_cacheable(reqs[id].tkind)) begin
@@ -859,8 +869,14 @@ module tb_mshr;
       last    = primary && tm[t].merged == 0;
       if (!look.hit || look.trk != reqs[id].trk) fail("replayed request lost its tracker");
       if (!mshr_tag_member_t2[b].own || mshr_tag_member_t2[b].last != last) begin
-        fail($sformatf("replay of %0d on tracker %0d: own %0b last %0b, model last %0b", id, t,
-                       mshr_tag_member_t2[b].own, mshr_tag_member_t2[b].last, last));
+        fail($sformatf(
+             "replay of %0d on tracker %0d: own %0b last %0b, model last %0b",
+             id,
+             t,
+             mshr_tag_member_t2[b].own,
+             mshr_tag_member_t2[b].last,
+             last
+             ));
       end
       if (tag_mshr_alloc_t2[b].valid) begin
         // GO-I: the same tracker goes out again as a pulled write
@@ -1182,8 +1198,7 @@ module tb_mshr;
         if (!mshr_tag_fill_f2[b].valid || mshr_tag_fill_f2[b].state != state_mesi(
                 tm[t].go
             ) || mshr_tag_fill_f2[b].keep != (writer || tm[t].merged != 0) ||
-                mshr_tag_fill_f2[b].pending_only ||
-                mshr_tag_fill_f2[b].way != tm[t].way ||
+                mshr_tag_fill_f2[b].pending_only || mshr_tag_fill_f2[b].way != tm[t].way ||
                 mshr_tag_fill_f2[b].set != addr_set(
                 tm[t].addr
             )) begin
@@ -1239,8 +1254,8 @@ module tb_mshr;
           tm[t].f2_done     = 1'b1;
           expect_wake(t, cyc + 1, 1'b0);
           if (tm[t].merged != 0) begin
-            mwake_exp.push_back('{cyc: cyc, trk: trk_idx_t'(t), ports: tm[t].merged, retry: 1'b1,
-                                primary: 1'b0});
+            mwake_exp.push_back('{cyc: cyc, trk: trk_idx_t'(t), ports: tm[t].merged,
+                                retry: 1'b1, primary: 1'b0});
           end
         end else begin
           if (mshr_tag_fill_f2[b].state != MesiI || mshr_tag_fill_f2[b].keep) begin
@@ -1248,8 +1263,8 @@ module tb_mshr;
           end
           cov[CovFailedInvalidate]++;
           if (tm[t].merged != 0) begin
-            mwake_exp.push_back('{cyc: cyc, trk: trk_idx_t'(t), ports: tm[t].merged, retry: 1'b1,
-                                primary: 1'b0});
+            mwake_exp.push_back('{cyc: cyc, trk: trk_idx_t'(t), ports: tm[t].merged,
+                                retry: 1'b1, primary: 1'b0});
           end
           if (!mshr_port_cpl.valid || mshr_port_cpl.port != port_idx_t'(reqs[tm[t].req].port) ||
               mshr_port_cpl.slot != port_slot_t'(reqs[tm[t].req].slot)) begin
@@ -1390,9 +1405,14 @@ module tb_mshr;
       if (pick < 0) fail($sformatf("unexpected merge wake for tracker %0d", t));
       if (mshr_port_merge_wake.ports[NumPorts-1:0] != mwake_exp[pick].ports[NumPorts-1:0] ||
           mshr_port_merge_wake.retry != mwake_exp[pick].retry) begin
-        fail($sformatf("merge wake for %0d: ports %b retry %0b, model %b %0b", t,
-                       mshr_port_merge_wake.ports, mshr_port_merge_wake.retry,
-                       mwake_exp[pick].ports, mwake_exp[pick].retry));
+        fail($sformatf(
+             "merge wake for %0d: ports %b retry %0b, model %b %0b",
+             t,
+             mshr_port_merge_wake.ports,
+             mshr_port_merge_wake.retry,
+             mwake_exp[pick].ports,
+             mwake_exp[pick].retry
+             ));
       end
       if (mwake_exp[pick].primary) begin
         int id;
@@ -1448,7 +1468,8 @@ module tb_mshr;
       checks++;
     end
     foreach (mwake_exp[i]) begin
-      if (mwake_exp[i].cyc + 64 < cyc) fail($sformatf("merge wake for %0d missing", mwake_exp[i].trk));
+      if (mwake_exp[i].cyc + 64 < cyc)
+        fail($sformatf("merge wake for %0d missing", mwake_exp[i].trk));
     end
   endtask
 
@@ -1461,13 +1482,19 @@ module tb_mshr;
       // A line installed by the tracker loses its pending bit, and nothing else
       installed = tm[t].cacheable && state_cacheable(tm[t].go);
       if (mshr_tag_fill_f2[tm[t].bank].valid != installed) begin
-        fail($sformatf("settle of tracker %0d: pending clear %0b, model %0b", t,
-                       mshr_tag_fill_f2[tm[t].bank].valid, installed));
+        fail($sformatf(
+             "settle of tracker %0d: pending clear %0b, model %0b",
+             t,
+             mshr_tag_fill_f2[tm[t].bank].valid,
+             installed
+             ));
       end
       if (installed && (!mshr_tag_fill_f2[tm[t].bank].pending_only ||
                         mshr_tag_fill_f2[tm[t].bank].keep ||
                         mshr_tag_fill_f2[tm[t].bank].way != tm[t].way ||
-                        mshr_tag_fill_f2[tm[t].bank].set != addr_set(tm[t].addr))) begin
+                        mshr_tag_fill_f2[tm[t].bank].set != addr_set(
+              tm[t].addr
+          ))) begin
         fail($sformatf("settle of tracker %0d: pending clear names the wrong way", t));
       end
       if (installed) cov[CovSettleClear]++;
@@ -1482,8 +1509,9 @@ module tb_mshr;
     for (int k = 0; k < 16; k++) begin
       int t;
       t = int'($urandom_range(NumTrackers - 1));
-      if (tm[t].live && tm[t].addr_live && tm[t].go_seen && state_cacheable(tm[t].go) &&
-          !tm[t].snoop && t2_req[tm[t].bank] < 0) begin
+      if (tm[t].live && tm[t].addr_live && tm[t].go_seen && state_cacheable(
+              tm[t].go
+          ) && !tm[t].snoop && t2_req[tm[t].bank] < 0) begin
         tag_outcome_t3[tm[t].bank]         <= '0;
         tag_outcome_t3[tm[t].bank].valid   <= 1'b1;
         tag_outcome_t3[tm[t].bank].src     <= SrcSnoop;
@@ -1729,7 +1757,8 @@ module tb_mshr;
     end
 
     if (sent < 0) return;
-    if (sent != want) fail($sformatf("D2H Req sent source %0d, round-robin expects %0d", sent, want));
+    if (sent != want)
+      fail($sformatf("D2H Req sent source %0d, round-robin expects %0d", sent, want));
     d2h_rr_next = (sent + 1) % (NumBanks + 1);
   endtask
 
@@ -2202,8 +2231,8 @@ module tb_mshr;
     end
     drain("skew");
     if (skew_last_alloc >= first_go_cyc) begin
-      fail($sformatf("bank 0 reads: last allocation at %0d, first GO at %0d", skew_last_alloc,
-                     first_go_cyc));
+      fail($sformatf(
+           "bank 0 reads: last allocation at %0d, first GO at %0d", skew_last_alloc, first_go_cyc));
     end
 
     // Reset in mid-traffic, then traffic from the first cycle after reset

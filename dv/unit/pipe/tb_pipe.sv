@@ -825,8 +825,12 @@ module tb_pipe;
     if (tag_mshr_merge_t2[b].valid !== x.m_valid)
       fail($sformatf("%s: merge valid %0b exp %0b", who, tag_mshr_merge_t2[b].valid, x.m_valid));
     if (x.m_valid && (int'(tag_mshr_merge_t2[b].trk) != x.trk || tag_mshr_merge_t2[b].port !== op.port))
-      fail($sformatf("%s: merge names tracker %0d port %0d", who, tag_mshr_merge_t2[b].trk,
-                     tag_mshr_merge_t2[b].port));
+      fail($sformatf(
+           "%s: merge names tracker %0d port %0d",
+           who,
+           tag_mshr_merge_t2[b].trk,
+           tag_mshr_merge_t2[b].port
+           ));
     if (e.valid !== x.e_valid)
       fail($sformatf("%s: evict alloc valid %0b exp %0b", who, e.valid, x.e_valid));
     if (x.e_valid) begin
@@ -877,8 +881,18 @@ module tb_pipe;
     perf = tag_csr_perf_t3[b];
     if (perf.hit !== x.hit || perf.miss !== x.miss || perf.evict !== x.e_valid ||
         perf.snoop !== x.snoop)
-      fail($sformatf("%s: perf event hit %0b miss %0b evict %0b snoop %0b exp %0b %0b %0b %0b", who,
-                     perf.hit, perf.miss, perf.evict, perf.snoop, x.hit, x.miss, x.e_valid, x.snoop));
+      fail($sformatf(
+           "%s: perf event hit %0b miss %0b evict %0b snoop %0b exp %0b %0b %0b %0b",
+           who,
+           perf.hit,
+           perf.miss,
+           perf.evict,
+           perf.snoop,
+           x.hit,
+           x.miss,
+           x.e_valid,
+           x.snoop
+           ));
     if ((x.hit || x.miss) && int'(perf.part) != int'(op.part))
       fail($sformatf("%s: perf partition %0d exp requester %0d", who, perf.part, op.part));
     if ((x.e_valid || x.snoop) && int'(perf.owner_part) != x.owner)
@@ -1476,8 +1490,9 @@ module tb_pipe;
     for (int b = 0; b < NumBanks; b++) begin
       if (arb_tag_op_i[b].valid && arb_tag_op_i[b].src == SrcFlush) begin
         for (int p = 0; p < NumPorts; p++) begin
-          if (port_unpicked[p] && port_accept_cyc[p] < cycle - 1 &&
-              line_bank(port_cur[p].req.addr) == b)
+          if (port_unpicked[p] && port_accept_cyc[p] < cycle - 1 && line_bank(
+                  port_cur[p].req.addr
+              ) == b)
             flush_over_port++;
         end
       end
@@ -1583,8 +1598,9 @@ module tb_pipe;
         snoop_phase[b] = 2;
         snoop_pick_cyc[b] = cycle;
       end
-      if (mshr_arb_fill_req[b] && !arb_mshr_fill_grant[b] && !arb_snp_ready[b] &&
-          !rmw_near(b, int'(mshr_arb_fill_group[b]), cycle))
+      if (mshr_arb_fill_req[b] && !arb_mshr_fill_grant[b] && !arb_snp_ready[b] && !rmw_near(
+              b, int'(mshr_arb_fill_group[b]), cycle
+          ))
         fail($sformatf("fill of bank %0d withheld with group %0d free", b, mshr_arb_fill_group[b]));
       if (arb_mshr_fill_grant[b]) begin
         if (!mshr_arb_fill_req[b]) fail("fill grant without request");
@@ -2240,12 +2256,16 @@ module tb_pipe;
     end
     wait_quiet("pool full");
     if (starved < 20 || trk_full_count[3] < starved - Slack)
-      fail($sformatf("pool full: %0d tracker-full cycles in %0d cycles without credit",
-                     trk_full_count[3], starved));
+      fail($sformatf(
+           "pool full: %0d tracker-full cycles in %0d cycles without credit",
+           trk_full_count[3],
+           starved
+           ));
     set_defaults();
     go_latency_min = 4;
     go_latency_max = 30;
-    $display("[%0d] pool full passed: %0d of %0d cycles counted", cycle, trk_full_count[3], starved);
+    $display("[%0d] pool full passed: %0d of %0d cycles counted", cycle, trk_full_count[3],
+             starved);
   endtask
 
   // Four ports of one partition share one credit with weights 4:2:1:1. Each
@@ -2288,11 +2308,11 @@ module tb_pipe;
     for (int p = 0; p < NumPorts; p++) begin
       int share;
       share = total * weights[p] / weight_sum;
-      $display("[%0d] credit order: port %0d weight %0d takes %0d share %0d", cycle, p,
-               weights[p], takes[p], share);
+      $display("[%0d] credit order: port %0d weight %0d takes %0d share %0d", cycle, p, weights[p],
+               takes[p], share);
       if (takes[p] > share + weights[p] || takes[p] < share - weights[p])
-        fail($sformatf("credit order: port %0d took %0d of %0d, share %0d", p, takes[p], total,
-                       share));
+        fail($sformatf(
+             "credit order: port %0d took %0d of %0d, share %0d", p, takes[p], total, share));
     end
     set_defaults();
     $display("[%0d] credit order passed", cycle);
@@ -2374,12 +2394,16 @@ module tb_pipe;
     // GO timed against the snoop
     push_snoop(b, SnpCur, line, 0);
     start = cycle;
-    while (!snoop_at(same_cycle ? pipe_t1[b] : pipe_i[b], line)) begin
+    while (!snoop_at(
+        same_cycle ? pipe_t1[b] : pipe_i[b], line
+    )) begin
       @(posedge clk);
       if (cycle - start > 100) fail($sformatf("%s: snoop not picked", name));
     end
     trk_m[t].go_time = cycle + 1;
-    while (!snoop_at(pipe_t2[b], line)) begin
+    while (!snoop_at(
+        pipe_t2[b], line
+    )) begin
       @(posedge clk);
       if (cycle - start > 100) fail($sformatf("%s: snoop not at T2", name));
     end
@@ -2392,8 +2416,12 @@ module tb_pipe;
 
     if (snoop_log[$].outcome != OutSnoopDone || snoop_log[$].prior_state != MesiI ||
         snoop_log[$].final_state != MesiI || snoop_log[$].fwd_data)
-      fail($sformatf("%s: snoop answer %s %s", name, snoop_log[$].prior_state.name(),
-                     snoop_log[$].final_state.name()));
+      fail($sformatf(
+           "%s: snoop answer %s %s",
+           name,
+           snoop_log[$].prior_state.name(),
+           snoop_log[$].final_state.name()
+           ));
     if (first_decision(write_id).outcome != OutOwned) fail($sformatf("%s: write outcome", name));
 
     // the S copy is gone, so a read misses

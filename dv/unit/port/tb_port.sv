@@ -996,7 +996,9 @@ module tb_port;
     // an unserved read replay comes back as a new request, unless it only
     // tries both way groups
     if ((op.req.kind == OpRead) && op.req.replay && !(kind inside {OutDone, OutOwned}) &&
-        !((kind == OutRetry) && want_both.exists(slot))) begin
+        !((kind == OutRetry) && want_both.exists(
+            slot
+        ))) begin
       replay_due.delete(slot);
     end
 
@@ -1568,13 +1570,15 @@ module tb_port;
 
     // Four-line write bursts, then one-line writes and a read
     for (int k = 0; k < 7; k++) begin
-      ops.push_back(make_txn(1'b1, 8'h70 + 8'(k % 4), BaseLow + 52'h8000 + paddr_t'(k * 256), 7, 5,
-                             AxiBurstIncr));
+      ops.push_back(
+          make_txn(
+          1'b1, 8'h70 + 8'(k % 4), BaseLow + 52'h8000 + paddr_t'(k * 256), 7, 5, AxiBurstIncr));
       lines.push_back(4);
     end
     for (int k = 0; k < 6; k++) begin
-      ops.push_back(make_txn(k != 5, 8'h74 + 8'(k % 2), BaseLow + 52'h9000 + paddr_t'(k * 64), 1,
-                             5, AxiBurstIncr));
+      ops.push_back(
+          make_txn(
+          k != 5, 8'h74 + 8'(k % 2), BaseLow + 52'h9000 + paddr_t'(k * 64), 1, 5, AxiBurstIncr));
       lines.push_back(1);
     end
     foreach (ops[k]) begin
@@ -1599,8 +1603,9 @@ module tb_port;
     ops.delete();
     arb_ready_pct = 0;
     for (int k = 0; k < 30; k++) begin
-      ops.push_back(make_txn(1'b0, 8'h78 + 8'(k % 4), BaseLow + 52'hA000 + paddr_t'(k * 64), 0, 5,
-                             AxiBurstIncr));
+      ops.push_back(
+          make_txn(
+          1'b0, 8'h78 + 8'(k % 4), BaseLow + 52'hA000 + paddr_t'(k * 64), 0, 5, AxiBurstIncr));
       issue(ops[k]);
     end
     repeat (100) @(posedge clk);

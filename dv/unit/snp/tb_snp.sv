@@ -37,20 +37,20 @@ module tb_snp;
   logic         d2h_rsp_credit_return;
 
   dh_snp u_dut (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .h2d_req_valid        (h2d_req_valid),
-    .h2d_req              (h2d_req),
-    .h2d_req_credit_return(h2d_req_credit_return),
-    .snp_arb_op           (snp_arb_op),
-    .arb_snp_ready        (arb_snp_ready),
-    .tag_outcome_t3       (tag_outcome_t3),
-    .mshr_rel_trk         (mshr_rel_trk),
-    .evict_snp_data_done  (evict_snp_data_done),
-    .evict_snp_data_idx   (evict_snp_data_idx),
-    .d2h_rsp_valid        (d2h_rsp_valid),
-    .d2h_rsp              (d2h_rsp),
-    .d2h_rsp_credit_return(d2h_rsp_credit_return)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .h2d_req_valid        (h2d_req_valid),
+      .h2d_req              (h2d_req),
+      .h2d_req_credit_return(h2d_req_credit_return),
+      .snp_arb_op           (snp_arb_op),
+      .arb_snp_ready        (arb_snp_ready),
+      .tag_outcome_t3       (tag_outcome_t3),
+      .mshr_rel_trk         (mshr_rel_trk),
+      .evict_snp_data_done  (evict_snp_data_done),
+      .evict_snp_data_idx   (evict_snp_data_idx),
+      .d2h_rsp_valid        (d2h_rsp_valid),
+      .d2h_rsp              (d2h_rsp),
+      .d2h_rsp_credit_return(d2h_rsp_credit_return)
   );
 
   initial clk = 1'b0;
