@@ -800,9 +800,10 @@ snoop, one GO-I or GO-Err                              states explored
 ============================================== ======= ===================================
 
 Each of the rules below was removed from the model once to show that it is needed.
-Rules P1 to P6 were removed from the earlier form of the model, before the request stage
-and the merges were added, and rules P7 to P10 from the present one. The last column
-names the directed test of the same case, where there is one.
+Rules P1 to P6 were first removed from an earlier form of the model, before the request
+stage and the merges were added, and each was removed again from the present model, with
+the results in the second table below. Rules P7 to P10 were removed from the present
+model only. The last column names the directed test of the same case.
 
 ==== ============================================================== ===========================
 No.  Rule removed and failing case                                  Test
@@ -824,7 +825,7 @@ P5   Snoop park on a cacheable GO. A SnpInv after the GO-E of a     ``snoop_afte
 P6   Pending bit kept until the write replay. Between F2 and the    ``write_fill_victim``
      replay the line is taken as a victim, and the replay finds
      it gone.
-P7   Replay swap in the request stage. With one credit, port 0's    none
+P7   Replay swap in the request stage. With one credit, port 0's    ``p7_replay_swap``
      partial write to A holds it while port 0's next request
      waits at the head for a credit. A's replay, accepted into the
      spare, never reaches the pick, and the liveness check fails.
@@ -835,10 +836,50 @@ P8   Merge wake after the primary's T2. A read merged into the      ``merge_noda
 P9   Writes merged only into RdOwn and RdOwnNoData. A partial       ``merge_park_rdshared``
      write merged into the RdShared tracker of a read finds the
      line in S at its replay.
-P10  Early credit only without merged requests. The fill grant of   none
+P10  Early credit only without merged requests. The fill grant of   ``p10_merge_credit``
      a read with a merged request returns the credit that its
      settle returns again.
 ==== ============================================================== ===========================
+
+Rules P1 to P6 were removed from the present model on a copy with the constants of the
+form in the table below, each a small form that can reach the case. Every run used 3
+threads and the checks of the default model. Compared with the pipe form, the forms
+leave out the snoop (all but P5), a request of port 0 (P3 to P5, where P3 and P4 give
+port 1 a second one instead), port 1 (P6) and full-line writes (P6), so each run shows
+that the removal fails, not every way in which it fails. Each removal still gives a counterexample. The trace length counts the clock
+cycles from reset, and the time is the wall time of the verifier without its compile.
+
+==== ============================================== ================================= ====== ====== ======
+No.  Form                                           Counterexample                    Cycles States Time
+==== ============================================== ================================= ====== ====== ======
+P1   two requests on port 0 and one on port 1, no   victim data is not the latest     31     40,184 1.0 s
+     snoop
+P2   as for P1                                      write hits a line with an older   26     5,896  0.5 s
+                                                    write in flight
+P3   one request on port 0 and two on port 1, no    two data RAM accesses to one way  11     1,388  0.1 s
+     snoop                                          group in one cycle
+P4   as for P3                                      two data RAM accesses to one way  31     10,002 1.0 s
+                                                    group in one cycle
+P5   one request on each port, one snoop            replay finds its line gone        17     13,520 1.1 s
+P6   two entries per port, two reads or partial     replay finds its line gone        15     657    0.2 s
+     writes on port 0, none on port 1, no snoop
+==== ============================================== ================================= ====== ====== ======
+
+The counterexamples of P1, P4 and P5 are the cases of the first table. In that of P2 the
+younger write is a full-line write of port 1, which reaches T2 while port 0's partial
+write to the line waits for its D5, and the D5 would overwrite it. That of P3 is
+shorter. Port 1's read of A is picked while A's fill is on its way to F2, which writes
+way 0 and releases the tracker in the cycle the read reaches T2. The read then hits way 0
+in group 0, which it did not reserve, in the cycle of the fill's write.
+
+The P6 removal clears the pending bit of a write's line at F2. The replay check of the
+model tests the pending bit itself, so for this run it tests the line's tag and state
+instead. With full-line writes allowed, the removal fails sooner on the invariant of
+installed lines (11 cycles, 534 states), because the line of an RdOwnNoData is installed
+at F2 without data and is then seen as valid. Full-line writes were therefore left out
+of the P6 run, which fails on the case of the first table. Port 0's partial write to A
+fills way 0, and port 0's next partial write misses and takes way 0 as its victim before
+the replay of A reaches T2.
 
 To show that the new paths are reached, an assertion was placed once on each of them,
 and each failed in its form: a merge, a merged write served, the settle after the last

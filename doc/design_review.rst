@@ -311,6 +311,17 @@ model"), and each has a directed test.
      - Victim with a write in flight, and two accesses on one way group's RAM port.
      - RMW-busy ways, group reservation and retry
      - top-level ``victim_rmw_busy``, ``way_group_retry``
+   * - P7
+     - With one credit, a partial write holds it while the port's next request waits at
+       the head of the request stage, and the write's replay stays behind it in the
+       spare.
+     - replay swapped to the head
+     - top-level ``p7_replay_swap``
+   * - P10
+     - The fill grant of a read with a merged request returns the credit that its settle
+       returns again.
+     - early credit only without merged requests
+     - top-level ``p10_merge_credit``
 
 Cover points
 ============
