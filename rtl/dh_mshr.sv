@@ -210,7 +210,6 @@ module dh_mshr
       .table_woken       (table_woken),
       .table_snoop       (table_snoop),
       .table_merged      (table_merged),
-      .tag_outcome_t3    (tag_outcome_t3),
       .mshr_tag_lookup_t2(mshr_tag_lookup_t2),
       .mshr_tag_member_t2(mshr_tag_member_t2)
   );

@@ -25,7 +25,6 @@ module dh_mshr_cam
     input  logic        [NumTrackers-1:0] table_woken,
     input  logic        [NumTrackers-1:0] table_snoop,
     input  logic        [   NumPorts-1:0] table_merged      [NumTrackers],
-    input  outcome_t                      tag_outcome_t3    [   NumBanks],
     output trk_lookup_t                   mshr_tag_lookup_t2[   NumBanks],
     output trk_member_t                   mshr_tag_member_t2[   NumBanks]
 );
@@ -37,6 +36,7 @@ module dh_mshr_cam
     part_idx_t part;
     logic      read;
     logic      write;
+    logic      snoop;
   } key_op_t;
 
   function automatic key_op_t key_op(port_idx_t port, part_idx_t part, op_kind_e kind);
@@ -45,6 +45,7 @@ module dh_mshr_cam
     result.part  = part;
     result.read  = kind == OpRead;
     result.write = kind inside {OpWrite, OpAtomic};
+    result.snoop = kind == OpSnoop;
     return result;
   endfunction
 
@@ -170,10 +171,42 @@ module dh_mshr_cam
   end
 
   // ===========================================================================
+  // Snoop park record
+  // ===========================================================================
+  // The tag bank parks a snoop on the tracker it finds when that tracker has
+  // a cacheable GO. The same rule is applied to the search result here and
+  // registered, so the merge view of the next operation never waits on the
+  // T3 outcome input, whose per-tracker fanout is large.
+  logic     [NumBanks-1:0] park_t2;
+  logic     [NumBanks-1:0] park_valid_t3_q;
+  trk_idx_t                park_trk_t3_q  [NumBanks];
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      park_t2[b] = key_valid_t2_q[b] && op_t2_q[b].snoop && lookup_base[b].hit &&
+                   lookup_base[b].go_seen && lookup_base[b].go_state inside {GoS, GoE, GoM};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_t3_q <= '0;
+    end else begin
+      park_valid_t3_q <= park_t2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (park_t2[b]) begin
+        park_trk_t3_q[b] <= lookup_base[b].trk;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Merge and replay view of the tracker found
   // ===========================================================================
-  // A snoop parked one cycle ahead is not yet in the table, so it is taken
-  // from T3.
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       logic     [NumTrackers-1:0] hit_vec;
@@ -215,8 +248,9 @@ module dh_mshr_cam
       trk  = lookup_base[b].trk;
       kind = lookup_base[b].kind;
 
-      snoop_now = snoop || (tag_outcome_t3[b].valid && tag_outcome_t3[b].src == SrcSnoop &&
-                            tag_outcome_t3[b].outcome == OutParkTrk && tag_outcome_t3[b].trk == trk);
+      // A snoop parked by the previous operation of this bank is at T3 now and
+      // reaches the table at the next edge, so its tracker is compared here.
+      snoop_now = snoop || (park_valid_t3_q[b] && park_trk_t3_q[b] == trk);
       op_bit    = port_vec_t'(1) << op_t2_q[b].port;
 
       class_ok = (op_t2_q[b].read && trk_merges_reads(kind)) ||

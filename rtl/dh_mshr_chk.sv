@@ -50,7 +50,10 @@ module dh_mshr_chk
     input logic           [  NumTrackers-1:0] table_has_merged,
     input logic           [  NumTrackers-1:0] hold,
     input logic           [NumBanks+1:0]      wake_push,
-    input trk_idx_t                           wake_push_trk      [ NumBanks+2]
+    input trk_idx_t                           wake_push_trk      [ NumBanks+2],
+    input outcome_t                           tag_outcome_t3     [   NumBanks],
+    input logic           [     NumBanks-1:0] park_valid_t3,
+    input trk_idx_t                           park_trk_t3        [   NumBanks]
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -307,6 +310,22 @@ module dh_mshr_chk
                    !(early_credit && free_f2_valid && free_f2_credit))
   else $error("dh_mshr: early and F2 credits on one lane");
 
+  // ===========================================================================
+  // Snoop park record against the tag bank decision
+  // ===========================================================================
+  for (genvar b = 0; b < NumBanks; b++) begin : g_park
+    logic outcome_park;
+
+    assign outcome_park = tag_outcome_t3[b].valid && tag_outcome_t3[b].src == SrcSnoop &&
+                          tag_outcome_t3[b].outcome == OutParkTrk;
+
+    a_park_record :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     outcome_park == park_valid_t3[b] &&
+                     (!outcome_park || park_trk_t3[b] == tag_outcome_t3[b].trk))
+    else $error("dh_mshr: snoop park record differs from the T3 outcome");
+  end
+
   for (genvar k = 0; k <= NumBanks; k++) begin : g_credit
     a_credit_part :
     assert property (@(posedge clk) disable iff (!check_q)
@@ -359,5 +378,8 @@ bind dh_mshr dh_mshr_chk #(
     .table_has_merged   (table_has_merged),
     .hold               (u_table.hold_q),
     .wake_push          (u_table.wake_push),
-    .wake_push_trk      (u_table.wake_push_trk)
+    .wake_push_trk      (u_table.wake_push_trk),
+    .tag_outcome_t3     (tag_outcome_t3),
+    .park_valid_t3      (u_cam.park_valid_t3_q),
+    .park_trk_t3        (u_cam.park_trk_t3_q)
 );

@@ -225,6 +225,7 @@ module tb_mshr;
     CovMergeBack,
     CovMergeRetry,
     CovSnoopWait,
+    CovSnoopAhead,
     CovSnoopSendBack,
     CovSettleClear,
     NumCov
@@ -272,6 +273,12 @@ module tb_mshr;
   int         i_req        [NumBanks];
   int         t1_req       [NumBanks];
   int         t2_req       [NumBanks];
+  bit         i_snoop      [NumBanks];
+  bit         t1_snoop     [NumBanks];
+  bit         t2_snoop     [NumBanks];
+  line_addr_t i_snoop_addr [NumBanks];
+  line_addr_t t1_snoop_addr[NumBanks];
+  line_addr_t t2_snoop_addr[NumBanks];
   longint     reqs_done;
   longint     reqs_started;
 
@@ -638,6 +645,7 @@ module tb_mshr;
 
   // Pick the next operation for each bank, replays first
   task automatic issue_ops();
+    int snoop_bank;
     if (generate_new) begin
       int waiting[NumBanks];
       for (int b = 0; b < NumBanks; b++) begin
@@ -671,11 +679,12 @@ module tb_mshr;
         end
       end
     end
+    snoop_bank = issue_snoop();
     for (int b = 0; b < NumBanks; b++) begin
       int best;
       best = -1;
       for (int id = 0; id < NumReqs; id++) begin
-        if (reqs[id].bank == b && reqs[id].ready_at <= cyc + 1 &&
+        if (b != snoop_bank && reqs[id].bank == b && reqs[id].ready_at <= cyc + 1 &&
             (reqs[id].state == ReqWaitIssue || reqs[id].state == ReqReplayWait)) begin
           if (best < 0 || (reqs[id].state == ReqReplayWait && reqs[best].state != ReqReplayWait) ||
               (reqs[id].state == reqs[best].state && reqs[id].ready_at < reqs[best].ready_at)) begin
@@ -683,13 +692,37 @@ module tb_mshr;
           end
         end
       end
-      i_req[b] <= best;
+      i_req[b]   <= best;
+      i_snoop[b] <= b == snoop_bank;
       if (best >= 0) begin
         reqs[best].replay = reqs[best].state == ReqReplayWait;
         reqs[best].state  = ReqInPipe;
       end
     end
   endtask
+
+  // A snoop takes the I slot of its tracker's bank ahead of the requests, so
+  // a request to the same line often follows it by one cycle. One snoop per
+  // bank is in flight.
+  function automatic int issue_snoop();
+    if (mode != ModeRandom || !chance(4)) return -1;
+    for (int k = 0; k < 16; k++) begin
+      int t;
+      int b;
+      t = int'($urandom_range(NumTrackers - 1));
+      b = tm[t].bank;
+      if (tm[t].live && tm[t].addr_live && !tm[t].snoop && !i_snoop[b] && !t1_snoop[b] &&
+          !t2_snoop[b] && ((tm[t].go_seen && state_cacheable(
+              tm[t].go
+          )) || chance(
+              25
+          ))) begin
+        i_snoop_addr[b] <= tm[t].addr;
+        return b;
+      end
+    end
+    return -1;
+  endfunction
 
   // Lookup-lane operation at I
   always_comb begin
@@ -709,6 +742,11 @@ module tb_mshr;
         arb_tag_op_i[b].replay = r.replay;
         arb_tag_op_i[b].trk = r.trk;
         arb_tag_op_i[b].credit = mode == ModeSkew && !r.replay && r.pkind == OpRead;
+      end else if (i_snoop[b]) begin
+        arb_tag_op_i[b].valid = 1'b1;
+        arb_tag_op_i[b].src   = SrcSnoop;
+        arb_tag_op_i[b].kind  = OpSnoop;
+        arb_tag_op_i[b].addr  = i_snoop_addr[b];
       end
     end
   end
@@ -796,7 +834,11 @@ module tb_mshr;
     id   = t2_req[b];
     look = mshr_tag_lookup_t2[b];
     if (id < 0) begin
-      if (look.hit) fail("lookup hit without an operation");
+      if (t2_snoop[b]) begin
+        check_snoop(b);
+      end else if (look.hit) begin
+        fail("lookup hit without an operation");
+      end
       return;
     end
 
@@ -840,6 +882,9 @@ module tb_mshr;
       end
     end
 
+    if (look.hit && tm[live_trk].snoop && tm[live_trk].snoop_cyc == cyc - 1) begin
+      cov[CovSnoopAhead]++;
+    end
     if (look.hit && look.accepts_merge != expect_accepts(id, live_trk)) begin
       fail($sformatf(
            "tracker %0d accepts merge %0b for request %0d, model %0b",
@@ -1503,27 +1548,56 @@ module tb_mshr;
     end
   endtask
 
-  // A snoop parks on a tracker with a cacheable GO in a bank with a free T3
-  task automatic inject_snoop();
-    if (mode != ModeRandom || !chance(3)) return;
-    for (int k = 0; k < 16; k++) begin
-      int t;
-      t = int'($urandom_range(NumTrackers - 1));
-      if (tm[t].live && tm[t].addr_live && tm[t].go_seen && state_cacheable(
-              tm[t].go
-          ) && !tm[t].snoop && t2_req[tm[t].bank] < 0) begin
-        tag_outcome_t3[tm[t].bank]         <= '0;
-        tag_outcome_t3[tm[t].bank].valid   <= 1'b1;
-        tag_outcome_t3[tm[t].bank].src     <= SrcSnoop;
-        tag_outcome_t3[tm[t].bank].kind    <= OpSnoop;
-        tag_outcome_t3[tm[t].bank].outcome <= OutParkTrk;
-        tag_outcome_t3[tm[t].bank].addr    <= tm[t].addr;
-        tag_outcome_t3[tm[t].bank].trk     <= trk_idx_t'(t);
-        tm[t].snoop     = 1'b1;
-        tm[t].snoop_cyc = cyc;
-        cov[CovSnoopWait]++;
-        return;
+  // A snoop at T2 parks on the tracker found when its GO is cacheable
+  task automatic check_snoop(int b);
+    int          live_trk;
+    trk_lookup_t look;
+    bit          go_now;
+    go_state_e   go_state_now;
+    look     = mshr_tag_lookup_t2[b];
+    live_trk = -1;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (tm[t].live && tm[t].addr_live && tm[t].addr == t2_snoop_addr[b]) begin
+        live_trk = t;
       end
+    end
+    checks++;
+    if ((live_trk >= 0) != look.hit || (look.hit && look.trk != trk_idx_t'(live_trk))) begin
+      fail($sformatf(
+           "snoop lookup bank %0d line %h: hit %0b trk %0d, model tracker %0d",
+           b,
+           t2_snoop_addr[b],
+           look.hit,
+           look.trk,
+           live_trk
+           ));
+      return;
+    end
+
+    go_now       = 1'b0;
+    go_state_now = GoI;
+    if (live_trk >= 0) begin
+      go_now       = tm[live_trk].go_seen;
+      go_state_now = tm[live_trk].go;
+      if (h2drx_mshr_go.valid && h2drx_mshr_go.trk == trk_idx_t'(live_trk)) begin
+        go_now       = 1'b1;
+        go_state_now = h2drx_mshr_go.state;
+      end
+    end
+
+    tag_outcome_t3[b]       <= '0;
+    tag_outcome_t3[b].valid <= 1'b1;
+    tag_outcome_t3[b].src   <= SrcSnoop;
+    tag_outcome_t3[b].kind  <= OpSnoop;
+    tag_outcome_t3[b].addr  <= t2_snoop_addr[b];
+    if (live_trk >= 0 && go_now && state_cacheable(go_state_now)) begin
+      tag_outcome_t3[b].outcome <= OutParkTrk;
+      tag_outcome_t3[b].trk     <= trk_idx_t'(live_trk);
+      tm[live_trk].snoop     = 1'b1;
+      tm[live_trk].snoop_cyc = cyc;
+      cov[CovSnoopWait]++;
+    end else begin
+      tag_outcome_t3[b].outcome <= OutSnoopDone;
     end
   endtask
 
@@ -1986,6 +2060,9 @@ module tb_mshr;
         i_req[b]               <= -1;
         t1_req[b]              <= -1;
         t2_req[b]              <= -1;
+        i_snoop[b]             <= 1'b0;
+        t1_snoop[b]            <= 1'b0;
+        t2_snoop[b]            <= 1'b0;
         tag_outcome_t3[b]      <= '0;
         arb_mshr_fill_grant[b] <= 1'b0;
       end
@@ -2011,7 +2088,6 @@ module tb_mshr;
       for (int b = 0; b < NumBanks; b++) begin
         check_t2(b);
       end
-      inject_snoop();
 
       // Events decided in this cycle
       apply_replay_releases(replay_release_now);
@@ -2033,8 +2109,12 @@ module tb_mshr;
 
       // Pipeline and stand-in randomness for the next cycle
       for (int b = 0; b < NumBanks; b++) begin
-        t2_req[b] <= t1_req[b];
-        t1_req[b] <= i_req[b];
+        t2_req[b]        <= t1_req[b];
+        t1_req[b]        <= i_req[b];
+        t2_snoop[b]      <= t1_snoop[b];
+        t1_snoop[b]      <= i_snoop[b];
+        t2_snoop_addr[b] <= t1_snoop_addr[b];
+        t1_snoop_addr[b] <= i_snoop_addr[b];
       end
       issue_ops();
       for (int p = 0; p < NumPorts; p++) begin
