@@ -311,8 +311,11 @@ when the tracker accepts it, and parks on the tracker otherwise. The merge list 
 one bit per port, because a port keeps at most one request per line in flight. A merged
 request leaves T2 as owned by the tracker, returns its partition credit at once and
 waits in its port for a merge wake. The decision uses the same bypass as allocation. A
-tracker allocated one cycle ahead is seen through the recent-allocation register, and a
-snoop parked one cycle ahead is seen from its T3 outcome.
+tracker allocated one cycle ahead is seen through the recent-allocation register. A
+snoop parked one cycle ahead is seen through the park register of the bank, which holds
+the tracker index of a snoop whose T2 search found a tracker with a cacheable GO (the
+rule by which the tag bank parks it). The register is written from the search result,
+so the lookup result never depends on the T3 outcome.
 
 A tracker accepts a merge under the rules in the table below. In every case the request
 must be of the tracker's partition and would itself allocate (AxCACHE allocating and a

@@ -176,7 +176,8 @@ module dh_mshr_cam
   // The tag bank parks a snoop on the tracker it finds when that tracker has
   // a cacheable GO. The same rule is applied to the search result here and
   // registered, so the merge view of the next operation never waits on the
-  // T3 outcome input, whose per-tracker fanout is large.
+  // T3 outcome input, whose per-tracker fanout is large. The checker compares
+  // the record with the outcome.
   logic     [NumBanks-1:0] park_t2;
   logic     [NumBanks-1:0] park_valid_t3_q;
   trk_idx_t                park_trk_t3_q  [NumBanks];
