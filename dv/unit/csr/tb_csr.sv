@@ -242,6 +242,8 @@ module tb_csr;
   events_mode_e    perf_mode;
   int unsigned     perf_directed_part;
   int unsigned     perf_directed_left;
+  int unsigned     perf_directed_kind;
+  int unsigned     perf_directed_banks;
   longint unsigned model_count [NumPartitions][NumKinds];
 
   bit              error_on;
@@ -269,6 +271,8 @@ module tb_csr;
       evict_csr_drop  <= 1'b0;
     end else begin
       // performance events
+      bit directed_now;
+      directed_now = perf_mode == EventsDirected && perf_directed_left != 0;
       for (int b = 0; b < NumBanks; b++) begin
         perf_event_t event_now;
         event_now = '0;
@@ -286,10 +290,11 @@ module tb_csr;
           endcase
           event_now.part       = part_idx_t'($urandom_range(NumPartitions - 1));
           event_now.owner_part = part_idx_t'($urandom_range(NumPartitions - 1));
-        end else if (perf_mode == EventsDirected && perf_directed_left != 0 && b == 0) begin
-          event_now.miss = 1'b1;
+        end else if (directed_now && b < int'(perf_directed_banks)) begin
+          // the same event from the first banks, one count each
+          event_now.hit  = perf_directed_kind == 0;
+          event_now.miss = perf_directed_kind == 1;
           event_now.part = part_idx_t'(perf_directed_part);
-          perf_directed_left--;
         end
         if (event_now.hit) model_count[event_now.part][0]++;
         if (event_now.miss) model_count[event_now.part][1]++;
@@ -300,9 +305,11 @@ module tb_csr;
       for (int n = 0; n < NumPartitions; n++) begin
         logic full;
         full = perf_mode == EventsRandom && $urandom_range(4) == 0;
+        if (directed_now && perf_directed_kind == 4 && n == int'(perf_directed_part)) full = 1'b1;
         if (full) model_count[n][4]++;
         arb_csr_trk_full[n] <= full;
       end
+      if (directed_now) perf_directed_left--;
 
       // error events
       begin
@@ -1010,6 +1017,63 @@ module tb_csr;
     repeat (4) @(posedge clk);
     model_count[1][cnt_misses] = 64'h0000_FFFF_FFFF_FFFF;
     check_counters("after saturation");
+
+    // carry into the high half, one count per cycle (tracker-full cycles)
+    force u_dut.u_counters.gen_part[3].gen_kind[4].count_q = 48'h0000_FFFF_FFF8;
+    @(posedge clk);
+    release u_dut.u_counters.gen_part[3].gen_kind[4].count_q;
+    counter_carry(3, int'(hdr_value("DH_CNT_TRK_FULL")), 1, 48'h0000_FFFF_FFF8, 16,
+                  48'h0001_0000_0008);
+
+    // and four per cycle (hits from every bank)
+    force u_dut.u_counters.gen_part[5].gen_kind[0].count_q = 48'h0002_FFFF_FFFD;
+    @(posedge clk);
+    release u_dut.u_counters.gen_part[5].gen_kind[0].count_q;
+    counter_carry(5, int'(hdr_value("DH_CNT_HITS")), NumBanks, 48'h0002_FFFF_FFFD, 5,
+                  48'h0003_0000_0011);
+    check_counters("after the carries");
+  endtask
+
+  // From a count deposited below the low half's wrap, directed events carry
+  // the counter across. The high word keeps the value latched by the earlier
+  // low read until the low word is read again.
+  task automatic counter_carry(input int part, input int kind, input int banks,
+                               input logic [47:0] start, input int cycles,
+                               input logic [47:0] expected);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    string       what;
+    what = $sformatf("counter (%0d,%0d)", part, kind);
+    check(expected == start + 48'(banks * cycles), {what, " carry expectation"});
+
+    model_count[part][kind] = 64'(start);
+
+    apb_read(12'(hdr_counter_lo(part, kind)), lo);
+    check(lo == start[31:0], $sformatf("%s low word 0x%08x after the deposit", what, lo));
+    apb_read(12'(hdr_counter_hi(part, kind)), hi);
+    check(hi == 32'(start[47:32]), $sformatf("%s high word 0x%08x after the deposit", what, hi));
+
+    perf_directed_part  = part;
+    perf_directed_kind  = kind;
+    perf_directed_banks = banks;
+    perf_directed_left  = cycles;
+    perf_mode           = EventsDirected;
+    while (perf_directed_left != 0) @(posedge clk);
+    perf_mode = EventsOff;
+    repeat (4) @(posedge clk);
+    perf_directed_kind  = 1;
+    perf_directed_banks = 1;
+    check(model_count[part][kind] == 64'(expected), {what, " directed event count"});
+
+    apb_read(12'(hdr_counter_hi(part, kind)), hi);
+    check(hi == 32'(start[47:32]), $sformatf("%s high word 0x%08x before a new low read", what, hi
+          ));
+    apb_read(12'(hdr_counter_lo(part, kind)), lo);
+    check(lo == expected[31:0], $sformatf(
+          "%s low word 0x%08x after the carry, expected 0x%08x", what, lo, expected[31:0]));
+    apb_read(12'(hdr_counter_hi(part, kind)), hi);
+    check(hi == 32'(expected[47:32]), $sformatf(
+          "%s high word 0x%08x after the carry, expected 0x%08x", what, hi, 32'(expected[47:32])));
   endtask
 
   // ===========================================================================
@@ -1430,6 +1494,8 @@ module tb_csr;
     perf_mode          = EventsOff;
     perf_directed_part = 0;
     perf_directed_left = 0;
+    perf_directed_kind = 1;
+    perf_directed_banks = 1;
     error_on           = 1'b0;
     error_ce_burst     = 0;
     error_ue_pair      = 1'b0;
