@@ -41,3 +41,12 @@ and done flag, and every flop that takes them loads only when `r_load` and
 `r_start.valid` hold with no line in progress, which is when the original condition
 holds too. `m61.eqy` proves this with the R stage's flops and its take and load terms
 in one partition.
+
+Rows 69 to 71 are written by hand, one for each outcome that the reference model used to
+accept: the bytes of a write still read after a later full-line write of the same port
+(row 69 lets a new write skip its wait for an older entry of the same line), a write lost
+with a line dropped on GO-Err showing on the line fetched again (row 70 leaves the RAM
+unwritten at the fill of an RdOwn, so the way keeps its old bytes), and an atomic that
+returns an earlier line instead of the value it read (row 71 keeps an atomic's completion
+out of its return slot). Their top-level tests are not in `joined.txt`, so they run only
+once those tests are joined or with `MUTANT_JOINED` naming a list that holds them.
