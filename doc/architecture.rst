@@ -607,6 +607,10 @@ only pool credits below four left                         as above, in one parti
 no free credit                                            none; one tracker-full cycle counted
 ========================================================= ====================================
 
+Each partition holds at most its reserve plus its pool cap, and the credits that all
+partitions hold beyond their reserves never exceed the pool. Both limits are checked
+by assertions in simulation and proved for two partitions.
+
 Each port has a second 10-bit signed counter, its credit deficit, which is decremented
 by every credit take, including takes made while the partition has ample credits. The
 counters of a partition are reloaded when none of its waiting ports has credit deficit

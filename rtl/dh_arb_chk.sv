@@ -32,7 +32,9 @@ module dh_arb_chk
     input outcome_t                 tag_outcome_t3     [NumBanks],
     input credit_return_t           mshr_arb_credit    [NumBanks+1],
     input logic      [         9:0] credit_held        [NumPartitions],
-    input logic      [         9:0] credit_limit       [NumPartitions]
+    input logic      [         9:0] credit_limit       [NumPartitions],
+    input logic      [         9:0] credit_reserve     [NumPartitions],
+    input logic      [         9:0] credit_pool
 );
 
   // ===========================================================================
@@ -275,6 +277,23 @@ module dh_arb_chk
     else $error("dh_arb: partition %0d holds %0d credits past its limit %0d", n, held, limit);
   end
 
+  // The credits held beyond the reserves, summed over every partition, stay
+  // within the shared pool
+  logic [11:0] pool_used;
+
+  always_comb begin
+    pool_used = '0;
+    for (int n = 0; n < NumPartitions; n++) begin
+      if (held_q[n] > 12'(credit_reserve[n])) begin
+        pool_used = pool_used + held_q[n] - 12'(credit_reserve[n]);
+      end
+    end
+  end
+
+  a_pool_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_used <= 12'(credit_pool))
+  else $error("dh_arb: partitions hold %0d pool credits, pool is %0d", pool_used, credit_pool);
+
 endmodule
 
 bind dh_arb dh_arb_chk #(
@@ -305,5 +324,7 @@ bind dh_arb dh_arb_chk #(
     .tag_outcome_t3     (tag_outcome_t3),
     .mshr_arb_credit    (mshr_arb_credit),
     .credit_held        (u_credit.held_q),
-    .credit_limit       (u_credit.limit_q)
+    .credit_limit       (u_credit.limit_q),
+    .credit_reserve     (u_credit.reserve_q),
+    .credit_pool        (u_credit.pool_size_q)
 );

@@ -8,7 +8,8 @@ module dh_arb_credit_formal
     parameter int unsigned NumPorts      = 2,
     parameter int unsigned NumPartitions = 2,
     parameter int unsigned NumTrackers   = 8,
-    parameter bit          CheckBooked   = 1
+    parameter bit          CheckBooked   = 1,
+    parameter bit          CheckPool     = 0
 ) (
     input logic                          clk,
     input logic           [NumPorts-1:0] port_wait,
@@ -200,6 +201,28 @@ module dh_arb_credit_formal
           booked[n] = booked[n] + 1'b1;
         end
       end
+    end
+  end
+
+  // Credits held beyond the reserves, summed over the partitions, and the
+  // shared pool they come from
+  logic [CountWidth-1:0] pool_used;
+  logic [CountWidth-1:0] pool_size;
+
+  always_comb begin
+    pool_used = '0;
+    pool_size = CountWidth'(NumTrackers);
+    for (int n = 0; n < NumPartitions; n++) begin
+      pool_size = pool_size - CountWidth'(csr_arb_part_cfg[n].trk_reserve);
+      if (held_q[n] > CountWidth'(csr_arb_part_cfg[n].trk_reserve)) begin
+        pool_used = pool_used + held_q[n] - CountWidth'(csr_arb_part_cfg[n].trk_reserve);
+      end
+    end
+  end
+
+  always_comb begin
+    if (!reset_q && CheckPool) begin
+      a_pool_limit : assert (pool_used <= pool_size);
     end
   end
 
