@@ -164,15 +164,15 @@ Lanes and stages
 
 Each bank has a lookup lane, which takes one operation per cycle, and a fill lane,
 which installs lines returned by the host. P is the cycle in which ``dh_arb`` picks an
-operation. An engine request, flush op or snoop is registered in R at least one cycle
-before its pick, while fills go to P directly. The stages are given in the table
+operation. An engine request or flush op is registered in R at least one cycle before
+its pick, while snoops and fills go to P directly. The stages are given in the table
 below.
 
 ====== ====== ================= ===============================================================
 Stage  Cycle  Unit              Work
 ====== ====== ================= ===============================================================
-R      P-1    ``dh_arb``        port, flush and snoop requests registered; partition map and
-                                way groups registered
+R      P-1    ``dh_arb``        port and flush requests registered; partition map and way
+                                groups registered
 P      P      ``dh_arb``        pick (snoop, then owed ports, then flush, then other ports)
                                 from registered requests, credit take, interlock and group
                                 reservation check
@@ -430,9 +430,8 @@ Snoops
 ``dh_snp`` queues up to 16 snoops and presents the oldest ready snoop of each bank on its
 snoop slot. A snoop to a line with an
 older snoop queued, in flight or parked waits, so one line's snoops are answered in
-order. ``dh_arb`` registers the snoop in its snoop stage and gives it priority over
-every other lookup op, subject only to the same-line interlock, which delays it by at
-most one read-modify-write.
+order. ``dh_arb`` gives the snoop slot priority over every other lookup op, subject only
+to the same-line interlock, which delays it by at most one read-modify-write.
 
 At T2 the snoop sees the tag state, the tracker CAM and the eviction CAM. A tracker with
 a cacheable GO parks the snoop until its release. A GO recorded by ``dh_h2drx`` is
@@ -526,13 +525,6 @@ presented in the same cycle takes its place, so a port can still issue one reque
 per cycle. The flush sequencer's ops pass the same stage, where the credit rule never
 applies because a flush op needs no credit. The partition map and the way masks are registered too, so a change
 of either reaches the pick one cycle after it reaches ``dh_tag``.
-
-The snoop slot of each bank has a stage of two entries as well, a head, which competes
-in the bank, and a second entry, which takes the snoop accepted while the head waits.
-The ready to ``dh_snp`` is a flop that is set while the second entry is free, so one
-snoop per cycle can still be taken. The snoop's same-line compare and the ready both
-start from flops, and no path runs from the snoop slot input to an output of
-``dh_arb``. A snoop reaches P one cycle after ``dh_snp`` presents it.
 
 Lookup pick
 -----------

@@ -229,66 +229,10 @@ module dh_arb
   // ===========================================================================
   logic                flush_ready_bank[NumBanks];
   logic [NumPorts-1:0] port_accept_bank[NumBanks];
-  logic                snoop_take_bank [NumBanks];
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic [NumPorts-1:0] port_present;
     logic                flush_present;
-
-    // -------------------------------------------------------------------------
-    // Snoop stage
-    // -------------------------------------------------------------------------
-    // The snoop slot is registered here, so the same-line compare runs from
-    // flops and the ready goes out of a flop. The second entry catches the
-    // snoop accepted while the head waits, which keeps one snoop per cycle.
-    logic     snoop_accept;
-    logic     snoop_head_valid_q;
-    logic     snoop_skid_valid_q;
-    logic     snoop_head_valid_d;
-    logic     snoop_skid_valid_d;
-    logic     snoop_ready_q;
-    pipe_op_t snoop_head_q;
-    pipe_op_t snoop_skid_q;
-    pipe_op_t snoop_head;
-
-    assign snoop_accept = snp_arb_op[b].valid && snoop_ready_q;
-
-    always_comb begin
-      snoop_head_valid_d = (snoop_head_valid_q && !snoop_take_bank[b]) || snoop_skid_valid_q ||
-                           snoop_accept;
-      snoop_skid_valid_d = snoop_head_valid_q && !snoop_take_bank[b] &&
-                           (snoop_skid_valid_q || snoop_accept);
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        snoop_head_valid_q <= 1'b0;
-        snoop_skid_valid_q <= 1'b0;
-        snoop_ready_q      <= 1'b1;
-      end else begin
-        snoop_head_valid_q <= snoop_head_valid_d;
-        snoop_skid_valid_q <= snoop_skid_valid_d;
-        snoop_ready_q      <= !snoop_skid_valid_d;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (snoop_skid_valid_q && snoop_take_bank[b]) begin
-        snoop_head_q <= snoop_skid_q;
-      end else if (snoop_accept && (!snoop_head_valid_q || snoop_take_bank[b])) begin
-        snoop_head_q <= snp_arb_op[b];
-      end
-      if (snoop_accept && snoop_head_valid_q && !snoop_take_bank[b]) begin
-        snoop_skid_q <= snp_arb_op[b];
-      end
-    end
-
-    always_comb begin
-      snoop_head       = snoop_head_q;
-      snoop_head.valid = snoop_head_valid_q;
-    end
-
-    assign arb_snp_ready[b] = snoop_ready_q;
 
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -314,8 +258,8 @@ module dh_arb
         .port_needs_credit(port_needs_credit),
         .port_has_deficit (port_has_deficit),
         .port_accept      (port_accept_bank[b]),
-        .snp_op           (snoop_head),
-        .snp_ready        (snoop_take_bank[b]),
+        .snp_op           (snp_arb_op[b]),
+        .snp_ready        (arb_snp_ready[b]),
         .flush_op         (flush_op),
         .flush_present    (flush_present),
         .flush_ready      (flush_ready_bank[b]),

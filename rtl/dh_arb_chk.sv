@@ -19,7 +19,6 @@ module dh_arb_chk
     input logic      [NumPorts-1:0] port_permit,
     input pipe_op_t                 snp_arb_op         [NumBanks],
     input logic                     arb_snp_ready      [NumBanks],
-    input logic                     snoop_take_bank    [NumBanks],
     input logic                     flush_valid,
     input logic                     flush_take,
     input logic                     flush_ready_bank   [NumBanks],
@@ -105,8 +104,6 @@ module dh_arb_chk
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic                    snoop_valid;
     logic                    snoop_ready;
-    logic                    snoop_take;
-    snoop_idx_t              snoop_idx;
     logic                    fill_req;
     logic                    fill_grant;
     logic                    fill_group;
@@ -118,8 +115,6 @@ module dh_arb_chk
 
     assign snoop_valid = snp_arb_op[b].valid;
     assign snoop_ready = arb_snp_ready[b];
-    assign snoop_take = snoop_take_bank[b];
-    assign snoop_idx = snp_arb_op[b].snp_idx;
     assign fill_req = mshr_arb_fill_req[b];
     assign fill_grant = arb_mshr_fill_grant[b];
     assign fill_group = mshr_arb_fill_group[b];
@@ -127,7 +122,10 @@ module dh_arb_chk
     assign accept = port_accept_bank[b];
     assign op_valid = arb_tag_op_i[b].valid;
     assign op_groups = arb_tag_op_i[b].groups;
-    assign picked = snoop_take || (|accept) || flush_here;
+    assign picked = snoop_ready || (|accept) || flush_here;
+
+    a_snoop_ready_needs_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) snoop_ready |-> snoop_valid);
 
     a_grant_needs_request :
     assert property (@(posedge clk) disable iff (!rst_n) fill_grant |-> fill_req);
@@ -137,64 +135,8 @@ module dh_arb_chk
 
     a_one_pick_per_bank :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {snoop_take, |accept, flush_here}
+        {snoop_ready, |accept, flush_here}
     ));
-
-    // Snoop stage. Accepted snoops are counted and their queue indices kept
-    // here in arrival order, so each one must reach I exactly once and in
-    // order, one cycle after it is taken.
-    logic       [1:0] snoop_held_q;
-    snoop_idx_t       snoop_order_q  [2];
-    logic             snoop_taken_q;
-    snoop_idx_t       snoop_expect_q;
-    logic             snoop_at_i;
-    op_src_e          op_src;
-    snoop_idx_t       op_snoop_idx;
-
-    assign op_src       = arb_tag_op_i[b].src;
-    assign op_snoop_idx = arb_tag_op_i[b].snp_idx;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        snoop_held_q  <= '0;
-        snoop_taken_q <= 1'b0;
-      end else begin
-        snoop_held_q  <= snoop_held_q - 2'(snoop_take) + 2'(snoop_valid && snoop_ready);
-        snoop_taken_q <= snoop_take;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      snoop_expect_q <= snoop_order_q[0];
-      if (snoop_take) begin
-        snoop_order_q[0] <= snoop_order_q[1];
-      end
-      if (snoop_valid && snoop_ready) begin
-        if (snoop_held_q == 2'(snoop_take)) begin
-          snoop_order_q[0] <= snoop_idx;
-        end else begin
-          snoop_order_q[1] <= snoop_idx;
-        end
-      end
-    end
-
-    assign snoop_at_i = op_valid && op_src == SrcSnoop;
-
-    a_snoop_stage_count :
-    assert property (@(posedge clk) disable iff (!rst_n) snoop_held_q <= 2'd2);
-
-    a_snoop_ready_room :
-    assert property (@(posedge clk) disable iff (!rst_n) snoop_ready == (snoop_held_q < 2'd2));
-
-    a_snoop_take_needs_entry :
-    assert property (@(posedge clk) disable iff (!rst_n) snoop_take |-> snoop_held_q != 2'd0);
-
-    a_snoop_reaches_i :
-    assert property (@(posedge clk) disable iff (!rst_n) snoop_taken_q == snoop_at_i);
-
-    a_snoop_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      snoop_taken_q |-> op_snoop_idx == snoop_expect_q);
 
     // Checks one cycle after the pick use these flops instead of |=>, which
     // misfired in this simulator on nets derived from unpacked arrays
@@ -311,7 +253,6 @@ bind dh_arb dh_arb_chk #(
     .port_permit        (port_permit),
     .snp_arb_op         (snp_arb_op),
     .arb_snp_ready      (arb_snp_ready),
-    .snoop_take_bank    (snoop_take_bank),
     .flush_valid        (flush_valid),
     .flush_take         (flush_take),
     .flush_ready_bank   (flush_ready_bank),

@@ -349,8 +349,6 @@ module tb_pipe;
   int          snoop_phase   [NumBanks];
   bit          snoop_random;
   int          snoop_pick_cyc[NumBanks];
-  bit          fill_held     [NumBanks];
-  logic        fill_held_group[NumBanks];
   outcome_t    snoop_log     [       $];
   int          snoop_log_pick[       $];
   int          snoop_seq;
@@ -1595,14 +1593,15 @@ module tb_pipe;
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
-      if (arb_snp_ready[b] && snp_arb_op[b].valid) snoop_phase[b] = 2;
-      // A snoop picked in the cycle shows at I in the next, so a withheld
-      // fill is judged then
-      if (fill_held[b] && !(arb_tag_op_i[b].valid && arb_tag_op_i[b].src == SrcSnoop))
-        fail($sformatf("fill of bank %0d withheld with group %0d free", b, fill_held_group[b]));
-      fill_held[b] = mshr_arb_fill_req[b] && !arb_mshr_fill_grant[b] &&
-                     !rmw_near(b, int'(mshr_arb_fill_group[b]), cycle);
-      fill_held_group[b] = mshr_arb_fill_group[b];
+      if (arb_snp_ready[b]) begin
+        if (!snp_arb_op[b].valid) fail("snoop ready without valid");
+        snoop_phase[b] = 2;
+        snoop_pick_cyc[b] = cycle;
+      end
+      if (mshr_arb_fill_req[b] && !arb_mshr_fill_grant[b] && !arb_snp_ready[b] && !rmw_near(
+              b, int'(mshr_arb_fill_group[b]), cycle
+          ))
+        fail($sformatf("fill of bank %0d withheld with group %0d free", b, mshr_arb_fill_group[b]));
       if (arb_mshr_fill_grant[b]) begin
         if (!mshr_arb_fill_req[b]) fail("fill grant without request");
         fill_f2_trk[b].push_back(fill_queue[b].pop_front());
@@ -1642,10 +1641,6 @@ module tb_pipe;
     // I-stage ops just registered become visible next cycle; check the ones at I now
     for (int b = 0; b < NumBanks; b++) begin
       if (arb_tag_op_i[b].valid) begin
-        if (arb_tag_op_i[b].src == SrcSnoop) begin
-          if (!snoop_busy[b] || snoop_phase[b] != 2) fail("snoop at I without a handshake");
-          snoop_pick_cyc[b] = cycle - 1;
-        end
         check_pick(b, arb_tag_op_i[b]);
         note_rmw(b, arb_tag_op_i[b]);
       end
@@ -1846,7 +1841,6 @@ module tb_pipe;
       snp_arb_op[b] = '0;
       snoop_busy[b] = 0;
       snoop_queue[b].delete();
-      fill_held[b] = 0;
       mshr_arb_fill_req[b] = 0;
       mshr_arb_fill_group[b] = 0;
       mshr_tag_lookup_t2[b] = '0;
@@ -2050,8 +2044,7 @@ module tb_pipe;
     if (find_way(y) != 5) fail("DR-03 setup way");
     start = cycle;
     push_req(2, OpRead, x, 0, start + 2, read_id);
-    // one cycle ahead of the read's pick, for the arbiter's snoop stage
-    push_snoop(1, SnpInv, y, start + 3);
+    push_snoop(1, SnpInv, y, start + 4);
     wait_quiet("DR-03 victim");
     r = find_log(read_id, 0);
     if (r.outcome != OutOwned) fail("DR-03 read did not allocate");
