@@ -163,6 +163,8 @@ class eng_agent;
   axi_r_t         r_seen;
 
   bit             trace;
+  // B channel held by the engine
+  bit             hold_b;
 
   // statistics
   longint         reads_done;
@@ -434,7 +436,13 @@ class eng_agent;
     op.line_bytes(data, mask);
     foreach (op.last_beat[line])
     if (op.last_beat[line] == beat && mask.exists(line))
-      op.wids.push_back(model.write_begin(line, data[line], mask[line], model.now));
+      op.wids.push_back(model.write_begin(
+                        line, data[line], mask[line], model.now, port, access_of(op, line)));
+  endfunction
+
+  function eng_access access_of(eng_op op, line_addr_t line);
+    foreach (op.lines[i]) if (op.lines[i] == line) return op.access[i];
+    return null;
   endfunction
 
   function eng_op oldest(ref eng_op list[$], input axi_id_t id, input bit want_r, output int index);
@@ -615,7 +623,17 @@ class eng_agent;
     logic [127:0] result;
     line_t        new_line = '0;
     mask_t        new_mask = '0;
-    if (op.amo_known) op.amo_old = model.atomic_base(line, op.t_start, op.amo_old);
+    if (op.amo_known && op.bresp == AxiRespOkay) begin
+      line_t returned = '0;
+      mask_t returned_mask = '0;
+      bit    has_r = op.need_r && op.rresp.size() > 0 && op.rresp[0] == AxiRespOkay;
+      for (int unsigned k = 0; k < vbytes && has_r; k++) begin
+        returned[(off+k)*8+:8] = op.rdata[0][(lane+k)*8+:8];
+        returned_mask[off+k]   = 1'b1;
+      end
+      op.amo_old = model.atomic_base(line, op.t_start, op.amo_old, has_r, op.t_first, returned,
+                                     returned_mask);
+    end
     for (int unsigned k = 0; k < vbytes; k++) begin
       old_value[k*8+:8] = op.amo_old[(off+k)*8+:8];
       operand[k*8+:8]   = op.wdata[0][(lane+k)*8+:8];
@@ -675,7 +693,7 @@ class eng_agent;
       new_mask[off+k]        = 1'b1;
     end
     if (op.amo_known) begin
-      int wid = model.write_begin(line, new_line, new_mask, op.t_start);
+      int wid = model.write_begin(line, new_line, new_mask, op.t_start, port);
       model.write_end(wid, 0, model.now);
     end
     close_lines(op, 1);
@@ -734,7 +752,7 @@ class eng_agent;
       };
 
     // B and R ready
-    vif.bready = tb_rand::chance(cfg.ready_pct);
+    vif.bready = tb_rand::chance(cfg.ready_pct) && !hold_b;
     vif.rready = tb_rand::chance(cfg.ready_pct);
   endfunction
 

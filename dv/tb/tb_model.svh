@@ -14,6 +14,8 @@ typedef struct packed {
   longint     fin;
   longint     dropped;
   int         wid;
+  byte        port;
+  bit         performed;
 } cand_t;
 
 class line_hist;
@@ -26,7 +28,10 @@ class write_rec;
   line_t      data;
   mask_t      mask;
   longint     start;
+  int         port;
+  bit         seen;
   bit         open_at_drop;
+  bit         before_drop;
 endclass
 
 typedef class pin_req;
@@ -41,6 +46,8 @@ class eng_access;
   longint t_begin;
   pin_req group;
   int     group_reqs;
+  bit     has_write;
+  bit     gone;
 endclass
 
 // Device view of one line at the pins
@@ -148,6 +155,11 @@ class dh_ref_model;
   // last DirtyEvict of each line answered GO-Err: when it was sent and answered
   longint    drop_sent[line_addr_t];
   longint    drop_time[line_addr_t];
+  // atomics begun before a drop: start of the one lost with the line, and of
+  // the one that may be lost or performed on the line fetched again
+  longint    amo_lost_from[line_addr_t];
+  longint    amo_either_from[line_addr_t];
+  eng_access write_access[int];
   // merge groups: accesses of other ports that meet a live tracker request
   pin_req    live_req[line_addr_t];
   int        line_reqs[line_addr_t];
@@ -200,8 +212,10 @@ class dh_ref_model;
       c.val     = init[b*8+:8];
       c.start   = 0;
       c.fin     = 0;
-      c.dropped = Never;
-      c.wid     = 0;
+      c.dropped   = Never;
+      c.wid       = 0;
+      c.port      = -1;
+      c.performed = 1;
       h.byte_hist[b].push_back(c);
     end
     hist[line] = h;
@@ -283,27 +297,35 @@ class dh_ref_model;
     foreach (settled[line]) lines.push_back(line);
   endfunction
 
-  function int write_begin(line_addr_t line, line_t data, mask_t mask, longint start);
+  // A port's writes carry the port, so its later writes to the line supersede
+  // its earlier ones in the order the port formed them
+  function int write_begin(line_addr_t line, line_t data, mask_t mask, longint start, int port = -1,
+                           eng_access access = null);
     line_hist h = get_hist(line);
     write_rec w = new();
-    w.wid   = next_wid;
+    w.wid    = next_wid;
     next_wid++;
-    w.line  = line;
-    w.data  = data;
-    w.mask  = mask;
-    w.start = start;
+    w.line   = line;
+    w.data   = data;
+    w.mask   = mask;
+    w.start  = start;
+    w.port   = port;
     writes[w.wid] = w;
+    if (access != null) access.has_write = 1;
     for (int b = 0; b < LineBytesTb; b++) begin
       if (mask[b]) begin
         cand_t c;
-        c.val     = data[b*8+:8];
-        c.start   = start;
-        c.fin     = Never;
-        c.dropped = Never;
-        c.wid     = w.wid;
+        c.val       = data[b*8+:8];
+        c.start     = start;
+        c.fin       = Never;
+        c.dropped   = Never;
+        c.wid       = w.wid;
+        c.port      = byte'(port);
+        c.performed = 0;
         h.byte_hist[b].push_back(c);
       end
     end
+    if (access != null) write_access[w.wid] = access;
     return w.wid;
   endfunction
 
@@ -314,6 +336,7 @@ class dh_ref_model;
     longint   after;
     longint   lost_at;
     longint   oldest;
+    bit       either;
     if (!writes.exists(wid)) begin
       tb_error($sformatf("write %0d ended twice", wid));
       return;
@@ -323,16 +346,26 @@ class dh_ref_model;
     after   = w.start;
     lost_at = Never;
     oldest  = -1;
+    either  = 0;
 
     // A write that began before its line was dropped on GO-Err either left
     // with the dropped data or was performed on the line fetched again. One
-    // whose data was complete before the DirtyEvict can hit the line first and
-    // then hold its B behind older writes of its ID for any time, so joining a
-    // later fetch does not show that it was performed there.
+    // whose data was complete before the DirtyEvict may have been performed
+    // before it, with its B held behind older writes of its ID, or may have
+    // waited in its port, so a later fetch alone does not decide. It is lost
+    // when it was seen before the drop, or when nothing fetched the line again,
+    // and otherwise both outcomes stay legal until a read picks one.
     if (outcome == 0 && drop_time.exists(w.line) && drop_time[w.line] > w.start) begin
-      longint refetch = w.open_at_drop ? -1 : refetched_at(w.line);
-      if (refetch >= 0) after = refetch;
-      else if (!requested_since(w.line, drop_sent[w.line])) lost_at = drop_time[w.line];
+      if (w.before_drop || take_atomic_fate(amo_lost_from, w)) begin
+        lost_at = drop_time[w.line];
+      end else if (w.open_at_drop || take_atomic_fate(amo_either_from, w)) begin
+        if (!requested_since(w.line, drop_sent[w.line])) lost_at = drop_time[w.line];
+        else either = 1;
+      end else begin
+        longint refetch = refetched_at(w.line);
+        if (refetch >= 0) after = refetch;
+        else if (!requested_since(w.line, drop_sent[w.line])) lost_at = drop_time[w.line];
+      end
     end
 
     for (int b = 0; b < LineBytesTb; b++) begin
@@ -344,9 +377,10 @@ class dh_ref_model;
           break;
         end
         h.byte_hist[b][i].fin = fin;
+        if (outcome == 0) h.byte_hist[b][i].performed = 1;
         if (lost_at != Never) begin
           h.byte_hist[b][i].dropped = lost_at;
-        end else if (outcome == 0) begin
+        end else if (outcome == 0 && !either) begin
           for (int j = 0; j < h.byte_hist[b].size(); j++) begin
             if (j == i) continue;
             if (h.byte_hist[b][j].dropped != Never) continue;
@@ -354,6 +388,7 @@ class dh_ref_model;
             if (h.byte_hist[b][j].fin <= after) h.byte_hist[b][j].dropped = fin;
           end
         end
+        if (outcome == 0 && w.port >= 0) port_order(h, b, i, fin);
         break;
       end
       if (h.byte_hist[b].size() >= 24) begin
@@ -362,6 +397,29 @@ class dh_ref_model;
       end
     end
     writes.delete(wid);
+    if (write_access.exists(wid)) write_access.delete(wid);
+  endfunction
+
+  // Two writes of one port to one line are performed in the order the port
+  // formed them, so a performed write ends the older values of its port at
+  // its B, whichever B comes first, and is itself ended by a younger write of
+  // the port that is already performed
+  function void port_order(line_hist h, int b, int i, longint fin);
+    cand_t c = h.byte_hist[b][i];
+    for (int j = 0; j < h.byte_hist[b].size(); j++) begin
+      cand_t o = h.byte_hist[b][j];
+      if (j == i || o.port != c.port) continue;
+      if (o.start < c.start && o.dropped > fin) h.byte_hist[b][j].dropped = fin;
+      if (o.start > c.start && o.performed && o.fin < h.byte_hist[b][i].dropped)
+        h.byte_hist[b][i].dropped = o.fin;
+    end
+  endfunction
+
+  // Fate of an atomic result decided when its old value was judged
+  function bit take_atomic_fate(ref longint fate[line_addr_t], input write_rec w);
+    if (!fate.exists(w.line) || fate[w.line] != w.start) return 0;
+    fate.delete(w.line);
+    return 1;
   endfunction
 
   // ===========================================================================
@@ -374,8 +432,18 @@ class dh_ref_model;
     line_hist h = get_hist(line);
     drop_sent[line] = sent;
     drop_time[line] = now;
-    foreach (writes[wid])
-      if (writes[wid].line == line && writes[wid].start < sent) writes[wid].open_at_drop = 1;
+    foreach (writes[wid]) begin
+      write_rec w = writes[wid];
+      if (w.line != line || w.start >= sent) continue;
+      w.open_at_drop = 1;
+      w.before_drop  = w.seen || younger_done(h, w, sent);
+      if (!w.before_drop) continue;
+      // a write known to be in the dropped line is gone with it and joins no later fetch
+      if (write_access.exists(wid)) write_access[wid].gone = 1;
+      for (int b = 0; b < LineBytesTb; b++)
+        foreach (h.byte_hist[b][i])
+          if (h.byte_hist[b][i].wid == wid) h.byte_hist[b][i].dropped = now;
+    end
     for (int b = 0; b < LineBytesTb; b++) begin
       bit host_value = 0;
       foreach (h.byte_hist[b][i])
@@ -390,6 +458,23 @@ class dh_ref_model;
     end
   endfunction
 
+  // A younger write of the same port that was seen or had its B before the
+  // drop shows that an older one was performed before the DirtyEvict too
+  function bit younger_done(line_hist h, write_rec w, longint sent);
+    foreach (writes[wid])
+      if (writes[wid].line == w.line && writes[wid].port == w.port && writes[wid].start > w.start &&
+          writes[wid].start < sent && writes[wid].seen)
+        return 1;
+    if (w.port < 0) return 0;
+    for (int b = 0; b < LineBytesTb; b++) begin
+      foreach (h.byte_hist[b][i]) begin
+        cand_t c = h.byte_hist[b][i];
+        if (c.port == byte'(w.port) && c.performed && c.start > w.start && c.start < sent) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Cycle of the request that fetched a dropped line again for the writes in
   // flight, or -1. A write or atomic is known to follow the drop only when
   // every one in flight on the line joined a request sent after the DirtyEvict.
@@ -398,7 +483,7 @@ class dh_ref_model;
     if (!drop_sent.exists(line) || !inflight.exists(line)) return -1;
     foreach (inflight[line][i]) begin
       eng_access a = inflight[line][i];
-      if (!a.is_write && !a.is_atomic) continue;
+      if (!a.is_write && !a.is_atomic || a.gone) continue;
       if (a.group == null || a.group.time_sent <= drop_sent[line]) return -1;
       if (a.group.time_sent < first) first = a.group.time_sent;
     end
@@ -414,13 +499,39 @@ class dh_ref_model;
     return 0;
   endfunction
 
-  // Old value of an atomic that began before its line was dropped and was
-  // performed on the line fetched again. It read the host's value, which may
-  // be older than the value it was issued against.
-  function line_t atomic_base(line_addr_t line, longint start, line_t issued);
-    line_t value;
-    if (!drop_time.exists(line) || drop_time[line] <= start || refetched_at(line) < 0) return issued;
-    return current(line, value) ? value : issued;
+  // Old value of an atomic whose line was dropped after it began. One whose
+  // data came after the DirtyEvict was performed on the line fetched again
+  // and read the host's value. One begun before it was performed either
+  // before the eviction, returning the value it was issued against and losing
+  // its result with the line, or after the fetch, returning the host's value.
+  // An R before the drop, or an R that only the issued value explains,
+  // decides for the first; without R both stay legal.
+  function line_t atomic_base(line_addr_t line, longint start, line_t issued, bit has_r = 0,
+                              longint r_time = 0, line_t returned = '0, mask_t returned_mask = '0);
+    line_t host;
+    bit    host_known;
+    bit    as_issued;
+    bit    as_host;
+    if (!drop_time.exists(line) || drop_time[line] <= start) return issued;
+    host_known = current(line, host);
+    if (start >= drop_sent[line]) begin
+      if (refetched_at(line) < 0 || !host_known) return issued;
+      return host;
+    end
+    as_issued = has_r && bytes_equal(returned, issued, returned_mask);
+    as_host   = has_r && host_known && bytes_equal(returned, host, returned_mask);
+    if (has_r && (r_time <= drop_time[line] || !as_host)) begin
+      amo_lost_from[line] = start;
+      return issued;
+    end
+    if (has_r && !as_issued) return host;
+    amo_either_from[line] = start;
+    return host_known ? host : issued;
+  endfunction
+
+  function bit bytes_equal(line_t a, line_t b, mask_t mask);
+    for (int k = 0; k < LineBytesTb; k++) if (mask[k] && a[k*8+:8] !== b[k*8+:8]) return 0;
+    return 1;
   endfunction
 
   // Instant write by the host CPU or a line reverting to memory
@@ -449,14 +560,23 @@ class dh_ref_model;
     checks++;
     for (int b = 0; b < LineBytesTb; b++) begin
       bit   legal;
+      int   match;
+      int   wid;
       logic [7:0] v;
       if (!mask[b]) continue;
       v     = data[b*8+:8];
       legal = 0;
+      match = 0;
+      wid   = 0;
       foreach (h.byte_hist[b][i])
         if (h.byte_hist[b][i].val === v && h.byte_hist[b][i].start <= te &&
-            h.byte_hist[b][i].dropped > ts)
+            h.byte_hist[b][i].dropped > ts) begin
           legal = 1;
+          match++;
+          wid = h.byte_hist[b][i].wid;
+        end
+      // a value only an open write explains shows that write performed
+      if (match == 1 && writes.exists(wid)) writes[wid].seen = 1;
       if (!legal) begin
         string allowed = "";
         foreach (h.byte_hist[b][i])
@@ -509,13 +629,16 @@ class dh_ref_model;
       for (int b = 0; b < LineBytesTb; b++) begin
         h.byte_hist[b].delete();
         h.byte_hist[b].push_back('{val: host_value[line][b*8+:8], start: 0, fin: 0,
-                                   dropped: Never, wid: 0});
+                                   dropped: Never, wid: 0, port: -1, performed: 1});
       end
     end
     inflight.delete();
     dev.delete();
     drop_sent.delete();
     drop_time.delete();
+    amo_lost_from.delete();
+    amo_either_from.delete();
+    write_access.delete();
     reqs.delete();
     live_req.delete();
     line_taken.delete();
@@ -639,7 +762,7 @@ class dh_ref_model;
 
   function void join_group(line_addr_t line, eng_access a);
     pin_req g = live_req[line];
-    if (a.group != null || a.port < 0 || a.port >= MaxPorts) return;
+    if (a.group != null || a.gone || a.port < 0 || a.port >= MaxPorts) return;
     if (!joins(g.req.opcode, a) || g.member_ports[a.port]) return;
     a.group      = g;
     a.group_reqs = line_reqs[line];
