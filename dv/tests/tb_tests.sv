@@ -1432,6 +1432,7 @@ package dh_tb_tests_pkg;
   `include "tests_rules.svh"
   `include "tests_bounds.svh"
   `include "tests_port_order.svh"
+  `include "tests_model.svh"
   `include "tests_cover2.svh"
 
   // ===========================================================================
@@ -1448,6 +1449,7 @@ package dh_tb_tests_pkg;
     if (!found) run_rules_test(name, env, found);
     if (!found) run_bounds_test(name, env, found);
     if (!found) run_port_order_test(name, env, found);
+    if (!found) run_model_test(name, env, found);
     if (!found) run_cover2_test(name, env, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
