@@ -257,8 +257,13 @@ figure in the known issues of the README.
      - None in the design, which performs the two writes of A in the order the port
        formed them and loses the first with the dropped line. The reference model no
        longer takes the later fetch as the performance time of a write whose data was
-       complete before the DirtyEvict was sent.
-     - top-level ``port_order`` (default and reduced builds), ``random_partitions``
+       complete before the DirtyEvict was sent. It ends the bytes of a port's earlier
+       write at the B of the port's later write to the line, counts a write seen before
+       the GO-Err as lost with the line, and holds an atomic whose R came before the
+       GO-Err to the value it was issued against.
+     - top-level ``port_order`` (default and reduced builds), ``random_partitions``,
+       ``model_full_line_after_partial``, ``model_dropped_write``,
+       ``model_atomic_dropped_line``
 
 Model counterexamples
 =====================

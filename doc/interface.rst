@@ -200,6 +200,11 @@ of the port to one line are performed in the order in which the port formed them
 before R when an AW and an AR are accepted in the same cycle). B is sent when every line
 of the write burst is done, and BRESP is SLVERR when any line failed.
 
+A write line is formed when its last beat has arrived, so the writes of one port to one
+line are performed in W order, whatever their IDs. Once the B of the later write has been
+sent, no read sees the bytes of the earlier write that it replaced, even while the B of
+the earlier write is still held behind older writes of its ID.
+
 Atomics
 -------
 
@@ -746,6 +751,33 @@ Exclusive access                   OKAY, exclusive write not         none
 APB address at or above 0x800      PSLVERR                           none
 ================================== ================================= =======================
 
+Lines dropped on GO-Err
+-----------------------
+
+A write or atomic whose line is evicted is performed either before the eviction, in the
+line that leaves, or after it, on the line fetched again by a new request. Either order
+is correct, because a write whose data is complete can still wait in its port or in the
+arbiter when another port's miss chooses its line as the victim. When the DirtyEvict is
+answered GO-Err, a write or atomic performed before the eviction is lost with the line,
+and its bytes hold the host's value from the GO-Err on. It was performed, so it is still
+answered OKAY, and its B can come after the line has been fetched again when older
+writes of its ID hold it. The outcomes are fixed by the rules below.
+
+* A write that a read, a snoop or a pull showed before the GO-Err, or whose port had a
+  later write to the line answered before the GO-Err, was performed before the eviction
+  and is lost.
+* A write answered while no new request for its line has followed the DirtyEvict was
+  performed before the eviction and is lost.
+* A write or atomic whose data was completed after the DirtyEvict was sent is performed
+  on the line fetched again.
+* An atomic returns the value of the line at the point where it is performed. One whose
+  R was sent by the GO-Err was performed before the eviction, so R carries the value it
+  was issued against and its result is lost. One whose R came later returns either that
+  value, with its result lost, or the host's value, with its result written to the line
+  fetched again.
+* Any other write, and an atomic without R, may have either outcome. A checker must
+  accept both and then hold later reads to the outcome observed.
+
 Data errors
 -----------
 
@@ -835,6 +867,9 @@ a flush beside traffic                               hits continue; the partitio
                                                      non-allocating; atomics wait to the end; order free
                                                      against the walk
 flush by address and an engine access to that line   order free; the engine may fetch the line again
+a write or atomic and the eviction of its line by    performed in the line that leaves or on the line
+another request                                      fetched again; order free (section "Lines dropped
+                                                     on GO-Err")
 two snoops to one line                               arrival order
 snoops to different lines                            order free
 a partition out of tracker credit                    its requests wait in the arbiter; other partitions
