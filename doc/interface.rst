@@ -763,18 +763,18 @@ and its bytes hold the host's value from the GO-Err on. It was performed, so it 
 answered OKAY, and its B can come after the line has been fetched again when older
 writes of its ID hold it. The outcomes are fixed by the rules below.
 
-* A write that a read, a snoop or a pull showed before the GO-Err, or whose port had a
-  later write to the line answered before the GO-Err, was performed before the eviction
-  and is lost.
+* A write whose bytes a read, a snoop or a pull returned before the GO-Err, or whose
+  port had a later write to the line answered before the GO-Err, was performed before
+  the eviction and is lost.
 * A write answered while no new request for its line has followed the DirtyEvict was
   performed before the eviction and is lost.
 * A write or atomic whose data was completed after the DirtyEvict was sent is performed
   on the line fetched again.
 * An atomic returns the value of the line at the point where it is performed. One whose
-  R was sent by the GO-Err was performed before the eviction, so R carries the value it
-  was issued against and its result is lost. One whose R came later returns either that
-  value, with its result lost, or the host's value, with its result written to the line
-  fetched again.
+  R was sent no later than the GO-Err was performed before the eviction, so R carries
+  the value it was issued against and its result is lost. One whose R came later returns
+  either that value, with its result lost, or the value of the line fetched again, with
+  its result written there.
 * Any other write, and an atomic without R, may have either outcome. A checker must
   accept both and then hold later reads to the outcome observed.
 
