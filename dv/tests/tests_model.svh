@@ -20,8 +20,8 @@
   // ===========================================================================
   // Shared steps
   // ===========================================================================
-  // The read must show the one value the model holds for the line, so a model
-  // that still allows more than one value fails here as well
+  // Once the line is quiet the model must hold one value for it, checked
+  // before any read narrows its history, and the read must show that value
   static task automatic model_single_value(tb_env env, line_addr_t line, string why);
     eng_op op;
     line_t value;
@@ -135,7 +135,6 @@
       if (first != null) env.wait_op(first);
       env.wait_op(partial);
       expect_resp(env, partial, AxiRespOkay, "partial write");
-      env.read_line(1, line, 1, op);
       model_single_value(env, line, $sformatf("round %0d", round));
     end
     env.set_way_mask(part_of(env, 1), 8'hff);
@@ -187,7 +186,6 @@
       env.wait_op(first);
       env.wait_op(held);
       expect_resp(env, held, AxiRespOkay, "write lost with the dropped line");
-      env.read_line(1, line, 1, op);
       model_single_value(env, line, $sformatf("round %0d", round));
     end
     env.set_way_mask(part_of(env, 1), 8'hff);
@@ -244,7 +242,6 @@
       env.port_agent(0).hold_b = 0;
       env.wait_op(atomic);
       expect_resp(env, atomic, AxiRespOkay, "atomic before the drop");
-      env.read_line(1, line, 1, op);
       model_single_value(env, line, $sformatf("round %0d", round));
     end
     env.set_way_mask(part_of(env, 1), 8'hff);
