@@ -78,6 +78,7 @@ class host_agent;
   int                cred_data;
   int                owed[3];
   int                init_left[3];
+  bit                credits_open;
 
   // host CPU traffic
   bit                cpu_enable;
@@ -111,6 +112,7 @@ class host_agent;
 
   // credit holds and snoop bursts
   bit                hold_credit[3];
+  bit                hold_owed[3];
   int unsigned       hold_shared_cycles;
   int unsigned       hold_own_data_cycles;
   host_txn           side_snoops[$];
@@ -131,10 +133,10 @@ class host_agent;
   longint            snoops_sent;
   longint            data_window[$];
   longint            credits_in[3];
+  longint            messages_in[3];
   // D2H Req credits the block holds, and the cycles it held one and sent nothing
   int                req_credits_held;
   longint            req_idle_cycles;
-  int                sync_left;
   int                snoops_open;
   int                fwd_waiting;
   int                peak_snoops_open;
@@ -269,9 +271,12 @@ class host_agent;
     snoops_open   = 0;
     fwd_waiting   = 0;
     snoops_closed = 0;
-    for (int c = 0; c < 3; c++) credits_in[c] = 0;
+    for (int c = 0; c < 3; c++) begin
+      credits_in[c]  = 0;
+      messages_in[c] = 0;
+    end
+    credits_open     = 0;
     req_credits_held = 0;
-    sync_left        = 2;
     vif.d2h_req_credit_return  = 1'b0;
     vif.d2h_rsp_credit_return  = 1'b0;
     vif.d2h_data_credit_return = 1'b0;
@@ -293,12 +298,9 @@ class host_agent;
     if (vif.h2d_rsp_credit_return === 1'b1) cred_rsp++;
     if (vif.h2d_data_credit_return === 1'b1) cred_data++;
     count_credits();
-    // The block counts no credit in the two cycles its reset synchronizer still
-    // holds it after the release, so pulses there are lost to it.
     if (req_credits_held > 0 && vif.d2h_req_valid !== 1'b1) req_idle_cycles++;
-    if (vif.d2h_req_credit_return === 1'b1 && sync_left == 0) req_credits_held++;
+    if (vif.d2h_req_credit_return === 1'b1) req_credits_held++;
     if (vif.d2h_req_valid === 1'b1) req_credits_held--;
-    if (sync_left > 0) sync_left--;
 
     if (trace) trace_pins();
     if (vif.d2h_req_valid === 1'b1) begin
@@ -320,6 +322,7 @@ class host_agent;
       t.t_arrive = arrive;
       arrive_q.push_back(t);
       owed[0]++;
+      messages_in[0]++;
     end
     if (vif.d2h_rsp_valid === 1'b1) begin
       model.on_d2h_rsp(vif.d2h_rsp);
@@ -332,6 +335,7 @@ class host_agent;
         close_snoop(t);
       end
       owed[1]++;
+      messages_in[1]++;
     end
     if (vif.d2h_data_valid === 1'b1) begin
       functional_cover.d2h_data(vif.d2h_data);
@@ -345,6 +349,7 @@ class host_agent;
         close_snoop(t);
       end
       owed[2]++;
+      messages_in[2]++;
     end
     check_snoop_queue();
   endfunction
@@ -495,15 +500,22 @@ class host_agent;
     end
   endfunction
 
+  // D2H credits count only from the first cycle in which the block returns an
+  // H2D credit after a reset, so the host starts in that cycle and not before.
   function void return_credits();
     logic pulse[3];
+    if (vif.h2d_req_credit_return === 1'b1 || vif.h2d_rsp_credit_return === 1'b1 ||
+        vif.h2d_data_credit_return === 1'b1)
+      credits_open = 1;
     for (int c = 0; c < 3; c++) begin
       pulse[c] = 1'b0;
-      if (hold_credit[c] || (c == 2 && model.now < burst_until)) begin
+      if (!credits_open || hold_credit[c] || (c == 2 && model.now < burst_until)) begin
         // withheld, initial credits included
       end else if (init_left[c] > 0) begin
         pulse[c] = 1'b1;
         init_left[c]--;
+      end else if (hold_owed[c]) begin
+        // only the initial credits go back
       end else if (owed[c] > 0 && (!cfg.credit_sparse || tb_rand::below(
               cfg.sparse_period
           ) == 0)) begin

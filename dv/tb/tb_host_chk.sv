@@ -27,20 +27,24 @@ module tb_host_chk
 );
 
   // ===========================================================================
-  // Synchronized reset release
+  // Start of D2H credit returns
   // ===========================================================================
-  // The block counts D2H credits only from the release of its two-flop reset
-  // synchronizer, so returns in the first two cycles after rst_n rises are lost
-  // to it and must not be counted here either.
-  logic [1:0] release_sync;
-  logic       released;
+  // After a reset the link may return D2H credits from the first cycle in which
+  // the block returns any H2D credit. A D2H credit returned before that cycle is
+  // lost to the block, so it is a host protocol error and is not counted.
+  logic h2d_credit_any;
+  logic d2h_credit_any;
+  logic credits_seen;
+  logic credits_open;
+
+  assign h2d_credit_any = h2d_req_credit_return | h2d_rsp_credit_return | h2d_data_credit_return;
+  assign d2h_credit_any = d2h_req_credit_return | d2h_rsp_credit_return | d2h_data_credit_return;
+  assign credits_open   = credits_seen | h2d_credit_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) release_sync <= '0;
-    else release_sync <= {release_sync[0], 1'b1};
+    if (!rst_n) credits_seen <= 1'b0;
+    else if (h2d_credit_any) credits_seen <= 1'b1;
   end
-
-  assign released = release_sync[1];
 
   // ===========================================================================
   // Credit counters
@@ -56,7 +60,7 @@ module tb_host_chk
   logic [CountWidth-1:0] h2d_data_credits;
 
   always_ff @(posedge clk) begin
-    if (!released) begin
+    if (!rst_n || !credits_open) begin
       d2h_req_credits  <= '0;
       d2h_rsp_credits  <= '0;
       d2h_data_credits <= '0;
@@ -84,6 +88,11 @@ module tb_host_chk
   // ===========================================================================
   // Device to host: send only with a credit
   // ===========================================================================
+  a_d2h_credit_early :
+  assert property (@(posedge clk) disable iff (!rst_n) d2h_credit_any |-> credits_open)
+  else
+    $error("host protocol error: D2H credit returned before the block's first H2D credit return");
+
   a_d2h_req_credit :
   assert property (@(posedge clk) disable iff (!rst_n) d2h_req_valid |-> d2h_req_credits != '0)
   else $error("D2H Req sent without a credit");
