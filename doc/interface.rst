@@ -112,9 +112,16 @@ the release the block behaves exactly as after a power-on reset: it returns its 
 credits (section 5.2), starts every D2H credit counter at zero, and can accept an AXI
 address or an APB transfer in the first cycle after the synchronized release.
 
+The link cannot observe the synchronized release, so it must not return D2H credits
+as soon as ``rst_n`` rises. Section 5.2 gives the first cycle in which a returned D2H
+credit counts, and a credit returned before it is lost.
+
 The reset tests are: reset alone with no traffic, reset asserted in the middle of mixed
-traffic on every port and channel, and an AXI read, an AXI write, an APB access and a
-host credit return each in the first cycle after the release.
+traffic on every port and channel, an AXI read, an AXI write and an APB access each in
+the first cycle after the release, the H2D credit returns that follow it, and a host
+holding one credit, and one holding 64 credits, on every D2H channel that returns them
+from the first cycle in which they count, both after power-on and after a reset in the
+middle of traffic.
 
 Engine ports
 ============
@@ -313,6 +320,13 @@ Data are always drained within a few cycles, whatever the engines do. An H2D Req
 is held until the snoop's D2H Rsp has been sent and its forwarded data, if any, has left
 on D2H Data. While the host withholds D2H Data credits, H2D Req credits therefore stop
 once 16 snoops are waiting, and no snoop data is lost.
+
+After a reset the link returns D2H credits only from the first cycle in which the block
+raises any of ``h2d_req_credit_return``, ``h2d_rsp_credit_return`` and
+``h2d_data_credit_return``, and it may return them in that cycle. The block raises them
+in the cycles after its synchronized release, as described above. A D2H credit returned
+before that cycle is a link protocol error. The block does not count it and does not
+log it, so the credit is lost.
 
 Requests to the host
 --------------------
