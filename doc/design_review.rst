@@ -188,8 +188,9 @@ figure in the known issues of the README.
      - Each snoop queue entry owns the snoop data entry of the same index. The entry and
        its H2D Req credit are freed when the response has been sent and any forwarded
        data has left on D2H Data. A parked snoop keeps its entry.
-     - unit test ``snp`` (held snoop data case), top-level ``snoop_data_full`` and
-       ``snoop_data_parked``; cover point ``dr20``, reached in ``snoop_data_full``
+     - unit test ``snp`` (held snoop data case), top-level ``snoop_data_full``,
+       ``snoop_data_parked`` and ``credit_full``; cover point ``dr20``, reached in
+       ``snoop_data_full``
    * - DR-21
      - Partition A holds 13 of 16 eviction entries and B reserves 2. Four misses of A
        with dirty victims reach T1 in four banks, all read one registered count, and

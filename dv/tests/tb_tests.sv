@@ -1433,6 +1433,7 @@ package dh_tb_tests_pkg;
   `include "tests_bounds.svh"
   `include "tests_port_order.svh"
   `include "tests_cover2.svh"
+  `include "tests_credit.svh"
 
   // ===========================================================================
   // Selection
@@ -1449,6 +1450,7 @@ package dh_tb_tests_pkg;
     if (!found) run_bounds_test(name, env, found);
     if (!found) run_port_order_test(name, env, found);
     if (!found) run_cover2_test(name, env, found);
+    if (!found) run_credit_test(name, env, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
