@@ -211,40 +211,88 @@
   // ===========================================================================
   // Host protocol errors not met elsewhere
   // ===========================================================================
-  // A GO for an idle eviction entry, a WritePull for a read tracker, a
+  localparam logic [2:0] ProtoGoStateCode  = 3'd2;
+  localparam logic [2:0] ProtoDataIdleCode = 3'd3;
+
+  // A GO for an idle eviction entry, a WritePull for RdShared and RdCurr
+  // trackers before their answer and for an RdOwn tracker after its GO, a
   // GO_WritePull with a state a write tracker does not allow, and a response
-  // error and a data error in one cycle. Every one is counted, and the log
-  // keeps the first.
+  // error and a data error in one cycle. The block is reset before each case,
+  // so the log holds that case's error and the count starts from zero.
   static task automatic t_proto_more(tb_env env);
-    line_addr_t read_target = line_at(env, 1, 36, 1360);
-    line_addr_t write_target = line_at(env, 2, 36, 1360);
-    eng_op      op;
-    pin_req     r;
-    h2d_rsp_t   rsp = '0;
-    h2d_data_t  data = '0;
+    line_addr_t  read_target = line_at(env, 1, 36, 1360);
+    line_addr_t  write_target = line_at(env, 2, 36, 1360);
+    eng_op       op;
+    pin_req      r;
+    cqid_t       cqid;
+    h2d_rsp_t    rsp = '0;
+    h2d_data_t   data = '0;
+    logic [31:0] value;
+    logic [31:0] log_rsp;
+    logic [31:0] log_data;
     start_up(env);
+    env.csr_write(CoverRegIrqEnable, 32'h1 << CoverIrqProto);
 
     send_raw_rsp(env, H2dGo, GoI, evict_cqid(4));
+    expect_proto(env, proto_err_e'(ProtoGoIdleCode), evict_cqid(4), "GO for an idle eviction entry");
 
     // host answers held back, so the trackers stay live for the raw messages
+    fresh_epoch(env);
     env.cfg.fixed_latency = 1;
     env.cfg.fixed_lat     = 300;
     op = env.port_agent(0).read_line(read_target, 1, 8'h21);
     env.port_agent(0).push(op);
     wait_request(env, read_target, D2hRdShared, r);
-    send_raw_rsp(env, H2dWritePull, GoI, r.req.cqid);
+    cqid = r.req.cqid;
+    send_raw_rsp(env, H2dWritePull, GoI, cqid);
     env.wait_op(op);
     expect_resp(env, op, AxiRespOkay, "read beside a WritePull for its tracker");
+    expect_proto(env, proto_err_e'(ProtoPullReadCode), cqid, "WritePull for a read tracker");
 
+    fresh_epoch(env);
+    op = env.port_agent(3).read_line(read_target + line_addr_t'(2 * NumBanks), 0, 8'h24);
+    env.port_agent(3).push(op);
+    wait_request(env, read_target + line_addr_t'(2 * NumBanks), D2hRdCurr, r);
+    cqid = r.req.cqid;
+    send_raw_rsp(env, H2dWritePull, GoI, cqid);
+    env.wait_op(op);
+    expect_resp(env, op, AxiRespOkay, "RdCurr read beside a WritePull for its tracker");
+    expect_proto(env, proto_err_e'(ProtoPullReadCode), cqid, "WritePull for an RdCurr tracker");
+    env.cfg.fixed_latency = 0;
+
+    // the same after the GO of an RdOwn whose data is held
+    fresh_epoch(env);
+    env.cfg.order_mode            = 1;
+    env.host.hold_own_data_cycles = 300;
+    op = env.port_agent(2).write_bytes(read_target + line_addr_t'(NumBanks), tb_rand::line(), 64'hff, 1, 8'h23);
+    env.port_agent(2).push(op);
+    wait_request(env, read_target + line_addr_t'(NumBanks), D2hRdOwn, r);
+    while (!r.go_seen) env.wait_cycles(1);
+    cqid = r.req.cqid;
+    send_raw_rsp(env, H2dWritePull, GoI, cqid);
+    env.wait_op(op);
+    expect_resp(env, op, AxiRespOkay, "RdOwn write beside a WritePull for its tracker");
+    expect_proto(env, proto_err_e'(ProtoPullReadCode), cqid, "WritePull for an RdOwn tracker after its GO");
+    env.cfg.order_mode            = 0;
+    env.host.hold_own_data_cycles = 0;
+
+    fresh_epoch(env);
+    env.cfg.fixed_latency = 1;
+    env.cfg.fixed_lat     = 300;
     op = env.port_agent(1).write_bytes(write_target, tb_rand::line(), '1, 0, 8'h22);
     env.port_agent(1).push(op);
     wait_request(env, write_target, D2hItoMWr, r);
-    send_raw_rsp(env, H2dGoWritePull, GoE, r.req.cqid);
+    cqid = r.req.cqid;
+    send_raw_rsp(env, H2dGoWritePull, GoE, cqid);
     env.wait_op(op);
     expect_resp(env, op, AxiRespOkay, "write beside a GO_WritePull with GO-E");
+    expect_proto(env, proto_err_e'(ProtoGoStateCode), cqid, "GO_WritePull with GO-E for ItoMWr");
     env.cfg.fixed_latency = 0;
 
-    // a response error and a data error leave the host in one cycle
+    // A response error and a data error leave the host in one cycle. Both are
+    // counted, and the log holds one of them, as the order of two errors of
+    // one cycle is not specified.
+    fresh_epoch(env);
     rsp.opcode = H2dGo;
     rsp.state  = GoS;
     rsp.cqid   = tracker_cqid(9);
@@ -252,11 +300,17 @@
     env.host.raw_rsp_q.push_back(rsp);
     env.host.raw_data_q.push_back(data);
     while (env.host.raw_rsp_q.size() > 0 || env.host.raw_data_q.size() > 0) env.wait_cycles(1);
+    env.wait_cycles(20);
+    expect_reg(env, CoverRegProtoCount, 32'd2, "PROTO_ERR_COUNT after two errors in one cycle");
+    log_rsp  = {1'b1, 3'd0, tracker_cqid(9), 13'd0, ProtoGoIdleCode};
+    log_data = {1'b1, 3'd0, tracker_cqid(11), 13'd0, ProtoDataIdleCode};
+    env.csr_read(CoverRegProtoLog, value);
+    if (value !== log_rsp && value !== log_data)
+      env.model.error($sformatf("PROTO_ERR_LOG after two errors in one cycle reads 0x%08h, expected 0x%08h or 0x%08h",
+                                value, log_rsp, log_data));
+    env.csr_read(CoverRegIrqStatus, value);
+    if (!value[CoverIrqProto]) env.model.error("two errors in one cycle: IRQ_STATUS protocol bit not set");
 
-    env.wait_cycles(40);
-    expect_reg(env, CoverRegProtoCount, 32'd5, "PROTO_ERR_COUNT after five errors");
-    expect_reg(env, CoverRegProtoLog, {1'b1, 3'd0, evict_cqid(4), 13'd0, ProtoGoIdleCode},
-               "PROTO_ERR_LOG of the first error");
     env.read_line(2, read_target, 1, op);
     env.read_line(3, write_target, 1, op);
     env.finish();
