@@ -1435,6 +1435,7 @@ package dh_tb_tests_pkg;
   `include "tests_model.svh"
   `include "tests_cover2.svh"
   `include "tests_pipe.svh"
+  `include "tests_credit.svh"
 
   // ===========================================================================
   // Selection
@@ -1453,6 +1454,7 @@ package dh_tb_tests_pkg;
     if (!found) run_model_test(name, env, found);
     if (!found) run_cover2_test(name, env, found);
     if (!found) run_pipe_test(name, env, found);
+    if (!found) run_credit_test(name, env, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
