@@ -931,7 +931,10 @@ class dh_ref_model;
     r = reqs[data.cqid];
     r.data_seen = 1;
     h2d_data_lines++;
-    if (r.go_seen || r.req.opcode == D2hRdCurr) get_dev(r.req.addr).last_fill = now;
+    if (r.go_seen || r.req.opcode == D2hRdCurr) begin
+      dev_line d = get_dev(r.req.addr);
+      d.last_fill = now;
+    end
     try_retire(r);
   endfunction
 

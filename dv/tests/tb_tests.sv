@@ -256,7 +256,8 @@ package dh_tb_tests_pkg;
     for (int i = 0; i < 8; i++) begin
       eng_op      op;
       line_addr_t line = line_at(env, i % 4, 11 + i, 4);
-      env.port_agent(i).cfg.ready_pct = 100;
+      eng_agent   agent = env.port_agent(i);
+      agent.cfg.ready_pct = 100;
       env.read_line(i % env.cfg.num_ports, line, 1, op);
       env.wait_cycles(30);
       env.read_line(i % env.cfg.num_ports, line, 1, op);
@@ -275,6 +276,7 @@ package dh_tb_tests_pkg;
       mask_t      mask = 64'h0000_00ff_ff00_00f0;
       eng_op      op;
       host_txn    t;
+      host_line   seen;
       // data first, so the GO ends the transaction and the snoop leaves with it
       env.cfg.order_mode          = (i % 2 == 0) ? 2 : 1;
       env.host.snoop_after_go     = 1;
@@ -288,8 +290,9 @@ package dh_tb_tests_pkg;
         env.model.error("no snoop followed the GO");
       end else begin
         expect_snoop(env, t, MesiM, (i < 4) ? MesiI : MesiS, 1, "snoop right after GO-E");
+        seen = env.host.get_line(line);
         for (int b = 0; b < 64; b++)
-          if (mask[b] && env.host.get_line(line).mem[b*8+:8] !== data[b*8+:8])
+          if (mask[b] && seen.mem[b*8+:8] !== data[b*8+:8])
             env.model.error($sformatf("line 0x%0h byte %0d: forwarded data lacks the pending write", line, b));
       end
       env.read_line(1, line, 1, op);
@@ -434,10 +437,10 @@ package dh_tb_tests_pkg;
     env.cfg.max_reads = 16;
     start_up(env);
     env.set_trackers(0, 0, 1);
-    env.port_agent(0).gen_mode      = 2;
-    env.port_agent(0).gen_pct       = 100;
-    env.port_agent(0).region_base   = line_addr_t'(46'h10_0000);
-    env.port_agent(0).stream_stride = 1;
+    env.ports[0].gen_mode      = 2;
+    env.ports[0].gen_pct       = 100;
+    env.ports[0].region_base   = line_addr_t'(46'h10_0000);
+    env.ports[0].stream_stride = 1;
     env.wait_cycles(4000);
     env.stop_traffic();
     for (int i = 4; i < env.model.req_times.size(); i++) begin
@@ -884,8 +887,8 @@ package dh_tb_tests_pkg;
     // traffic beside the flushes, away from their sets
     if (env.cfg.num_ports > 2) begin
       random_traffic(env, line_at(env, 0, 0, 3), 6, 0);
-      env.port_agent(0).gen_mode = 0;
-      env.port_agent(1).gen_mode = 0;
+      env.ports[0].gen_mode = 0;
+      env.ports[1].gen_mode = 0;
       cpu_traffic(env, line_at(env, 0, 0, 3), 1);
     end
 
