@@ -12,8 +12,10 @@ SYNTH_UNITS   ?= dh_port dh_arb dh_tag dh_data dh_mshr dh_d2hreq dh_h2drx dh_snp
 SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_UNITS))
 PROOFS        := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 PROOF_TARGETS := $(addprefix formal-,$(PROOFS))
+SOURCES       := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+CLASS_BODIES  := $(filter dv/tests/tests_%.svh,$(SOURCES))
 
-.PHONY: all lint test elab formal $(PROOF_TARGETS) model unit top coverage synth $(SYNTH_TARGETS) pnr \
+.PHONY: all lint format test elab formal $(PROOF_TARGETS) model unit top coverage synth $(SYNTH_TARGETS) pnr \
         unit-timing mutants clean
 
 all: lint test elab
@@ -24,6 +26,12 @@ all: lint test elab
 lint:
 	verilator --lint-only -Wall --top-module dh_top -f $(TOP_F) -f $(CHK_F)
 	slang --top dh_top -f $(TOP_F) -f $(CHK_F) -Werror --color-diagnostics=false -q
+	@scripts/format.sh check $(filter-out $(CLASS_BODIES),$(SOURCES)) --class-body $(CLASS_BODIES)
+
+# Verible layout with the committed flags. The test bodies are included inside
+# a class, so each is formatted within a class of its own.
+format:
+	@scripts/format.sh fix $(filter-out $(CLASS_BODIES),$(SOURCES)) --class-body $(CLASS_BODIES)
 
 # =============================================================================
 # Tests
