@@ -16,7 +16,7 @@ SOURCES       := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 CLASS_BODIES  := $(filter dv/tests/tests_%.svh,$(SOURCES))
 
 .PHONY: all lint format test elab formal $(PROOF_TARGETS) model unit top coverage synth $(SYNTH_TARGETS) pnr \
-        unit-timing mutants clean
+        unit-timing top-timing mutants clean
 
 all: lint test elab
 
@@ -111,6 +111,18 @@ unit-timing: $(if $(NETLIST),synth-$(UNIT))
 	mkdir -p $(BUILD)/timing/$(UNIT)
 	$(call UNIT_FLOW,timing) floorplan
 	set -o pipefail; $(call UNIT_FLOW,timing) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl | tee $(BUILD)/timing/$(UNIT)/report.txt
+
+# every unit boundary of the whole-design netlist of make synth SYNTH_UNITS=dh_top,
+# or of TOP_NETLIST, before placement
+TOP_NETLIST ?= $(BUILD)/synth/dh_top/netlist.v
+STA         ?= $(firstword $(wildcard $(FLOW_HOME)/../tools/install/OpenROAD/bin/sta) \
+                 $(shell command -v sta))
+
+top-timing:
+	@test -n "$(STA)" || { echo "missing tool: sta"; exit 1; }
+	mkdir -p $(BUILD)/top_timing
+	set -o pipefail; DH_NETLIST=$(abspath $(TOP_NETLIST)) JOBS=$(JOBS) \
+	  $(STA) -no_init -no_splash -exit syn/top_timing.tcl 2>&1 | tee $(BUILD)/top_timing/report.txt
 
 # through detailed route and the flow's final report, ending on the summary
 pnr: $(if $(NETLIST),synth-$(UNIT))
