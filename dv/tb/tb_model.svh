@@ -174,7 +174,8 @@ class dh_ref_model;
   function void error(string msg);
     errors++;
     $display("[%0d] ERROR %s", now, msg);
-    if (errors >= int'(cfg.max_errors)) $fatal(1, "[%0d] %s: stopped after %0d errors", now, test_name, errors);
+    if (errors >= int'(cfg.max_errors))
+      $fatal(1, "[%0d] %s: stopped after %0d errors", now, test_name, errors);
   endfunction
 
   function void tb_error(string msg);
@@ -217,16 +218,16 @@ class dh_ref_model;
     foreach (snoops[u]) if (snoops[u].time_sent < oldest) oldest = snoops[u].time_sent;
     foreach (reqs[c]) if (reqs[c].time_sent < oldest) oldest = reqs[c].time_sent;
     foreach (inflight[line])
-      foreach (inflight[line][i])
-        if (inflight[line][i].t_begin >= 0 && inflight[line][i].t_begin < oldest)
-          oldest = inflight[line][i].t_begin;
+    foreach (inflight[line][i])
+    if (inflight[line][i].t_begin >= 0 && inflight[line][i].t_begin < oldest)
+      oldest = inflight[line][i].t_begin;
     return oldest;
   endfunction
 
   // Values superseded before every open window can no longer be seen
   function void collect(line_hist h, int b, longint oldest);
     for (int i = h.byte_hist[b].size() - 1; i >= 0; i--)
-      if (h.byte_hist[b][i].dropped < oldest) h.byte_hist[b].delete(i);
+    if (h.byte_hist[b][i].dropped < oldest) h.byte_hist[b].delete(i);
   endfunction
 
   // ===========================================================================
@@ -286,7 +287,7 @@ class dh_ref_model;
   function int write_begin(line_addr_t line, line_t data, mask_t mask, longint start);
     line_hist h = get_hist(line);
     write_rec w = new();
-    w.wid   = next_wid;
+    w.wid = next_wid;
     next_wid++;
     w.line  = line;
     w.data  = data;
@@ -375,18 +376,18 @@ class dh_ref_model;
     drop_sent[line] = sent;
     drop_time[line] = now;
     foreach (writes[wid])
-      if (writes[wid].line == line && writes[wid].start < sent) writes[wid].open_at_drop = 1;
+    if (writes[wid].line == line && writes[wid].start < sent) writes[wid].open_at_drop = 1;
     for (int b = 0; b < LineBytesTb; b++) begin
       bit host_value = 0;
       foreach (h.byte_hist[b][i])
-        if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
+      if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
             h.byte_hist[b][i].start >= sent)
-          host_value = 1;
+        host_value = 1;
       if (!host_value) continue;
       foreach (h.byte_hist[b][i])
-        if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
+      if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
             h.byte_hist[b][i].start < sent)
-          h.byte_hist[b][i].dropped = now;
+        h.byte_hist[b][i].dropped = now;
     end
   endfunction
 
@@ -407,10 +408,10 @@ class dh_ref_model;
 
   function bit requested_since(line_addr_t line, longint from);
     for (int i = req_history.size() - 1; i >= 0 && req_history[i].time_sent > from; i--)
-      if (req_history[i].req.addr == line &&
+    if (req_history[i].req.addr == line &&
           req_history[i].req.opcode inside {D2hRdShared, D2hRdAny, D2hRdOwn, D2hRdOwnNoData, D2hItoMWr, D2hWrCur,
                                             D2hWrInv})
-        return 1;
+      return 1;
     return 0;
   endfunction
 
@@ -419,7 +420,8 @@ class dh_ref_model;
   // be older than the value it was issued against.
   function line_t atomic_base(line_addr_t line, longint start, line_t issued);
     line_t value;
-    if (!drop_time.exists(line) || drop_time[line] <= start || refetched_at(line) < 0) return issued;
+    if (!drop_time.exists(line) || drop_time[line] <= start || refetched_at(line) < 0)
+      return issued;
     return current(line, value) ? value : issued;
   endfunction
 
@@ -454,28 +456,42 @@ class dh_ref_model;
       v     = data[b*8+:8];
       legal = 0;
       foreach (h.byte_hist[b][i])
-        if (h.byte_hist[b][i].val === v && h.byte_hist[b][i].start <= te &&
+      if (h.byte_hist[b][i].val === v && h.byte_hist[b][i].start <= te &&
             h.byte_hist[b][i].dropped > ts)
-          legal = 1;
+        legal = 1;
       if (!legal) begin
         string allowed = "";
         foreach (h.byte_hist[b][i])
-          if (h.byte_hist[b][i].start <= te && h.byte_hist[b][i].dropped > ts)
-            allowed = {allowed, $sformatf(" %02h", h.byte_hist[b][i].val)};
-        if (trace) foreach (h.byte_hist[b][i])
-          $display("  candidate %02h write %0d start %0d end %0d superseded %0d", h.byte_hist[b][i].val,
-                   h.byte_hist[b][i].wid, h.byte_hist[b][i].start, h.byte_hist[b][i].fin,
-                   h.byte_hist[b][i].dropped);
-        error($sformatf("%s line 0x%0h byte %0d: seen %02h, expected one of {%s } (window %0d..%0d)",
-                        who, line, b, v, allowed, ts, te));
+        if (h.byte_hist[b][i].start <= te && h.byte_hist[b][i].dropped > ts)
+          allowed = {allowed, $sformatf(" %02h", h.byte_hist[b][i].val)};
+        if (trace)
+          foreach (h.byte_hist[b][i])
+          $display(
+              "  candidate %02h write %0d start %0d end %0d superseded %0d",
+              h.byte_hist[b][i].val,
+              h.byte_hist[b][i].wid,
+              h.byte_hist[b][i].start,
+              h.byte_hist[b][i].fin,
+              h.byte_hist[b][i].dropped
+          );
+        error($sformatf(
+              "%s line 0x%0h byte %0d: seen %02h, expected one of {%s } (window %0d..%0d)",
+              who,
+              line,
+              b,
+              v,
+              allowed,
+              ts,
+              te
+              ));
         ok = 0;
         break;
       end
       if (narrow) begin
         foreach (h.byte_hist[b][i])
-          if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
+        if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
               h.byte_hist[b][i].fin <= ts && h.byte_hist[b][i].val !== v)
-            h.byte_hist[b][i].dropped = te;
+          h.byte_hist[b][i].dropped = te;
       end
     end
     return ok;
@@ -509,7 +525,7 @@ class dh_ref_model;
       for (int b = 0; b < LineBytesTb; b++) begin
         h.byte_hist[b].delete();
         h.byte_hist[b].push_back('{val: host_value[line][b*8+:8], start: 0, fin: 0,
-                                   dropped: Never, wid: 0});
+                                 dropped: Never, wid: 0});
       end
     end
     inflight.delete();
@@ -568,7 +584,8 @@ class dh_ref_model;
       dev_line d = get_dev(line);
       last_write_done[line] = now;
       if (d.state == MesiE || d.state == MesiM) begin
-        if (a.is_atomic || written_through(line, a.t_begin) || d.given_up >= a.t_begin) d.maybe_dirty = 1;
+        if (a.is_atomic || written_through(line, a.t_begin) || d.given_up >= a.t_begin)
+          d.maybe_dirty = 1;
         else d.dirty = 1;
       end
     end
@@ -589,8 +606,8 @@ class dh_ref_model;
   // later fill made the line E, so such a write leaves it only possibly dirty
   function bit written_through(line_addr_t line, longint from);
     for (int i = req_history.size() - 1; i >= 0 && req_history[i].time_sent >= from; i--)
-      if (req_history[i].req.addr == line && req_history[i].req.opcode inside {D2hItoMWr, D2hWrCur, D2hWrInv})
-        return 1;
+    if (req_history[i].req.addr == line && req_history[i].req.opcode inside {D2hItoMWr, D2hWrCur, D2hWrInv})
+      return 1;
     return 0;
   endfunction
 
@@ -613,16 +630,16 @@ class dh_ref_model;
   function bit read_in_noalloc(line_addr_t line);
     if (!inflight.exists(line)) return 0;
     foreach (inflight[line][i])
-      if (!inflight[line][i].is_write && !inflight[line][i].is_atomic &&
+    if (!inflight[line][i].is_write && !inflight[line][i].is_atomic &&
           (noalloc_window || inflight[line][i].t_begin <= noalloc_seen))
-        return 1;
+      return 1;
     return 0;
   endfunction
 
   // A non-allocating write that hits an E line makes it M as well
   function bit writes_pending(line_addr_t line);
     return has_access(line, 1, 1, -1) || has_access(line, 1, 0, -1) || has_access(line, 2, 1, -1) ||
-           has_access(line, 2, 0, -1);
+        has_access(line, 2, 0, -1);
   endfunction
 
   // ===========================================================================
@@ -663,8 +680,14 @@ class dh_ref_model;
       else cached = read_kind && g.go_state inside {GoS, GoE, GoM};
       if (!cached) continue;
       if (line_taken.exists(req.addr) && line_taken[req.addr] >= g.time_go) continue;
-      error($sformatf("%s: second request for a merged group; port %0d joined the %s at %0d (GO-%s)", what,
-                      a.port, g.req.opcode.name(), g.time_sent, g.go_state.name()));
+      error($sformatf(
+            "%s: second request for a merged group; port %0d joined the %s at %0d (GO-%s)",
+            what,
+            a.port,
+            g.req.opcode.name(),
+            g.time_sent,
+            g.go_state.name()
+            ));
       return;
     end
   endfunction
@@ -712,14 +735,21 @@ class dh_ref_model;
       if (req.opcode == D2hDirtyEvict) begin
         if (after_snoop) begin
           if (d.snooped_prior != MesiM)
-            error($sformatf("%s: DirtyEvict after a snoop found the line %s", what, mesi_name(d.snooped_prior)));
-        end else if (!(d.state == MesiM || (d.state == MesiE && (d.dirty || d.maybe_dirty || writes_pending(req.addr)))))
-          error($sformatf("%s: DirtyEvict of a line held %s and never written", what, mesi_name(d.state)));
+            error($sformatf(
+                  "%s: DirtyEvict after a snoop found the line %s", what, mesi_name(d.snooped_prior)
+                  ));
+        end else if (!(d.state == MesiM || (d.state == MesiE && (d.dirty || d.maybe_dirty || writes_pending(
+                req.addr
+            )))))
+          error($sformatf(
+                "%s: DirtyEvict of a line held %s and never written", what, mesi_name(d.state)));
         d.ev_state = MesiM;
       end else begin
         if (after_snoop) begin
           if (d.snooped_prior != MesiE)
-            error($sformatf("%s: CleanEvict after a snoop found the line %s", what, mesi_name(d.snooped_prior)));
+            error($sformatf(
+                  "%s: CleanEvict after a snoop found the line %s", what, mesi_name(d.snooped_prior)
+                  ));
         end else begin
           if (d.state != MesiE)
             error($sformatf("%s: CleanEvict of a line held %s", what, mesi_name(d.state)));
@@ -745,10 +775,11 @@ class dh_ref_model;
     end
 
     if (id.kind != CqidTracker) error({what, ": request without a tracker cqid"});
-    if (req.opcode inside {D2hWrInv, D2hItoMWr} && last_on_cqid.exists(req.cqid) &&
-        last_on_cqid[req.cqid].req.opcode inside {D2hRdOwn, D2hRdOwnNoData} &&
-        last_on_cqid[req.cqid].req.addr == req.addr && last_on_cqid[req.cqid].go_seen &&
-        last_on_cqid[req.cqid].go_state == GoI)
+    if (req.opcode inside {D2hWrInv, D2hItoMWr} && last_on_cqid.exists(
+            req.cqid
+        ) && last_on_cqid[req.cqid].req.opcode inside {D2hRdOwn, D2hRdOwnNoData} &&
+            last_on_cqid[req.cqid].req.addr == req.addr && last_on_cqid[req.cqid].go_seen &&
+            last_on_cqid[req.cqid].go_state == GoI)
       reissues++;
     last_on_cqid[req.cqid] = r;
     // a snoop in flight may already have taken the line
@@ -761,7 +792,8 @@ class dh_ref_model;
     end
     case (req.opcode)
       D2hRdShared, D2hRdAny: begin
-        if (req.opcode == D2hRdAny && !cfg.allow_rdany) error({what, ": RdAny while no partition selects it"});
+        if (req.opcode == D2hRdAny && !cfg.allow_rdany)
+          error({what, ": RdAny while no partition selects it"});
         if (!(d.state inside {MesiI, MesiS}) && !racing)
           error($sformatf("%s: read miss on a line held %s", what, mesi_name(d.state)));
         if (!has_access(req.addr, 0, 1, -1)) error({what, ": no allocating engine read in flight"});
@@ -777,7 +809,13 @@ class dh_ref_model;
       D2hRdOwn: begin
         if (!(d.state inside {MesiI, MesiS}) && !racing)
           error($sformatf("%s: RdOwn on a line held %s", what, mesi_name(d.state)));
-        if (!has_access(req.addr, 1, 1, -1) && !has_access(req.addr, 2, 1, -1) && !has_access(req.addr, 2, 0, -1))
+        if (!has_access(
+                req.addr, 1, 1, -1
+            ) && !has_access(
+                req.addr, 2, 1, -1
+            ) && !has_access(
+                req.addr, 2, 0, -1
+            ))
           error({what, ": no allocating engine write or atomic in flight"});
         r.was_upgrade    = (d.state == MesiS);
         r.atomic_primary = has_access(req.addr, 2, 1, -1) || has_access(req.addr, 2, 0, -1);
@@ -785,11 +823,13 @@ class dh_ref_model;
       D2hRdOwnNoData: begin
         if (!(d.state inside {MesiI, MesiS}) && !racing)
           error($sformatf("%s: RdOwnNoData on a line held %s", what, mesi_name(d.state)));
-        if (!has_access(req.addr, 1, 1, 1)) error({what, ": no allocating full-line engine write in flight"});
+        if (!has_access(req.addr, 1, 1, 1))
+          error({what, ": no allocating full-line engine write in flight"});
         r.was_upgrade = (d.state == MesiS);
       end
       D2hItoMWr, D2hWrCur: begin
-        if (req.opcode == D2hWrCur && !cfg.allow_wrcur) error({what, ": WrCur while no partition selects it"});
+        if (req.opcode == D2hWrCur && !cfg.allow_wrcur)
+          error({what, ": WrCur while no partition selects it"});
         if ((d.state inside {MesiE, MesiM}) && !racing)
           error($sformatf("%s: non-allocating write on a line held %s", what, mesi_name(d.state)));
         if (!has_access(req.addr, 1, 0, 1) && !has_access(req.addr, 1, 1, 1))
@@ -811,12 +851,15 @@ class dh_ref_model;
       end
       D2hCacheFlushed: begin
         foreach (dev[line])
-          if (dev[line].ev_live)
-            error($sformatf("%s: CacheFlushed while line 0x%0h is in the eviction buffer", what, line));
+        if (dev[line].ev_live)
+          error($sformatf("%s: CacheFlushed while line 0x%0h is in the eviction buffer", what, line
+                ));
         foreach (dev[line])
-          if (dev[line].state inside {MesiE, MesiM})
-            error($sformatf("%s: CacheFlushed while line 0x%0h is held %s", what, line,
-                            mesi_name(dev[line].state)));
+        if (dev[line].state inside {MesiE, MesiM})
+          error(
+              $sformatf(
+              "%s: CacheFlushed while line 0x%0h is held %s", what, line, mesi_name(dev[line].state)
+              ));
         foreach (dev[line]) dev[line].state = MesiI;
       end
       default: error({what, ": unknown opcode"});
@@ -886,7 +929,8 @@ class dh_ref_model;
       r.time_go  = now;
       if (r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) d.ev_go = 1;
       else d.snooped = 0;
-      if (r.req.opcode == D2hDirtyEvict && rsp.state == GoErr) dirty_dropped(r.req.addr, r.time_sent);
+      if (r.req.opcode == D2hDirtyEvict && rsp.state == GoErr)
+        dirty_dropped(r.req.addr, r.time_sent);
       case (r.req.opcode)
         D2hRdShared, D2hRdAny: begin
           case (rsp.state)
@@ -1003,9 +1047,16 @@ class dh_ref_model;
     if (s.entry_live && s.entry_go && rsp.prior_state == MesiI) prior_ok = 1;
     s.from_entry = d.ev_live && !d.ev_go;
     if (!prior_ok)
-      error($sformatf("%s: prior state not possible, model held %s when the snoop was sent%s", what,
-                      mesi_name(s.tag_state),
-                      s.entry_live ? $sformatf(" (eviction of %s in flight)", mesi_name(s.entry_state)) : ""));
+      error($sformatf(
+            "%s: prior state not possible, model held %s when the snoop was sent%s",
+            what,
+            mesi_name(
+                s.tag_state
+            ),
+            s.entry_live ? $sformatf(
+                " (eviction of %s in flight)", mesi_name(s.entry_state)
+            ) : ""
+            ));
     snoop_final(s.req.opcode, rsp.prior_state, expect_final);
     if (rsp.final_state != expect_final)
       error($sformatf("%s: final state should be %s", what, mesi_name(expect_final)));
@@ -1039,15 +1090,17 @@ class dh_ref_model;
       end
     end
     begin
-      string key = $sformatf("%s %s->%s", s.req.opcode.name(), mesi_name(rsp.prior_state),
-                             mesi_name(rsp.final_state));
+      string key = $sformatf(
+          "%s %s->%s", s.req.opcode.name(), mesi_name(rsp.prior_state), mesi_name(rsp.final_state)
+      );
       if (rsp_count.exists(key)) rsp_count[key] = rsp_count[key] + 1;
       else rsp_count[key] = 1;
     end
     s.ref_time = (d.last_fill > s.time_sent) ? d.last_fill : s.time_sent;
     // a snoop held for a fill also waits for the write that the fill serves
-    if (d.last_fill > s.time_sent && last_write_done.exists(s.req.addr) &&
-        last_write_done[s.req.addr] > s.ref_time)
+    if (d.last_fill > s.time_sent && last_write_done.exists(
+            s.req.addr
+        ) && last_write_done[s.req.addr] > s.ref_time)
       s.ref_time = last_write_done[s.req.addr];
     snoop_latency.push_back(now - s.ref_time);
     if (!rsp.fwd_data || s.data_seen) snoops.delete(rsp.uqid);
@@ -1058,10 +1111,13 @@ class dh_ref_model;
       pin_snoop s = snoops[data.uqid];
       string    what = $sformatf("snoop data uqid 0x%0h line 0x%0h", data.uqid, s.req.addr);
       if (s.data_seen) error({what, ": sent twice"});
-      if (s.rsp_seen && !s.rsp.fwd_data) error({what, ": sent for a response without forwarded data"});
+      if (s.rsp_seen && !s.rsp.fwd_data)
+        error({what, ": sent for a response without forwarded data"});
       if (data.byte_en != '1) error({what, ": byte enables not all set"});
       if (data.stale) error({what, ": marked stale"});
-      void'(check_bytes(s.req.addr, ecc_unflip(s.req.addr, data.data), '1, s.time_sent, now, 0, what));
+      void'(check_bytes(
+          s.req.addr, ecc_unflip(s.req.addr, data.data), '1, s.time_sent, now, 0, what
+      ));
       s.data_seen = 1;
       if (s.rsp_seen) snoops.delete(data.uqid);
       return;
@@ -1088,8 +1144,9 @@ class dh_ref_model;
         error({what, ": write data marked stale"});
       end
       if (!data.stale)
-        void'(check_bytes(r.req.addr, ecc_unflip(r.req.addr, data.data), data.byte_en, r.time_sent, now, 0,
-                          what));
+        void'(check_bytes(
+            r.req.addr, ecc_unflip(r.req.addr, data.data), data.byte_en, r.time_sent, now, 0, what
+        ));
       try_retire(r);
       return;
     end
@@ -1101,13 +1158,15 @@ class dh_ref_model;
   // ===========================================================================
   function void final_checks();
     foreach (snoops[u]) begin
-      if (!snoops[u].rsp_seen) error($sformatf("snoop uqid 0x%0h line 0x%0h never answered", u, snoops[u].req.addr));
+      if (!snoops[u].rsp_seen)
+        error($sformatf("snoop uqid 0x%0h line 0x%0h never answered", u, snoops[u].req.addr));
       else if (snoops[u].rsp.fwd_data && !snoops[u].data_seen)
         error($sformatf("snoop uqid 0x%0h forwarded data never sent", u));
     end
     foreach (pulls[u])
-      if (!pulls[u].pull_data_seen)
-        error($sformatf("pull uqid 0x%0h for line 0x%0h never answered with data", u, pulls[u].req.addr));
+    if (!pulls[u].pull_data_seen)
+      error($sformatf(
+            "pull uqid 0x%0h for line 0x%0h never answered with data", u, pulls[u].req.addr));
   endfunction
 
   function longint max_snoop_latency();

@@ -5,18 +5,19 @@
   // ===========================================================================
   // Settings
   // ===========================================================================
-  localparam int         IsolationBound  = 10;
-  localparam int         FairnessBound   = 5;
-  localparam int         IsolationPorts  = 8;
+  localparam int IsolationBound = 10;
+  localparam int FairnessBound = 5;
+  localparam int IsolationPorts = 8;
   localparam logic [7:0] IsolationWeight = 8'd4;
-  localparam line_addr_t IsolationBase   = line_addr_t'(46'h200_0000);
+  localparam line_addr_t IsolationBase = line_addr_t'(46'h200_0000);
 
   // ===========================================================================
   // Shared steps
   // ===========================================================================
   static function automatic bit eight_ports(tb_env env, string test);
     if (env.cfg.num_ports >= IsolationPorts) return 1;
-    env.model.error($sformatf("%s needs %0d ports, built with %0d", test, IsolationPorts, env.cfg.num_ports));
+    env.model.error($sformatf(
+                    "%s needs %0d ports, built with %0d", test, IsolationPorts, env.cfg.num_ports));
     return 0;
   endfunction
 
@@ -35,8 +36,8 @@
     return (shared / alone - 1.0) * 100.0;
   endfunction
 
-  static function automatic void set_gen(tb_env env, int port, int mode, line_addr_t base, int unsigned lines,
-                                  int unsigned stride);
+  static function automatic void set_gen(tb_env env, int port, int mode, line_addr_t base,
+                                         int unsigned lines, int unsigned stride);
     env.ports[port].gen_mode      = mode;
     env.ports[port].gen_pct       = 100;
     env.ports[port].region_base   = base;
@@ -45,7 +46,8 @@
   endfunction
 
   // Latency samples and completed lines of a group of ports over a window
-  static task automatic port_window(tb_env env, int first, int last, int cycles, output real p99, output real rate);
+  static task automatic port_window(tb_env env, int first, int last, int cycles, output real p99,
+                                    output real rate);
     longint lat[$];
     longint done_before = 0;
     longint done_after = 0;
@@ -65,8 +67,8 @@
   endtask
 
   // Completions of each port over a window against its weighted share
-  static task automatic share_window(tb_env env, int first, int last, logic [7:0] weights[8], int cycles,
-                              string label, output real worst);
+  static task automatic share_window(tb_env env, int first, int last, logic [7:0] weights[8],
+                                     int cycles, string label, output real worst);
     longint start_count[8];
     longint counts[8];
     real    total = 0.0;
@@ -82,8 +84,8 @@
     for (int p = first; p <= last; p++) begin
       real share = total * real'(weights[p] == 0 ? 8'd1 : weights[p]) / weight_sum;
       real dev = deviation(real'(counts[p]), share);
-      $display("%s: port %0d weight %0d completions %0d share %0.1f deviation %0.2f%%", label, p, weights[p],
-               counts[p], share, dev);
+      $display("%s: port %0d weight %0d completions %0d share %0.1f deviation %0.2f%%", label, p,
+               weights[p], counts[p], share, dev);
       if (dev > worst) worst = dev;
     end
   endtask
@@ -139,7 +141,8 @@
 
     // A: streaming misses and the false-sharing ping-pong with the host CPU
     for (int p = 0; p < 4; p++)
-      set_gen(env, p, 2, line_addr_t'(46'h300_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000), 0, 1);
+      set_gen(env, p, 2, line_addr_t'(46'h300_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000),
+              0, 1);
     for (int p = 4; p < 6; p++) begin
       set_gen(env, p, 4, pong, 2, 1);
       env.ports[p].gen_pct = 30;
@@ -155,23 +158,26 @@
 
     p99_loss  = slowdown(p99_alone, p99_shared, 0);
     rate_loss = slowdown(rate_alone, rate_shared, 1);
-    $display("A3: p99 %0.1f -> %0.1f, bandwidth %0.4f -> %0.4f", p99_alone, p99_shared, rate_alone, rate_shared);
+    $display("A3: p99 %0.1f -> %0.1f, bandwidth %0.4f -> %0.4f", p99_alone, p99_shared, rate_alone,
+             rate_shared);
     env.measure("a3_p99_loss", p99_loss);
     env.measure("a3_bandwidth_loss", rate_loss);
-    env.finish(p99_loss <= real'(IsolationBound) && rate_loss <= real'(IsolationBound),
-               $sformatf("partition B p99 %0.1f%% and bandwidth %0.1f%% worse than alone", p99_loss, rate_loss));
+    env.finish(p99_loss <= real'(IsolationBound) && rate_loss <= real'(IsolationBound), $sformatf(
+               "partition B p99 %0.1f%% and bandwidth %0.1f%% worse than alone", p99_loss, rate_loss
+               ));
   endtask
 
   // ===========================================================================
   // A4: completions per port against the weights
   // ===========================================================================
-  static task automatic a4_phase(tb_env env, int ports, logic [7:0] weights[8], bit hits, int cycles,
-                          output real worst);
-    string label = $sformatf("a4 %s %s", hits ? "hits" : "misses", ports == 4 ? "4:2:1:1" : "equal");
+  static task automatic a4_phase(tb_env env, int ports, logic [7:0] weights[8], bit hits,
+                                 int cycles, output real worst);
+    string label = $sformatf(
+        "a4 %s %s", hits ? "hits" : "misses", ports == 4 ? "4:2:1:1" : "equal"
+    );
     env.set_weights(weights);
     for (int p = 0; p < ports; p++) begin
-      if (hits)
-        set_gen(env, p, 4, line_at(env, 0, 0, 90), 32, NumBanks);
+      if (hits) set_gen(env, p, 4, line_at(env, 0, 0, 90), 32, NumBanks);
       else
         set_gen(env, p, 2, line_addr_t'(46'h400_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000),
                 env.ports[p].region_lines, 1);
@@ -189,7 +195,8 @@
     real         worst = 0.0;
     int unsigned window = 200000;
     void'($value$plusargs("A4_WINDOW=%d", window));
-    if (window < 200000) $display("a4_fairness: window of %0d cycles, shorter than the target's", window);
+    if (window < 200000)
+      $display("a4_fairness: window of %0d cycles, shorter than the target's", window);
     if (!eight_ports(env, "a4_fairness")) env.finish(0, "built with fewer than eight ports");
     env.cfg.valid_gap_max    = 0;
     env.cfg.ready_pct        = 100;
@@ -204,7 +211,8 @@
     // write-hit lines of bank 0
     for (int i = 0; i < 32; i++) begin
       eng_op op;
-      env.write_bytes(0, line_at(env, 0, 0, 90) + line_addr_t'(i * NumBanks), tb_rand::line(), '1, 1, op);
+      env.write_bytes(0, line_at(env, 0, 0, 90) + line_addr_t'(i * NumBanks), tb_rand::line(), '1,
+                      1, op);
     end
 
     a4_phase(env, 8, equal, 0, int'(window), phase[0]);
@@ -212,8 +220,9 @@
     a4_phase(env, 8, equal, 1, int'(window), phase[2]);
     a4_phase(env, 4, ratio, 1, int'(window), phase[3]);
     foreach (phase[i]) if (phase[i] > worst) worst = phase[i];
-    $display("A4: misses equal %0.2f%%, misses 4:2:1:1 %0.2f%%, hits equal %0.2f%%, hits 4:2:1:1 %0.2f%%",
-             phase[0], phase[1], phase[2], phase[3]);
+    $display(
+        "A4: misses equal %0.2f%%, misses 4:2:1:1 %0.2f%%, hits equal %0.2f%%, hits 4:2:1:1 %0.2f%%",
+        phase[0], phase[1], phase[2], phase[3]);
     env.measure("a4_fairness", worst);
     env.finish(worst <= real'(FairnessBound), $sformatf("a port was %0.2f%% off its share", worst));
   endtask
@@ -238,15 +247,19 @@
     env.set_trackers(part, 0, 8);
     env.set_weights(weights);
     for (int p = 2; p < 6; p++)
-      set_gen(env, p, 2, line_addr_t'(46'h500_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000), 0, 1);
+      set_gen(env, p, 2, line_addr_t'(46'h500_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000),
+              0, 1);
     env.wait_cycles(2000);
     env.read_counter(part, CountFull, full_before);
     share_window(env, 2, 5, weights, 60000, "credit_order", worst);
     env.read_counter(part, CountFull, full_after);
-    $display("CREDIT: worst deviation %0.2f%%, tracker-full cycles %0d", worst, full_after - full_before);
-    if (full_after == full_before) env.model.error("the partition never ran short of tracker credits");
+    $display("CREDIT: worst deviation %0.2f%%, tracker-full cycles %0d", worst,
+             full_after - full_before);
+    if (full_after == full_before)
+      env.model.error("the partition never ran short of tracker credits");
     env.measure("credit_order", worst);
-    env.finish(worst <= real'(FairnessBound), $sformatf("a port was %0.2f%% off its credit share", worst));
+    env.finish(worst <= real'(FairnessBound), $sformatf(
+               "a port was %0.2f%% off its credit share", worst));
   endtask
 
   // ===========================================================================
@@ -294,11 +307,11 @@
     port_window(env, 0, 1, 20000, p99_shared, rate_shared);
 
     rate_loss = slowdown(rate_alone, rate_shared, 1);
-    $display("RELOAD: bandwidth %0.4f -> %0.4f, p99 %0.1f -> %0.1f", rate_alone, rate_shared, p99_alone,
-             p99_shared);
+    $display("RELOAD: bandwidth %0.4f -> %0.4f, p99 %0.1f -> %0.1f", rate_alone, rate_shared,
+             p99_alone, p99_shared);
     env.measure("deficit_reload", rate_loss);
-    env.finish(rate_loss <= real'(IsolationBound),
-               $sformatf("interlocked ports lost %0.1f%% of their writes beside the flood", rate_loss));
+    env.finish(rate_loss <= real'(IsolationBound), $sformatf(
+               "interlocked ports lost %0.1f%% of their writes beside the flood", rate_loss));
   endtask
 
   // ===========================================================================
@@ -337,11 +350,20 @@
         line_addr_t line = line_at(env, k, 20 + round, 130 + k);
         eng_op      op;
         if (k == 3)
-          op = env.ports[0].atomic(paddr_of(line) + PaddrWidth'(32'(8 * (round % 8))), 6'b100000, 3,
-                                   128'(round + 1), '0, axi_id_t'('h0c));
+          op = env.ports[0].atomic(
+              paddr_of(
+                  line
+              ) + PaddrWidth'(32'(8 * (round % 8))),
+              6'b100000,
+              3,
+              128'(round + 1),
+              '0,
+              axi_id_t'('h0c)
+          );
         else
-          op = env.ports[0].write_bytes(line, tb_rand::line(), mask_t'(tb_rand::next()) | 64'h1, 1,
-                                        axi_id_t'('h08 + k));
+          op = env.ports[0].write_bytes(
+              line, tb_rand::line(), mask_t'(tb_rand::next()) | 64'h1, 1, axi_id_t'('h08 + k)
+          );
         env.ports[0].push(op);
         ops.push_back(op);
       end
@@ -349,8 +371,8 @@
 
       // readers queue for credit behind the writes
       for (int p = 1; p < 4; p++)
-        set_gen(env, p, 2, line_addr_t'(46'h600_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000),
-                env.ports[p].region_lines, 1);
+      set_gen(env, p, 2, line_addr_t'(46'h600_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000),
+              env.ports[p].region_lines, 1);
       foreach (ops[i]) env.wait_op(ops[i], 5000);
       foreach (ops[i]) begin
         longint took = ops[i].t_end - ops[i].t_addr;
@@ -419,12 +441,12 @@
     env.model.noalloc_window = 0;
 
     p99_loss = slowdown(p99_alone, p99_flush, 0);
-    $display("FLUSH: p99 %0.1f -> %0.1f, bandwidth %0.4f -> %0.4f, %0d flushes", p99_alone, p99_flush,
-             rate_alone, rate_flush, flushes);
+    $display("FLUSH: p99 %0.1f -> %0.1f, bandwidth %0.4f -> %0.4f, %0d flushes", p99_alone,
+             p99_flush, rate_alone, rate_flush, flushes);
     if (flushes < 2) env.model.error($sformatf("only %0d flushes ran in the window", flushes));
     env.measure("flush_beside_hits", p99_loss);
-    env.finish(p99_loss <= real'(IsolationBound), $sformatf("partition B p99 %0.1f%% worse during flushes",
-                                                             p99_loss));
+    env.finish(p99_loss <= real'(IsolationBound), $sformatf(
+               "partition B p99 %0.1f%% worse during flushes", p99_loss));
   endtask
 
   // ===========================================================================
@@ -485,7 +507,7 @@
       if (env.ports[p].reads_done + env.ports[p].writes_done != 0)
         env.model.error($sformatf("idle port %0d completed a request", p));
     $display("HIGH_PORTS: port %0d %0d, port %0d %0d, port %0d %0d completions", top - 2,
-             env.ports[top - 2].lines_done, top - 1, env.ports[top - 1].lines_done, top,
+             env.ports[top-2].lines_done, top - 1, env.ports[top-1].lines_done, top,
              env.ports[top].lines_done);
     env.finish();
   endtask

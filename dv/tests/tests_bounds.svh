@@ -5,9 +5,9 @@
   // ===========================================================================
   // Bounds of the specification
   // ===========================================================================
-  localparam int     BoundInterlockHold = 9;
-  localparam int     BoundWriteBase     = 16;
-  localparam longint BoundEvictIdle     = 4;
+  localparam int BoundInterlockHold = 9;
+  localparam int BoundWriteBase = 16;
+  localparam longint BoundEvictIdle = 4;
 
   // ===========================================================================
   // Helpers
@@ -82,17 +82,22 @@
         if (backs < 0) backs = 0;
         causes = refused;
         foreach (snoops[k])
-          if (snoops[k].t_snoop >= ops[i].t_addr && snoops[k].t_snoop <= ops[i].t_end) causes++;
+        if (snoops[k].t_snoop >= ops[i].t_addr && snoops[k].t_snoop <= ops[i].t_end) causes++;
         if (backs > causes)
-          env.model.error($sformatf("%s: lived through %0d RdOwn requests with %0d GO-I, GO-Err or snoops",
-                                    ops[i].name(), backs + 1, causes));
+          env.model.error($sformatf(
+                          "%s: lived through %0d RdOwn requests with %0d GO-I, GO-Err or snoops",
+                          ops[i].name(),
+                          backs + 1,
+                          causes
+                          ));
         if (backs > worst) worst = backs;
         total += backs;
       end
       groups++;
     end
-    $display("MERGE BACKS: %0d rounds, %0d sent back in all, at most %0d for one request, %0d merges",
-             groups, total, worst, env.model.merges);
+    $display(
+        "MERGE BACKS: %0d rounds, %0d sent back in all, at most %0d for one request, %0d merges",
+        groups, total, worst, env.model.merges);
     env.measure("bound_merge_backs", real'(worst));
     if (env.model.merges == 0) env.model.error("no request merged");
     env.finish();
@@ -126,7 +131,7 @@
 
     for (int unsigned c = 0; c < cycles; c++) begin
       // credits withheld for a while every 2,000 cycles, Req and Data in turn
-      if (c % 2000 == 1000) env.host.hold_credit[(c / 2000) % 2 == 0 ? 0 : 2] = 1;
+      if (c % 2000 == 1000) env.host.hold_credit[(c/2000)%2==0?0 : 2] = 1;
       if (c % 2000 == 1300) begin
         env.host.hold_credit[0] = 0;
         env.host.hold_credit[2] = 0;
@@ -135,8 +140,9 @@
         if (env.ports[p].writes_open() < int'(env.cfg.max_writes) && tb_rand::chance(30)) begin
           line_addr_t line = line_at(env, p % 4, 40 + p / 4, 2100 + int'(next[p]));
           mask_t      mask = mask_t'(tb_rand::next()) | 64'h1;
-          env.ports[p].push(env.ports[p].write_bytes(line, tb_rand::line(), mask, 1,
-                                                     axi_id_t'(p * 16 + int'(tb_rand::below(4)))));
+          env.ports[p].push(
+              env.ports[p].write_bytes(
+              line, tb_rand::line(), mask, 1, axi_id_t'(p * 16 + int'(tb_rand::below(4)))));
           if (tb_rand::chance(50)) next[p]++;
         end
       end
@@ -160,16 +166,24 @@
         alloc = victim_req[r.req.addr];
         lag   = r.time_sent - alloc.time_sent;
         idle  = r.credit_idle - alloc.credit_idle;
-        for (int k = i - 1; k >= 0 && env.model.req_history[k].time_sent > alloc.time_sent; k--) ahead++;
+        for (int k = i - 1; k >= 0 && env.model.req_history[k].time_sent > alloc.time_sent; k--)
+        ahead++;
         pairs++;
         if (lag > worst_lag) worst_lag = lag;
         if (ahead > worst_ahead) worst_ahead = ahead;
         if (lag > 0 && idle > worst_idle) worst_idle = idle;
         if (lag > 0 && idle > BoundEvictIdle) begin
           if (over == 0)
-            first_over = $sformatf("%s of line 0x%0h at %0d: %0d cycles after the miss of line 0x%0h, %0d %s",
-                                   r.req.opcode.name(), r.req.addr, r.time_sent, lag, alloc.req.addr, idle,
-                                   "of them with a D2H Req credit unused");
+            first_over = $sformatf(
+                "%s of line 0x%0h at %0d: %0d cycles after the miss of line 0x%0h, %0d %s",
+                r.req.opcode.name(),
+                r.req.addr,
+                r.time_sent,
+                lag,
+                alloc.req.addr,
+                idle,
+                "of them with a D2H Req credit unused"
+            );
           over++;
         end
         continue;
@@ -179,11 +193,13 @@
       if (last.exists(key) && last[key].req.addr != r.req.addr) victim_req[last[key].req.addr] = r;
       last[key] = r;
     end
-    $display("EVICT: %0d evictions paired, at most %0d cycles after the miss request, %0d requests between, %0d %s",
-             pairs, worst_lag, worst_ahead, worst_idle, "cycles with a credit unused");
+    $display(
+        "EVICT: %0d evictions paired, at most %0d cycles after the miss request, %0d requests between, %0d %s",
+        pairs, worst_lag, worst_ahead, worst_idle, "cycles with a credit unused");
     env.measure("bound_evict_request", real'(worst_idle));
     if (pairs == 0) env.model.error("no eviction paired with its allocation");
-    if (over > 0) env.model.error($sformatf("%0d evictions above the bound, first %s", over, first_over));
+    if (over > 0)
+      env.model.error($sformatf("%0d evictions above the bound, first %s", over, first_over));
     env.finish();
   endtask
 
@@ -211,12 +227,13 @@
     // the first line leaves as the victim of the second
     for (int c = 0; c < 2000 && !evicted; c++) begin
       foreach (env.model.req_history[i])
-        if (env.model.req_history[i].req.addr == first &&
+      if (env.model.req_history[i].req.addr == first &&
             env.model.req_history[i].req.opcode == D2hDirtyEvict)
-          evicted = 1;
+        evicted = 1;
       env.wait_cycles(1);
     end
-    if (!evicted) env.model.error($sformatf("no DirtyEvict of line 0x%0h within 2000 cycles", first));
+    if (!evicted)
+      env.model.error($sformatf("no DirtyEvict of line 0x%0h within 2000 cycles", first));
     env.finish();
   endtask
 
@@ -277,10 +294,12 @@
       end
     end
     p99 = percentile(lat, 99);
-    $display("INTERLOCK: %0d writes, p99 %0.1f, worst %0d cycles, bound %0d", lat.size(), p99, worst, bound);
+    $display("INTERLOCK: %0d writes, p99 %0.1f, worst %0d cycles, bound %0d", lat.size(), p99,
+             worst, bound);
     env.measure("bound_interlock", real'(worst));
     if (lat.size() == 0) env.model.error("no write completed on the interlocked ports");
-    env.finish(worst <= longint'(bound), $sformatf("an interlocked write took %0d cycles, above %0d", worst, bound));
+    env.finish(worst <= longint'(bound), $sformatf(
+               "an interlocked write took %0d cycles, above %0d", worst, bound));
   endtask
 
   // ===========================================================================

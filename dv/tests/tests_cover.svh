@@ -5,29 +5,29 @@
   // ===========================================================================
   // Registers
   // ===========================================================================
-  localparam logic [11:0] CoverRegId          = 12'h000;
-  localparam logic [11:0] CoverRegVersion     = 12'h004;
-  localparam logic [11:0] CoverRegConfig      = 12'h008;
-  localparam logic [11:0] CoverRegPortPart    = 12'h010;
-  localparam logic [11:0] CoverRegWeightLow   = 12'h014;
-  localparam logic [11:0] CoverRegWeightHigh  = 12'h018;
-  localparam logic [11:0] CoverRegIrqStatus   = 12'h020;
-  localparam logic [11:0] CoverRegIrqEnable   = 12'h024;
+  localparam logic [11:0] CoverRegId = 12'h000;
+  localparam logic [11:0] CoverRegVersion = 12'h004;
+  localparam logic [11:0] CoverRegConfig = 12'h008;
+  localparam logic [11:0] CoverRegPortPart = 12'h010;
+  localparam logic [11:0] CoverRegWeightLow = 12'h014;
+  localparam logic [11:0] CoverRegWeightHigh = 12'h018;
+  localparam logic [11:0] CoverRegIrqStatus = 12'h020;
+  localparam logic [11:0] CoverRegIrqEnable = 12'h024;
   localparam logic [11:0] CoverRegFlushStatus = 12'h03C;
-  localparam logic [11:0] CoverRegCeCount     = 12'h040;
-  localparam logic [11:0] CoverRegUeCount     = 12'h044;
-  localparam logic [11:0] CoverRegProtoCount  = 12'h050;
-  localparam logic [11:0] CoverRegProtoLog    = 12'h054;
-  localparam logic [11:0] CoverRegDropCount   = 12'h058;
+  localparam logic [11:0] CoverRegCeCount = 12'h040;
+  localparam logic [11:0] CoverRegUeCount = 12'h044;
+  localparam logic [11:0] CoverRegProtoCount = 12'h050;
+  localparam logic [11:0] CoverRegProtoLog = 12'h054;
+  localparam logic [11:0] CoverRegDropCount = 12'h058;
 
-  localparam int CoverIrqCe    = 1;
+  localparam int CoverIrqCe = 1;
   localparam int CoverIrqProto = 2;
-  localparam int CoverIrqDrop  = 4;
+  localparam int CoverIrqDrop = 4;
 
-  localparam logic [2:0] ProtoGoIdleCode     = 3'd0;
-  localparam logic [2:0] ProtoGoTwiceCode    = 3'd1;
+  localparam logic [2:0] ProtoGoIdleCode = 3'd0;
+  localparam logic [2:0] ProtoGoTwiceCode = 3'd1;
   localparam logic [2:0] ProtoDataNoDataCode = 3'd4;
-  localparam logic [2:0] ProtoPullReadCode   = 3'd5;
+  localparam logic [2:0] ProtoPullReadCode = 3'd5;
 
   // ===========================================================================
   // Shared steps
@@ -36,22 +36,25 @@
     logic [31:0] seen;
     env.csr_read(addr, seen);
     if (seen !== value)
-      env.model.error($sformatf("%s at 0x%03h reads 0x%08h, expected 0x%08h", what, addr, seen, value));
+      env.model.error($sformatf(
+                      "%s at 0x%03h reads 0x%08h, expected 0x%08h", what, addr, seen, value));
   endtask
 
   static task automatic apb_access(tb_env env, bit write, logic [11:0] addr, logic [31:0] wdata,
-                            output logic [31:0] rdata, output logic slverr);
+                                   output logic [31:0] rdata, output logic slverr);
     env.apb.access(write, addr, wdata, rdata, slverr);
   endtask
 
   // Live tracker request of one kind for a line, or null
   static function automatic pin_req live_request(tb_env env, line_addr_t line, d2h_req_opcode_e op);
     foreach (env.model.reqs[c])
-      if (env.model.reqs[c].req.addr == line && env.model.reqs[c].req.opcode == op) return env.model.reqs[c];
+    if (env.model.reqs[c].req.addr == line && env.model.reqs[c].req.opcode == op)
+      return env.model.reqs[c];
     return null;
   endfunction
 
-  static task automatic wait_request(tb_env env, line_addr_t line, d2h_req_opcode_e op, output pin_req r);
+  static task automatic wait_request(tb_env env, line_addr_t line, d2h_req_opcode_e op,
+                                     output pin_req r);
     longint start = env.cycle;
     r = live_request(env, line, op);
     while (r == null) begin
@@ -64,7 +67,8 @@
     end
   endtask
 
-  static task automatic send_raw_rsp(tb_env env, h2d_rsp_opcode_e opcode, go_state_e state, cqid_t cqid);
+  static task automatic send_raw_rsp(tb_env env, h2d_rsp_opcode_e opcode, go_state_e state,
+                                     cqid_t cqid);
     h2d_rsp_t message = '0;
     message.opcode = opcode;
     message.state  = state;
@@ -111,8 +115,13 @@
     start_up(env);
 
     // identity and reset values
-    config_value = {8'd0, 8'(env.cfg.capacity_kib / 4), 8'(env.cfg.num_trackers / 2),
-                    4'(env.cfg.num_partitions - 1), 4'(env.cfg.num_ports)};
+    config_value = {
+      8'd0,
+      8'(env.cfg.capacity_kib / 4),
+      8'(env.cfg.num_trackers / 2),
+      4'(env.cfg.num_partitions - 1),
+      4'(env.cfg.num_ports)
+    };
     expect_reg(env, CoverRegId, 32'h4443_4F48, "ID");
     env.csr_read(CoverRegVersion, value);
     if (value[15:0] !== 16'h0100) env.model.error($sformatf("VERSION reads 0x%08h", value));
@@ -124,15 +133,18 @@
       if (addr != 12'h030) expect_reg(env, addr, 32'h0, "status register after reset");
     for (int n = 0; n < 8; n++) begin
       bit present = n < int'(env.cfg.num_partitions);
-      expect_reg(env, 12'(12'h100 + 16 * n), present ? 32'hFF : 32'h0, $sformatf("PART_WAYMASK(%0d)", n));
-      expect_reg(env, 12'(12'h104 + 16 * n), present ? {8'd0, 8'(env.cfg.num_trackers), 16'd0} : 32'h0,
-                 $sformatf("PART_TRK(%0d)", n));
+      expect_reg(env, 12'(12'h100 + 16 * n), present ? 32'hFF : 32'h0, $sformatf(
+                 "PART_WAYMASK(%0d)", n));
+      expect_reg(env, 12'(12'h104 + 16 * n),
+                 present ? {8'd0, 8'(env.cfg.num_trackers), 16'd0} : 32'h0, $sformatf(
+                 "PART_TRK(%0d)", n));
       expect_reg(env, 12'(12'h108 + 16 * n), 32'h0, $sformatf("PART_EVICT(%0d)", n));
       expect_reg(env, 12'(12'h10C + 16 * n), 32'h0, $sformatf("PART_POLICY(%0d)", n));
       for (int k = 0; k < 5; k++) begin
         longint count;
         env.read_counter(n, k, count);
-        if (count != 0) env.model.error($sformatf("PART_COUNTER(%0d,%0d) reads %0d after reset", n, k, count));
+        if (count != 0)
+          env.model.error($sformatf("PART_COUNTER(%0d,%0d) reads %0d after reset", n, k, count));
       end
     end
     if (env.apb.vif.irq !== 1'b0) env.model.error("irq high after reset");
@@ -142,25 +154,30 @@
       logic [31:0] previous;
       env.csr_read(read_only[i], previous);
       apb_access(env, 1, read_only[i], 32'hFFFF_FFFF, value, slverr);
-      if (slverr !== 1'b0) env.model.error($sformatf("write to read-only 0x%03h answered PSLVERR", read_only[i]));
+      if (slverr !== 1'b0)
+        env.model.error($sformatf("write to read-only 0x%03h answered PSLVERR", read_only[i]));
       expect_reg(env, read_only[i], previous, "read-only register after a write");
     end
 
     // unlisted addresses read 0, addresses from 0x800 answer PSLVERR
     foreach (unlisted[i]) begin
       apb_access(env, 1, unlisted[i], 32'hFFFF_FFFF, value, slverr);
-      if (slverr !== 1'b0) env.model.error($sformatf("write to unlisted 0x%03h answered PSLVERR", unlisted[i]));
+      if (slverr !== 1'b0)
+        env.model.error($sformatf("write to unlisted 0x%03h answered PSLVERR", unlisted[i]));
       apb_access(env, 0, unlisted[i], 32'h0, value, slverr);
       if (slverr !== 1'b0 || value !== 32'h0)
-        env.model.error($sformatf("unlisted 0x%03h reads 0x%08h PSLVERR %0b", unlisted[i], value, slverr));
+        env.model.error($sformatf(
+                        "unlisted 0x%03h reads 0x%08h PSLVERR %0b", unlisted[i], value, slverr));
     end
     foreach (beyond[i]) begin
       apb_access(env, 1, beyond[i], 32'hFFFF_FFFF, value, slverr);
-      if (slverr !== 1'b1) env.model.error($sformatf("write to 0x%03h answered without PSLVERR", beyond[i]));
+      if (slverr !== 1'b1)
+        env.model.error($sformatf("write to 0x%03h answered without PSLVERR", beyond[i]));
       apb_access(env, 0, beyond[i], 32'h0, value, slverr);
       if (slverr !== 1'b1 || value !== 32'h0)
-        env.model.error($sformatf("0x%03h reads 0x%08h PSLVERR %0b, expected 0 with PSLVERR", beyond[i], value,
-                                  slverr));
+        env.model.error(
+            $sformatf(
+            "0x%03h reads 0x%08h PSLVERR %0b, expected 0 with PSLVERR", beyond[i], value, slverr));
     end
 
     // byte strobes
@@ -203,7 +220,8 @@
     env.csr_write(12'h10C, 32'h0);
     for (int p = 0; p < int'(env.cfg.num_ports); p++) begin
       eng_op op;
-      env.write_bytes(p, line_at(env, p % 4, 20 + p, 1250), tb_rand::line(), mask_t'(tb_rand::next()), 1, op);
+      env.write_bytes(p, line_at(env, p % 4, 20 + p, 1250), tb_rand::line(),
+                      mask_t'(tb_rand::next()), 1, op);
       env.read_line((p + 1) % int'(env.cfg.num_ports), line_at(env, p % 4, 20 + p, 1250), 1, op);
     end
     env.finish();
@@ -275,9 +293,11 @@
         endcase
         op.error_data_any = 1;
         run_op(env, i % int'(env.cfg.num_ports), op);
-        expect_resp(env, op, (i inside {9, 10}) ? AxiRespOkay : AxiRespSlvErr, "unsupported request");
+        expect_resp(env, op, (i inside {9, 10}) ? AxiRespOkay : AxiRespSlvErr,
+                    "unsupported request");
         if (op.is_atomic && op.need_r && op.rresp.size() > 0 && op.rresp[0] != AxiRespSlvErr)
-          env.model.error($sformatf("%s: R answered %s, expected SLVERR", op.name(), op.rresp[0].name()));
+          env.model.error($sformatf(
+                          "%s: R answered %s, expected SLVERR", op.name(), op.rresp[0].name()));
         ops.push_back(op);
       end
 
@@ -286,8 +306,14 @@
         int expected = (i == 9 && round == 0) ? 1 : 0;
         if (i == 10) continue;
         if (reqs_any(env, lines[i], from) != expected)
-          env.model.error($sformatf("%s: %0d requests to the host, expected %0d", ops[i].name(),
-                                    reqs_any(env, lines[i], from), expected));
+          env.model.error($sformatf(
+                          "%s: %0d requests to the host, expected %0d",
+                          ops[i].name(),
+                          reqs_any(
+                              env, lines[i], from
+                          ),
+                          expected
+                          ));
       end
 
       // every line still holds its earlier value
@@ -325,13 +351,17 @@
     if (!value[CoverIrqProto]) env.model.error("IRQ_STATUS protocol bit not set");
     if (env.apb.vif.irq !== 1'b1) env.model.error("irq low with the protocol bit set and enabled");
     if (env.host.cred_rsp != 4 || env.host.cred_data != 4)
-      env.model.error($sformatf("H2D credits held by the host %0d Rsp and %0d Data after the dropped messages",
-                                env.host.cred_rsp, env.host.cred_data));
+      env.model.error($sformatf(
+                      "H2D credits held by the host %0d Rsp and %0d Data after the dropped messages",
+                      env.host.cred_rsp,
+                      env.host.cred_data
+                      ));
     env.csr_write(CoverRegIrqStatus, 32'h1 << CoverIrqProto);
     env.csr_read(CoverRegIrqStatus, value);
     if (value[CoverIrqProto]) env.model.error("IRQ_STATUS protocol bit not cleared by writing 1");
     env.wait_cycles(2);
-    if (env.apb.vif.irq !== 1'b0) env.model.error("irq still high after the protocol bit was cleared");
+    if (env.apb.vif.irq !== 1'b0)
+      env.model.error("irq still high after the protocol bit was cleared");
 
     // a second GO and a WritePull for a live RdOwn, held for its data
     env.host.hold_own_data_cycles = 300;
@@ -360,13 +390,15 @@
     expect_reg(env, CoverRegProtoLog, {1'b1, 3'd0, tracker_cqid(5), 13'd0, ProtoGoIdleCode},
                "PROTO_ERR_LOG keeps the first error");
     env.csr_read(CoverRegIrqStatus, value);
-    if (!value[CoverIrqProto]) env.model.error("IRQ_STATUS protocol bit not set by the later errors");
+    if (!value[CoverIrqProto])
+      env.model.error("IRQ_STATUS protocol bit not set by the later errors");
     env.csr_write(CoverRegIrqStatus, 32'h1 << CoverIrqProto);
 
     // the block goes on as before
     for (int i = 0; i < 16; i++) begin
       env.read_line(i, line_at(env, i % 4, 34 + i / 4, 1351), 1, op);
-      env.write_bytes(i + 1, line_at(env, i % 4, 34 + i / 4, 1352), tb_rand::line(), mask_t'(tb_rand::next()), 1, op);
+      env.write_bytes(i + 1, line_at(env, i % 4, 34 + i / 4, 1352), tb_rand::line(),
+                      mask_t'(tb_rand::next()), 1, op);
     end
     env.read_line(2, line, 1, op);
     env.read_line(3, full, 1, op);
@@ -390,7 +422,8 @@
     for (int i = 0; i < 12; i++) begin
       line_addr_t line = line_at(env, i % 2, 50, 1400 + i);
       eng_op      op;
-      env.write_bytes(0, line, tb_rand::line(), (i % 3 == 0) ? '1 : mask_t'(tb_rand::next()), 1, op);
+      env.write_bytes(0, line, tb_rand::line(), (i % 3 == 0) ? '1 : mask_t'(tb_rand::next()), 1,
+                      op);
       expect_resp(env, op, AxiRespOkay, "write that evicts a dirty line");
       lines.push_back(line);
     end
@@ -402,10 +435,12 @@
     expect_reg(env, CoverRegDropCount, 32'(drops), "DROP_COUNT");
     env.csr_read(CoverRegIrqStatus, value);
     if (!value[CoverIrqDrop]) env.model.error("IRQ_STATUS dropped-line bit not set");
-    if (env.apb.vif.irq !== 1'b1) env.model.error("irq low with the dropped-line bit set and enabled");
+    if (env.apb.vif.irq !== 1'b1)
+      env.model.error("irq low with the dropped-line bit set and enabled");
     env.csr_write(CoverRegIrqStatus, 32'h1 << CoverIrqDrop);
     env.wait_cycles(2);
-    if (env.apb.vif.irq !== 1'b0) env.model.error("irq still high after the dropped-line bit was cleared");
+    if (env.apb.vif.irq !== 1'b0)
+      env.model.error("irq still high after the dropped-line bit was cleared");
 
     // the dropped lines read as memory holds them, the last two as written
     foreach (lines[i]) begin
@@ -474,14 +509,18 @@
     foreach (ops[i]) env.wait_op(ops[i]);
     foreach (ops[i]) expect_resp(env, ops[i], AxiRespOkay, "miss of partition A");
     env.wait_quiet();
-    if (count_of(env, D2hDirtyEvict) < 64) env.model.error("partition A evicted too few of its own lines");
+    if (count_of(env, D2hDirtyEvict) < 64)
+      env.model.error("partition A evicted too few of its own lines");
     foreach (owned[i])
       if (reqs_any(env, owned[i], from) != 0)
-        env.model.error($sformatf("line 0x%0h of partition B left the cache while A missed in its set", owned[i]));
+        env.model.error(
+            $sformatf("line 0x%0h of partition B left the cache while A missed in its set", owned[i]
+            ));
     env.read_counter(part_a, CountEvictions, after_a);
     env.read_counter(part_b, CountEvictions, after_b);
     if (after_b != evictions_b)
-      env.model.error($sformatf("partition B eviction counter moved from %0d to %0d", evictions_b, after_b));
+      env.model.error($sformatf(
+                      "partition B eviction counter moved from %0d to %0d", evictions_b, after_b));
     if (after_a <= evictions_a) env.model.error("partition A eviction counter did not move");
 
     // hits in any way: B itself, A and the no-allocate partition C
@@ -489,11 +528,14 @@
     foreach (owned[i]) begin
       eng_op op;
       env.read_line(i % 4 == 3 ? 3 : i % 3, owned[i], 1, op);
-      if (written[i] && i % 8 == 1) env.write_bytes(0, owned[i], tb_rand::line(), mask_t'(tb_rand::next()), 1, op);
+      if (written[i] && i % 8 == 1)
+        env.write_bytes(0, owned[i], tb_rand::line(), mask_t'(tb_rand::next()), 1, op);
     end
     foreach (owned[i])
       if (reqs_any(env, owned[i], from) != 0)
-        env.model.error($sformatf("line 0x%0h of partition B missed for a hit from another partition", owned[i]));
+        env.model.error(
+            $sformatf("line 0x%0h of partition B missed for a hit from another partition", owned[i]
+            ));
 
     // a way mask of 0 makes every access non-allocating, as a flush does
     env.model.noalloc_window = 1;
@@ -509,11 +551,18 @@
       endcase
       expect_resp(env, op, AxiRespOkay, "access of a partition without ways");
       if (reqs_on(env, line, from, expected) != 1 || reqs_any(env, line, from) != 1)
-        env.model.error($sformatf("line 0x%0h: %0d requests, expected one %s for a partition without ways", line,
-                                  reqs_any(env, line, from), expected.name()));
+        env.model.error($sformatf(
+                        "line 0x%0h: %0d requests, expected one %s for a partition without ways",
+                        line,
+                        reqs_any(
+                            env, line, from
+                        ),
+                        expected.name()
+                        ));
       env.read_line(3, line, 1, op);
       if (reqs_any(env, line, from) != 2)
-        env.model.error($sformatf("line 0x%0h: second access of a partition without ways hit", line));
+        env.model.error($sformatf("line 0x%0h: second access of a partition without ways hit", line
+                        ));
     end
     env.model.noalloc_window = 0;
     env.set_way_mask(part_a, 8'hff);
@@ -557,8 +606,8 @@
     end
     for (int i = 0; i < 32; i++) begin
       eng_op op;
-      env.write_bytes(4 + i % 2, line_at(env, i % 4, 12 + (i / 4) % 2, 1510 + i / 8), tb_rand::line(),
-                      mask_t'(tb_rand::next()) | 64'h1, 1, op);
+      env.write_bytes(4 + i % 2, line_at(env, i % 4, 12 + (i / 4) % 2, 1510 + i / 8),
+                      tb_rand::line(), mask_t'(tb_rand::next()) | 64'h1, 1, op);
     end
     env.wait_quiet();
     env.host.hold_evict_cycles = 400;
@@ -577,17 +626,32 @@
       begin
         // A misses in all four banks at once, then B
         for (int i = 0; i < 32; i++) begin
-          ops.push_back(env.port_agent(i % 4).write_bytes(line_at(env, i % 4, 8 + (i / 4) % 4, 1520 + i / 16),
-                                                          tb_rand::line(), mask_t'(tb_rand::next()) | 64'h1, 1,
-                                                          axi_id_t'('h60 + i % 4)));
+          ops.push_back(env.port_agent(i % 4).write_bytes(
+                        line_at(
+                            env, i % 4, 8 + (i / 4) % 4, 1520 + i / 16
+                        ),
+                        tb_rand::line(),
+                        mask_t'(tb_rand::next()) | 64'h1,
+                        1,
+                        axi_id_t'('h60 + i % 4)
+                        ));
           owners.push_back(i % 4);
         end
         foreach (ops[i]) env.port_agent(owners[i]).push(ops[i]);
         env.wait_cycles(150);
         b_start = env.cycle;
         for (int i = 0; i < 4; i++) begin
-          eng_op op = env.port_agent(4 + i % 2).write_bytes(line_at(env, i % 4, 12 + i % 2, 1530), tb_rand::line(),
-                                                            mask_t'(tb_rand::next()) | 64'h1, 1, 8'h68);
+          eng_op op = env.port_agent(
+              4 + i % 2
+          ).write_bytes(
+              line_at(
+                  env, i % 4, 12 + i % 2, 1530
+              ),
+              tb_rand::line(),
+              mask_t'(tb_rand::next()) | 64'h1,
+              1,
+              8'h68
+          );
           env.port_agent(4 + i % 2).push(op);
           ops.push_back(op);
         end
@@ -605,14 +669,21 @@
           r.time_sent < b_start + 150)
         b_early++;
     end
-    $display("[%0d] %s: A held at most %0d eviction entries, B sent %0d evictions at once", env.cycle,
-             env.test_name, peak_a, b_early);
+    $display("[%0d] %s: A held at most %0d eviction entries, B sent %0d evictions at once",
+             env.cycle, env.test_name, peak_a, b_early);
     if (peak_a > int'(NumEvictEntries) - reserve)
-      env.model.error($sformatf("partition A held %0d eviction entries, more than %0d less B's reserve of %0d",
-                                peak_a, NumEvictEntries, reserve));
+      env.model.error($sformatf(
+                      "partition A held %0d eviction entries, more than %0d less B's reserve of %0d",
+                      peak_a,
+                      NumEvictEntries,
+                      reserve
+                      ));
     if (b_early < reserve)
-      env.model.error($sformatf("partition B sent %0d evictions while A held the rest, expected its reserve of %0d",
-                                b_early, reserve));
+      env.model.error($sformatf(
+                      "partition B sent %0d evictions while A held the rest, expected its reserve of %0d",
+                      b_early,
+                      reserve
+                      ));
     env.set_evict(part_b, 0, 0);
     env.set_way_mask(part_a, 8'hff);
     env.set_way_mask(part_b, 8'hff);
@@ -639,9 +710,20 @@
         logic [PaddrWidth-1:0] addr = paddr_of(page + line_addr_t'(first_line));
         if (k == 3) addr += 2048;
         if (k == 4) addr += 1024 + 7;
-        op = env.port_agent(k).make(1'(shapes[k][0]), addr, shapes[k][1], shapes[k][2], AxiBurstIncr, 4'b1111,
-                                    axi_id_t'('h30 + k));
-        if (op.is_write) foreach (op.wstrb[n]) if (tb_rand::chance(30)) op.wstrb[n] &= AxiStrbWidth'(tb_rand::next());
+        op = env.port_agent(
+            k
+        ).make(
+            1'(shapes[k][0]),
+            addr,
+            shapes[k][1],
+            shapes[k][2],
+            AxiBurstIncr,
+            4'b1111,
+            axi_id_t'('h30 + k)
+        );
+        if (op.is_write)
+          foreach (op.wstrb[n])
+          if (tb_rand::chance(30)) op.wstrb[n] &= AxiStrbWidth'(tb_rand::next());
         ops.push_back(op);
         owners.push_back(k);
       end
@@ -654,8 +736,17 @@
       logic [PaddrWidth-1:0] addr = paddr_of(page + line_addr_t'(256 + 64 * k)) + PaddrWidth'(tb_rand::range(1, 63));
       bit                    is_write = 1'(k % 2);
       eng_op                 op;
-      op = env.port_agent(k).make(is_write, addr, len, size, AxiBurstIncr, k % 4 == 3 ? 4'b0011 : 4'b1111,
-                                  axi_id_t'('h40 + k));
+      op = env.port_agent(
+          k
+      ).make(
+          is_write,
+          addr,
+          len,
+          size,
+          AxiBurstIncr,
+          k % 4 == 3 ? 4'b0011 : 4'b1111,
+          axi_id_t'('h40 + k)
+      );
       if (is_write) trim_first_beat(op);
       ops.push_back(op);
       owners.push_back(k);
@@ -691,7 +782,12 @@
         line_addr_t line = page + line_addr_t'(index);
         eng_op      op;
         if (p % 2 == 0) op = env.port_agent(p).read_line(line, 1, 8'h77);
-        else op = env.port_agent(p).write_bytes(line, tb_rand::line(), mask_t'(tb_rand::next()) | 64'h1, 1, 8'h77);
+        else
+          op = env.port_agent(
+              p
+          ).write_bytes(
+              line, tb_rand::line(), mask_t'(tb_rand::next()) | 64'h1, 1, 8'h77
+          );
         env.port_agent(p).push(op);
         order.push_back(op);
       end
@@ -704,8 +800,13 @@
         if (order[k].is_write && r == null) r = last_req(env, line, D2hRdOwnNoData);
         if (k % 2 == 1 || r == null) continue;
         if (r.time_done < 0 || r.time_done > order[k].t_end)
-          env.model.error($sformatf("%s: answered at %0d, its %s done at %0d", order[k].name(), order[k].t_end,
-                                    r.req.opcode.name(), r.time_done));
+          env.model.error($sformatf(
+                          "%s: answered at %0d, its %s done at %0d",
+                          order[k].name(),
+                          order[k].t_end,
+                          r.req.opcode.name(),
+                          r.time_done
+                          ));
       end
     end
     env.finish();
@@ -729,12 +830,13 @@
       int cap = int'(tb_rand::range(16, 64));
       int entries = int'(tb_rand::range(0, 2));
       int pulls = int'(tb_rand::range(1, 4));
-      env.set_way_mask(n, masks[(n + phase) % 4]);
+      env.set_way_mask(n, masks[(n+phase)%4]);
       env.set_trackers(n, reserve, cap);
       env.set_evict(n, entries, pulls);
       env.set_policy(n, (n + phase) % 4 == 3, (n + phase) % 4 == 2);
-      $display("[%0d] %s: phase %0d partition %0d ways 0x%02h, trackers %0d to %0d, reserved %0d entries %0d pulls",
-               env.cycle, env.test_name, phase, n, masks[(n + phase) % 4], reserve, cap, entries, pulls);
+      $display(
+          "[%0d] %s: phase %0d partition %0d ways 0x%02h, trackers %0d to %0d, reserved %0d entries %0d pulls",
+          env.cycle, env.test_name, phase, n, masks[(n+phase)%4], reserve, cap, entries, pulls);
     end
   endtask
 
@@ -751,8 +853,8 @@
     env.write_bytes(0, line, tb_rand::line(), '1, 1, op);
     env.set_way_mask(part, mask_value[7:0]);
     env.wait_cycles(20);
-    position = tb_rand::chance(80) ? word * 64 + int'(tb_rand::below(64)) : int'(LineWidth) + word * 8 +
-               int'(tb_rand::below(8));
+    position = tb_rand::chance(80) ? word * 64 + int'(tb_rand::below(64)) :
+        int'(LineWidth) + word * 8 + int'(tb_rand::below(8));
     env.flip_code_bit(line, way, position);
     if (index % 2 == 0) env.read_line(1, line, 1, op);
     else env.write_bytes(1, line, tb_rand::line(), 64'h1 << (word * 8 + 3), 1, op);
@@ -823,17 +925,20 @@
           4: begin
             line_addr_t line = line_at(env, slice % 4, 20 + phase, 1800 + slice);
             eng_op      op;
-            env.write_bytes(int'(tb_rand::below(8)), line, tb_rand::line(), mask_t'(tb_rand::next()), 1, op);
+            env.write_bytes(int'(tb_rand::below(8)), line, tb_rand::line(),
+                            mask_t'(tb_rand::next()), 1, op);
             env.start_flush(FlushAddr, 0, line);
             env.wait_flush(last_busy, done_at);
             if (reqs_on(env, line, 0, D2hClFlush) != 1)
-              env.model.error($sformatf("flush of line 0x%0h sent %0d CLFlush", line,
-                                        reqs_on(env, line, 0, D2hClFlush)));
+              env.model.error(
+                  $sformatf(
+                  "flush of line 0x%0h sent %0d CLFlush", line, reqs_on(env, line, 0, D2hClFlush)));
             env.read_line(int'(tb_rand::below(8)), line, 1, op);
             if (reqs_any(env, line, done_at) == 0)
               env.model.error($sformatf("line 0x%0h still cached after its flush", line));
           end
-          6: if (phase == 2 && slice == 6) begin
+          6:
+          if (phase == 2 && slice == 6) begin
             env.model.noalloc_window = 1;
             env.start_flush(FlushAll, 0, '0);
             env.wait_flush(last_busy, done_at);
@@ -846,8 +951,9 @@
         for (int k = 0; k < 4; k++) begin
           int unsigned pick = tb_rand::below(3);
           int unsigned atomic_line = 40 + tb_rand::below(8);
-          void'(env.host.snoop(base + line_addr_t'(atomic_line),
-                               pick == 0 ? SnpInv : (pick == 1 ? SnpData : SnpCur)));
+          void'(env.host.snoop(
+              base + line_addr_t'(atomic_line), pick == 0 ? SnpInv : (pick == 1 ? SnpData : SnpCur)
+          ));
         end
         if (tb_rand::chance(40)) begin
           int held = int'(tb_rand::range(100, 400));
@@ -869,14 +975,25 @@
     env.wait_quiet();
     env.model.known_lines(known);
     foreach (known[i])
-      void'(env.model.check_bytes(known[i], env.host.host_value(known[i]), '1, env.cycle, env.cycle, 0,
-                                  $sformatf("host memory of line 0x%0h after flush-all", known[i])));
+      void'(env.model.check_bytes(
+          known[i],
+          env.host.host_value(
+              known[i]
+          ),
+          '1,
+          env.cycle,
+          env.cycle,
+          0,
+          $sformatf(
+              "host memory of line 0x%0h after flush-all", known[i])
+      ));
     foreach (placed[i]) begin
       eng_op op;
       env.read_line(i, placed[i], 1, op);
     end
     env.csr_read(CoverRegCeCount, value);
-    if (value < 32'(flips)) env.model.error($sformatf("ECC_CE_COUNT %0d after %0d single-bit errors", value, flips));
+    if (value < 32'(flips))
+      env.model.error($sformatf("ECC_CE_COUNT %0d after %0d single-bit errors", value, flips));
     expect_reg(env, CoverRegUeCount, 32'd0, "ECC_UE_COUNT");
     env.csr_read(CoverRegIrqStatus, value);
     if (!value[CoverIrqCe]) env.model.error("IRQ_STATUS correctable bit not set");
@@ -915,28 +1032,43 @@
       fork
         begin
           env.csr_read(CoverRegId, value);
-          if (value !== 32'h4443_4F48) env.model.error($sformatf("ID read after reset returned 0x%08h", value));
+          if (value !== 32'h4443_4F48)
+            env.model.error($sformatf("ID read after reset returned 0x%08h", value));
           if (env.cycle - released > 8)
-            env.model.error($sformatf("APB read after reset took %0d cycles", env.cycle - released));
+            env.model.error($sformatf("APB read after reset took %0d cycles", env.cycle - released
+                            ));
         end
         // credit pulses, one per cycle from the first
         for (int cycle = 0; cycle < 60; cycle++) begin
-          longint counts[3] = '{env.host.credits_in[0], env.host.credits_in[1], env.host.credits_in[2]};
+          longint counts[3] = '{
+              env.host.credits_in[0],
+              env.host.credits_in[1],
+              env.host.credits_in[2]
+          };
           env.wait_cycles(1);
           for (int c = 0; c < 3; c++)
-            if (env.host.credits_in[c] > counts[c]) begin
-              if (first[c] < 0) first[c] = env.cycle;
-              last[c] = env.cycle;
-            end
+          if (env.host.credits_in[c] > counts[c]) begin
+            if (first[c] < 0) first[c] = env.cycle;
+            last[c] = env.cycle;
+          end
         end
       join
       for (int c = 0; c < 3; c++) begin
         if (env.host.credits_in[c] != longint'(depth[c]))
-          env.model.error($sformatf("H2D channel %0d: %0d credits after reset, expected %0d", c,
-                                    env.host.credits_in[c], depth[c]));
+          env.model.error($sformatf(
+                          "H2D channel %0d: %0d credits after reset, expected %0d",
+                          c,
+                          env.host.credits_in[c],
+                          depth[c]
+                          ));
         else if (last[c] - first[c] + 1 != longint'(depth[c]))
-          env.model.error($sformatf("H2D channel %0d: %0d credits spread over cycles %0d to %0d", c, depth[c],
-                                    first[c], last[c]));
+          env.model.error($sformatf(
+                          "H2D channel %0d: %0d credits spread over cycles %0d to %0d",
+                          c,
+                          depth[c],
+                          first[c],
+                          last[c]
+                          ));
       end
 
       // an AXI read and write right away

@@ -33,7 +33,7 @@
       for (int i = 0; i < 2; i++) env.read_line(port, line_at(env, i % 4, 1, tag + i), 1, op);
       for (int i = 0; i < 2; i++) env.read_line(port, line_at(env, i % 4, 1, tag + i), 1, op);
       expect_value[n][CountMisses] += 2;
-      expect_value[n][CountHits]   += 2;
+      expect_value[n][CountHits] += 2;
 
       // a snoop on a line the partition wrote
       env.write_bytes(port, owned, tb_rand::line(), 64'hff, 1, op);
@@ -45,16 +45,17 @@
       // three writes through one way of one set evict two lines
       env.set_way_mask(n, 8'h01);
       for (int i = 0; i < 3; i++)
-        env.write_bytes(port, line_at(env, 1, 8 + n, tag + i), tb_rand::line(), 64'hf0, 1, op);
+      env.write_bytes(port, line_at(env, 1, 8 + n, tag + i), tb_rand::line(), 64'hf0, 1, op);
       env.set_way_mask(n, 8'hff);
-      expect_value[n][CountMisses]    += 3;
+      expect_value[n][CountMisses] += 3;
       expect_value[n][CountEvictions] += 2;
 
       // four reads behind a one-tracker cap
       env.set_trackers(n, 0, 1);
       from = env.cycle;
       for (int i = 0; i < 4; i++) begin
-        op = env.port_agent(port).read_line(line_at(env, i % 4, 4, tag + i), 1, axi_id_t'('h70 + i));
+        op =
+            env.port_agent(port).read_line(line_at(env, i % 4, 4, tag + i), 1, axi_id_t'('h70 + i));
         env.port_agent(port).push(op);
         ops.push_back(op);
       end
@@ -73,11 +74,18 @@
         env.read_counter(n, k, value);
         if (k == CountFull) begin
           if (value < full_low[n] || value > full_high[n])
-            env.model.error($sformatf("partition %0d tracker-full cycles %0d, expected %0d to %0d", n, value,
-                                      full_low[n], full_high[n]));
+            env.model.error($sformatf(
+                            "partition %0d tracker-full cycles %0d, expected %0d to %0d",
+                            n,
+                            value,
+                            full_low[n],
+                            full_high[n]
+                            ));
         end else if (value != expect_value[n][k]) begin
-          env.model.error($sformatf("partition %0d %s counter %0d, expected %0d", n, kinds[k], value,
-                                    expect_value[n][k]));
+          env.model.error(
+              $sformatf(
+              "partition %0d %s counter %0d, expected %0d", n, kinds[k], value, expect_value[n][k]
+              ));
         end
       end
     end
@@ -89,9 +97,9 @@
   // ===========================================================================
   static function automatic pin_req live_on(tb_env env, line_addr_t line, bit eviction);
     foreach (env.model.reqs[c])
-      if (env.model.reqs[c].req.addr == line &&
+    if (env.model.reqs[c].req.addr == line &&
           (env.model.reqs[c].req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) == eviction)
-        return env.model.reqs[c];
+      return env.model.reqs[c];
     return null;
   endfunction
 
@@ -157,7 +165,9 @@
       while (i > 0 && env.cycle - start < 300) begin
         pin_req r = live_on(env, victim, 1);
         int     o = (caught[0] == 0) ? 0 : ((caught[1] == 0) ? 1 : 2);
-        if (r != null && r.go_seen && r.pull_seen && !r.pull_data_seen && !env.model.snoop_pending(victim)) begin
+        if (r != null && r.go_seen && r.pull_seen && !r.pull_data_seen && !env.model.snoop_pending(
+                victim
+            )) begin
           void'(env.host.snoop_now(victim, ops[o]));
           caught[o]++;
           env.wait_cycles(20);
@@ -175,9 +185,10 @@
     env.host.hold_credit[2] = 0;
     env.set_way_mask(0, 8'hff);
     env.cfg.split_pull_pct = 50;
-    $display("%s: %0d, %0d and %0d snoops on pulled eviction entries", env.test_name, caught[0], caught[1],
-             caught[2]);
-    env.finish(caught[0] > 0 && caught[1] > 0 && caught[2] > 0, "no eviction entry was caught after its pull");
+    $display("%s: %0d, %0d and %0d snoops on pulled eviction entries", env.test_name, caught[0],
+             caught[1], caught[2]);
+    env.finish(caught[0] > 0 && caught[1] > 0 && caught[2] > 0,
+               "no eviction entry was caught after its pull");
   endtask
 
   // ===========================================================================
@@ -196,9 +207,9 @@
       env.write_bytes(0, line, tb_rand::line(), '1, 1, op);
       // compare equal on every other try
       if (i % 4 >= 2 && env.model.current(line, value))
-        for (int k = 0; k < (1 << size) / 2; k++) operand[k*8+:8] = value[(int'(addr[5:0]) + k)*8+:8];
-      op = env.port_agent(1).atomic(addr, atops[i % 2], size, operand, {tb_rand::next(), tb_rand::next()},
-                                    axi_id_t'('h88 + i));
+        for (int k = 0; k < (1 << size) / 2; k++) operand[k*8+:8] = value[(int'(addr[5:0])+k)*8+:8];
+      op = env.port_agent(1).atomic(addr, atops[i%2], size, operand,
+                                    {tb_rand::next(), tb_rand::next()}, axi_id_t'('h88 + i));
       run_op(env, 1, op);
       expect_resp(env, op, AxiRespOkay, "atomic on a written line");
       if (reqs_any(env, line, 0) != 1)

@@ -7,14 +7,14 @@
   // ===========================================================================
   localparam logic [11:0] EccRegIrqStatus = 12'h020;
   localparam logic [11:0] EccRegIrqEnable = 12'h024;
-  localparam logic [11:0] EccRegCeCount   = 12'h040;
-  localparam logic [11:0] EccRegUeCount   = 12'h044;
-  localparam logic [11:0] EccRegUeAddrLo  = 12'h048;
-  localparam logic [11:0] EccRegUeAddrHi  = 12'h04C;
+  localparam logic [11:0] EccRegCeCount = 12'h040;
+  localparam logic [11:0] EccRegUeCount = 12'h044;
+  localparam logic [11:0] EccRegUeAddrLo = 12'h048;
+  localparam logic [11:0] EccRegUeAddrHi = 12'h04C;
 
-  localparam int EccIrqUe    = 0;
-  localparam int EccIrqCe    = 1;
-  localparam int EccWords    = 8;
+  localparam int EccIrqUe = 0;
+  localparam int EccIrqCe = 1;
+  localparam int EccWords = 8;
   localparam int EccDataBits = 64;
 
   // Bit k of word w: data bits first, then the word's eight check bits
@@ -92,23 +92,35 @@
       logic [PaddrWidth-1:0] paddr = paddr_of(first);
       env.wait_cycles(10);
       env.csr_read(EccRegCeCount, value);
-      if (value != ce) env.model.error($sformatf("%s: ECC_CE_COUNT %0d, expected %0d", why, value, ce));
+      if (value != ce)
+        env.model.error($sformatf("%s: ECC_CE_COUNT %0d, expected %0d", why, value, ce));
       env.csr_read(EccRegUeCount, value);
-      if (value != ue) env.model.error($sformatf("%s: ECC_UE_COUNT %0d, expected %0d", why, value, ue));
+      if (value != ue)
+        env.model.error($sformatf("%s: ECC_UE_COUNT %0d, expected %0d", why, value, ue));
       env.csr_read(EccRegUeAddrLo, low);
       env.csr_read(EccRegUeAddrHi, high);
       if (!logged && high[31])
-        env.model.error($sformatf("%s: ECC_UE_ADDR valid (0x%08h_%08h) before any uncorrectable error", why,
-                                  high, low));
+        env.model.error(
+            $sformatf(
+            "%s: ECC_UE_ADDR valid (0x%08h_%08h) before any uncorrectable error", why, high, low));
       if (logged && (!high[31] || low[31:6] != paddr[31:6] || high[19:0] != paddr[51:32]))
-        env.model.error($sformatf("%s: ECC_UE_ADDR 0x%08h_%08h, expected line 0x%0h (paddr 0x%0h) valid", why,
-                                  high, low, first, paddr));
+        env.model.error($sformatf(
+                        "%s: ECC_UE_ADDR 0x%08h_%08h, expected line 0x%0h (paddr 0x%0h) valid",
+                        why,
+                        high,
+                        low,
+                        first,
+                        paddr
+                        ));
       env.csr_read(EccRegIrqStatus, value);
       if (value[1:0] != status)
-        env.model.error($sformatf("%s: IRQ_STATUS ECC bits %02b, expected %02b", why, value[1:0], status));
+        env.model.error($sformatf(
+                        "%s: IRQ_STATUS ECC bits %02b, expected %02b", why, value[1:0], status));
       if (env.apb.vif.irq !== |(status & enable))
-        env.model.error($sformatf("%s: irq %0b with ECC status %02b and enable %02b", why, env.apb.vif.irq,
-                                  status, enable));
+        env.model.error(
+            $sformatf(
+            "%s: irq %0b with ECC status %02b and enable %02b", why, env.apb.vif.irq, status, enable
+            ));
     endtask
   endclass
 
@@ -126,7 +138,8 @@
   endtask
 
   // Flip bits of one word of a quiet line; returns the data bits flipped
-  static task automatic ecc_flip(tb_env env, line_addr_t line, int way, int word, int bits[$], output line_t flips);
+  static task automatic ecc_flip(tb_env env, line_addr_t line, int way, int word, int bits[$],
+                                 output line_t flips);
     string text = "";
     flips = '0;
     foreach (bits[i]) begin
@@ -134,8 +147,8 @@
       if (bits[i] < EccDataBits) flips[word*EccDataBits+bits[i]] = 1'b1;
       text = {text, $sformatf(" %0d", bits[i])};
     end
-    $display("[%0d] %s: line 0x%0h way %0d word %0d, bits%s flipped", env.cycle, env.test_name, line, way, word,
-             text);
+    $display("[%0d] %s: line 0x%0h way %0d word %0d, bits%s flipped", env.cycle, env.test_name,
+             line, way, word, text);
   endtask
 
   // The engine agent takes an R SLVERR beat as a GO-Err and wants all ones on
@@ -151,7 +164,7 @@
   static function automatic mask_t ecc_partial_mask(int word);
     mask_t mask = mask_t'(tb_rand::next());
     mask[word*8+int'(tb_rand::below(8))] = 1'b1;
-    if (mask == '1) mask[(word * 8 + 8) % LineBytes] = 1'b0;
+    if (mask == '1) mask[(word*8+8)%LineBytes] = 1'b0;
     return mask;
   endfunction
 
@@ -178,9 +191,10 @@
       line_t      flips;
       eng_op      op;
       string      what;
-      bits.push_back(((i / 6) % 2 == 0) ? int'(tb_rand::below(EccDataBits)) :
-                                          EccDataBits + int'(tb_rand::below(8)));
-      what = $sformatf("line 0x%0h way %0d with bit %0d of word %0d flipped", line, way, bits[0], word);
+      bits.push_back(((i / 6) % 2 == 0) ? int'(tb_rand::below(EccDataBits
+                     )) : EccDataBits + int'(tb_rand::below(8)));
+      what = $sformatf("line 0x%0h way %0d with bit %0d of word %0d flipped", line, way, bits[0],
+                       word);
       ecc_place(env, port, line, way, data);
       ecc_flip(env, line, way, word, bits, flips);
       case (i % 6)
@@ -223,7 +237,9 @@
           ecc_place(env, port, other, way, tb_rand::line());
           env.wait_quiet();
           if (reqs_on(env, line, from, D2hDirtyEvict) != 1)
-            env.model.error($sformatf("eviction of %s: %0d DirtyEvict", what, reqs_on(env, line, from, D2hDirtyEvict)));
+            env.model.error(
+                $sformatf(
+                "eviction of %s: %0d DirtyEvict", what, reqs_on(env, line, from, D2hDirtyEvict)));
           regs.saw_ce();
           regs.check({"eviction of ", what});
         end
@@ -397,8 +413,10 @@
       run_op(env, port, op);
       expect_resp(env, op, AxiRespSlvErr, {"atomic on ", what});
       if (op.need_r && op.rresp.size() > 0 && op.rresp[0] != AxiRespSlvErr)
-        env.model.error($sformatf("atomic on %s: %s answered R %s, expected SLVERR", what, op.name(),
-                                  op.rresp[0].name()));
+        env.model.error(
+            $sformatf(
+            "atomic on %s: %s answered R %s, expected SLVERR", what, op.name(), op.rresp[0].name()
+            ));
       regs.saw_ue(line);
       regs.check({"atomic on ", what});
 
@@ -435,17 +453,23 @@
   static function automatic mask_t ecc_mask_beside(int word);
     mask_t mask = mask_t'(tb_rand::next());
     mask[word*8+:8] = '0;
-    if (mask == '0) mask[((word + 1) % EccWords) * 8] = 1'b1;
+    if (mask == '0) mask[((word+1)%EccWords)*8] = 1'b1;
     return mask;
   endfunction
 
   // The aborted access still made the E line M, so a snoop finds it dirty
-  static task automatic ecc_snoop_dirty(tb_env env, ecc_regs regs, line_addr_t line, line_t stored, string what);
+  static task automatic ecc_snoop_dirty(tb_env env, ecc_regs regs, line_addr_t line, line_t stored,
+                                        string what);
     host_txn t = env.host.snoop(line, SnpData);
     expect_snoop(env, t, MesiM, MesiS, 1, {"SnpData after ", what});
     if (t.got_data && t.data.data !== stored)
-      env.model.error($sformatf("SnpData after %s: forwarded data differs from the stored data in bits %s", what,
-                                hex_line(t.data.data ^ stored)));
+      env.model.error($sformatf(
+                      "SnpData after %s: forwarded data differs from the stored data in bits %s",
+                      what,
+                      hex_line(
+                          t.data.data ^ stored
+                      )
+                      ));
     regs.saw_ue(line);
     regs.check({"SnpData after ", what});
     ecc_sent_to_host(env, line, stored);
@@ -566,11 +590,19 @@
           stored_value[k*8+:8] = data[(target*8+k)*8+:8];
         end
         if (op.rresp[0] != AxiRespSlvErr)
-          env.model.error($sformatf("atomic beside the bad word of %s: %s answered R %s, expected SLVERR", what,
-                                    op.name(), op.rresp[0].name()));
+          env.model.error($sformatf(
+                          "atomic beside the bad word of %s: %s answered R %s, expected SLVERR",
+                          what,
+                          op.name(),
+                          op.rresp[0].name()
+                          ));
         else if (returned !== stored_value)
-          env.model.error($sformatf("atomic beside the bad word of %s: R returned 0x%0h, stored 0x%0h", what,
-                                    returned, stored_value));
+          env.model.error($sformatf(
+                          "atomic beside the bad word of %s: R returned 0x%0h, stored 0x%0h",
+                          what,
+                          returned,
+                          stored_value
+                          ));
       end
       regs.saw_ue(line);
       regs.check({"atomic beside the bad word of ", what});
@@ -626,11 +658,15 @@
       t = env.host.snoop(line, snoops[i%3]);
       env.model.snoop_final(snoops[i%3], MesiM, final_state);
       expect_snoop(env, t, MesiM, final_state, 1, what);
-      if (!t.got_data)
-        env.model.error($sformatf("%s: no forwarded data", what));
+      if (!t.got_data) env.model.error($sformatf("%s: no forwarded data", what));
       else if (t.data.data !== (data ^ flips))
-        env.model.error($sformatf("%s: forwarded data differs from the stored data in bits %s", what,
-                                  hex_line(t.data.data ^ data ^ flips)));
+        env.model.error($sformatf(
+                        "%s: forwarded data differs from the stored data in bits %s",
+                        what,
+                        hex_line(
+                            t.data.data ^ data ^ flips
+                        )
+                        ));
       regs.saw_ue(line);
       regs.check(what);
       ecc_sent_to_host(env, line, data ^ flips);
@@ -685,12 +721,19 @@
       env.wait_quiet();
       ev = last_req(env, line, D2hDirtyEvict);
       if (reqs_on(env, line, from, D2hDirtyEvict) != 1 || ev == null)
-        env.model.error($sformatf("%s: %0d DirtyEvict", what, reqs_on(env, line, from, D2hDirtyEvict)));
+        env.model.error($sformatf(
+                        "%s: %0d DirtyEvict", what, reqs_on(env, line, from, D2hDirtyEvict)));
       else if (!ev.pull_data_seen || ev.pull_stale)
-        env.model.error($sformatf("%s: pull data seen %0b stale %0b", what, ev.pull_data_seen, ev.pull_stale));
+        env.model.error(
+            $sformatf("%s: pull data seen %0b stale %0b", what, ev.pull_data_seen, ev.pull_stale));
       if (env.host.host_value(line) !== (data ^ flips))
-        env.model.error($sformatf("%s: host memory differs from the stored data in bits %s", what,
-                                  hex_line(env.host.host_value(line) ^ data ^ flips)));
+        env.model.error($sformatf(
+                        "%s: host memory differs from the stored data in bits %s",
+                        what,
+                        hex_line(
+                            env.host.host_value(line) ^ data ^ flips
+                        )
+                        ));
       regs.saw_ue(line);
       regs.check(what);
       ecc_sent_to_host(env, line, data ^ flips);
@@ -738,17 +781,25 @@
       expect_resp(env, op, AxiRespOkay, "write that takes the owner's way");
       env.wait_quiet();
       if (reqs_on(env, victim, from, D2hDirtyEvict) != 1)
-        env.model.error($sformatf("line 0x%0h of port %0d: %0d DirtyEvict after port %0d's miss in its set", victim,
-                                  owner_port, reqs_on(env, victim, from, D2hDirtyEvict), taker_port));
-      expect_evictions[b_first ? part_b : part_a]++;
+        env.model.error($sformatf(
+                        "line 0x%0h of port %0d: %0d DirtyEvict after port %0d's miss in its set",
+                        victim,
+                        owner_port,
+                        reqs_on(
+                            env, victim, from, D2hDirtyEvict
+                        ),
+                        taker_port
+                        ));
+      expect_evictions[b_first?part_b : part_a]++;
     end
 
     for (int n = 0; n < int'(env.cfg.num_partitions); n++) begin
       longint value;
       env.read_counter(n, CountEvictions, value);
       if (value != longint'(expect_evictions[n]))
-        env.model.error($sformatf("partition %0d evictions counter %0d, expected %0d", n, value,
-                                  expect_evictions[n]));
+        env.model.error(
+            $sformatf(
+            "partition %0d evictions counter %0d, expected %0d", n, value, expect_evictions[n]));
     end
     env.finish();
   endtask

@@ -5,13 +5,13 @@
   // ===========================================================================
   // Figures of the specification
   // ===========================================================================
-  localparam int     SpecSnoopQueue    = 16;
-  localparam int     SpecEvictEntries  = 16;
-  localparam int     SpecPullSlots     = 32;
-  localparam longint SpecSnoopBound    = 40;
-  localparam real    SpecWritebackRate = 0.11;
-  localparam real    SpecPullRate      = 0.22;
-  localparam real    RateTolerance     = 0.10;
+  localparam int SpecSnoopQueue = 16;
+  localparam int SpecEvictEntries = 16;
+  localparam int SpecPullSlots = 32;
+  localparam longint SpecSnoopBound = 40;
+  localparam real SpecWritebackRate = 0.11;
+  localparam real SpecPullRate = 0.22;
+  localparam real RateTolerance = 0.10;
 
   // ===========================================================================
   // Helpers
@@ -41,8 +41,8 @@
   endfunction
 
   // Mean hold of one kind at the pins, and mean gap from a free to the reuse of its cqid
-  static function automatic void hold_times(tb_env env, bit evictions, longint from, longint to, output real hold,
-                                     output real reuse);
+  static function automatic void hold_times(tb_env env, bit evictions, longint from, longint to,
+                                            output real hold, output real reuse);
     longint freed[cqid_t];
     longint hold_sum = 0;
     longint reuse_sum = 0;
@@ -71,15 +71,17 @@
     int     peak = 0;
     foreach (env.model.req_history[i]) begin
       pin_req r = env.model.req_history[i];
-      if (evictions ? r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict} : is_pull_write(r.req.opcode))
+      if (evictions ? r.req.opcode inside {D2hDirtyEvict, D2hCleanEvict} : is_pull_write(
+              r.req.opcode
+          ))
         list.push_back(r);
     end
     foreach (list[i]) begin
       int live = 0;
       foreach (list[j])
-        if (list[j].time_sent <= list[i].time_sent &&
+      if (list[j].time_sent <= list[i].time_sent &&
             (list[j].time_done < 0 || list[j].time_done > list[i].time_sent))
-          live++;
+        live++;
       if (live > peak) peak = live;
     end
     return peak;
@@ -90,8 +92,9 @@
     repeat (cycles) begin
       foreach (env.ports[p]) begin
         if (env.ports[p].writes_open() < int'(env.cfg.max_writes)) begin
-          env.ports[p].push(env.ports[p].write_line(next[p], alloc,
-                                                    axi_id_t'(env.ports[p].id_base + int'(tb_rand::below(4)))));
+          env.ports[p].push(
+              env.ports[p].write_line(
+              next[p], alloc, axi_id_t'(env.ports[p].id_base + int'(tb_rand::below(4)))));
           next[p]++;
         end
       end
@@ -99,8 +102,8 @@
     end
   endtask
 
-  static task automatic check_rate(tb_env env, string what, bit evictions, longint from, longint to, real limit,
-                            int peak_limit);
+  static task automatic check_rate(tb_env env, string what, bit evictions, longint from, longint to,
+                                   real limit, int peak_limit);
     real rate = real'(retired_in(env, evictions, from, to)) / real'(to - from);
     real low  = limit * (1.0 - RateTolerance);
     real high = limit * (1.0 + RateTolerance);
@@ -109,16 +112,20 @@
     real reuse;
     hold_times(env, evictions, from, to, hold, reuse);
     $display("%s rate: %0.3f lines per cycle", what, rate);
-    $display("%s: cycles %0d to %0d, limit %0.2f, accepted %0.3f to %0.3f, at most %0d of %0d live at once", what,
-             from, to, limit, low, high, peak, peak_limit);
+    $display(
+        "%s: cycles %0d to %0d, limit %0.2f, accepted %0.3f to %0.3f, at most %0d of %0d live at once",
+        what, from, to, limit, low, high, peak, peak_limit);
     $display("%s: each held %0.1f cycles from request to pull data on average", what, hold);
-    if (evictions) $display("%s: an entry is reused %0.1f cycles after its pull data on average", what, reuse);
+    if (evictions)
+      $display("%s: an entry is reused %0.1f cycles after its pull data on average", what, reuse);
     env.measure({what, "_rate"}, rate);
     if (peak > peak_limit)
-      env.model.error($sformatf("%s: %0d requests live at once, more than the %0d the block holds", what, peak,
-                                peak_limit));
-    env.finish(rate >= low && rate <= high,
-               $sformatf("%s rate %0.3f lines per cycle, outside %0.3f to %0.3f", what, rate, low, high));
+      env.model.error(
+          $sformatf(
+          "%s: %0d requests live at once, more than the %0d the block holds", what, peak, peak_limit
+          ));
+    env.finish(rate >= low && rate <= high, $sformatf(
+               "%s rate %0.3f lines per cycle, outside %0.3f to %0.3f", what, rate, low, high));
   endtask
 
   // ===========================================================================
@@ -173,38 +180,57 @@
       longint start = env.cycle;
       env.read_line(i, clean[i], 1, op);
       if (env.cycle - start > 100)
-        env.model.error($sformatf("read hit on line 0x%0h took %0d cycles while the snoop queue was full",
-                                  clean[i], env.cycle - start));
+        env.model.error($sformatf(
+                        "read hit on line 0x%0h took %0d cycles while the snoop queue was full",
+                        clean[i],
+                        env.cycle - start
+                        ));
     end
     env.wait_cycles(1000);
 
-    $display("snoop data full: %0d snoops accepted, %0d H2D Req credits returned, %0d answered with data waiting",
-             env.host.snoops_sent - sent_before, env.host.credits_in[0] - credits_before,
-             env.host.fwd_waiting);
+    $display(
+        "snoop data full: %0d snoops accepted, %0d H2D Req credits returned, %0d answered with data waiting",
+        env.host.snoops_sent - sent_before, env.host.credits_in[0] - credits_before,
+        env.host.fwd_waiting);
     if (env.host.snoops_sent - sent_before != longint'(SpecSnoopQueue))
-      env.model.error($sformatf("%0d snoops accepted while D2H Data credits were withheld, expected %0d",
-                                env.host.snoops_sent - sent_before, SpecSnoopQueue));
+      env.model.error($sformatf(
+                      "%0d snoops accepted while D2H Data credits were withheld, expected %0d",
+                      env.host.snoops_sent - sent_before,
+                      SpecSnoopQueue
+                      ));
     if (env.host.credits_in[0] != credits_before)
-      env.model.error($sformatf("%0d H2D Req credits returned while the snoop data could not leave",
-                                env.host.credits_in[0] - credits_before));
+      env.model.error($sformatf(
+                      "%0d H2D Req credits returned while the snoop data could not leave",
+                      env.host.credits_in[0] - credits_before
+                      ));
     if (env.host.cred_req != 0)
-      env.model.error($sformatf("host holds %0d H2D Req credits with the snoop queue full", env.host.cred_req));
+      env.model.error(
+          $sformatf("host holds %0d H2D Req credits with the snoop queue full", env.host.cred_req));
 
     // credits back, every snoop answered once with its line
     env.host.hold_credit[2] = 0;
     foreach (snoops[i]) begin
-      expect_snoop(env, snoops[i], MesiM, (i % 2 == 0) ? MesiS : MesiI, 1, "snoop to a modified line");
+      expect_snoop(env, snoops[i], MesiM, (i % 2 == 0) ? MesiS : MesiI, 1,
+                   "snoop to a modified line");
       for (int b = 0; b < LineBytesTb; b++)
-        if (masks[i][b] && snoops[i].data.data[b*8+:8] !== written[i][b*8+:8]) begin
-          env.model.error($sformatf("line 0x%0h byte %0d: forwarded %02h, written %02h", owned[i], b,
-                                    snoops[i].data.data[b*8+:8], written[i][b*8+:8]));
-          break;
-        end
+      if (masks[i][b] && snoops[i].data.data[b*8+:8] !== written[i][b*8+:8]) begin
+        env.model.error($sformatf(
+                        "line 0x%0h byte %0d: forwarded %02h, written %02h",
+                        owned[i],
+                        b,
+                        snoops[i].data.data[b*8+:8],
+                        written[i][b*8+:8]
+                        ));
+        break;
+      end
     end
     env.wait_cycles(50);
     if (env.host.credits_in[0] != credits_before + longint'(snoop_count))
-      env.model.error($sformatf("%0d H2D Req credits returned for %0d snoops",
-                                env.host.credits_in[0] - credits_before, snoop_count));
+      env.model.error($sformatf(
+                      "%0d H2D Req credits returned for %0d snoops",
+                      env.host.credits_in[0] - credits_before,
+                      snoop_count
+                      ));
     env.measure("snoop_data_full_accepted", real'(SpecSnoopQueue));
     foreach (owned[i]) begin
       eng_op op;
@@ -260,11 +286,17 @@
     foreach (env.ports[p])
       for (int k = 0; k < reads_per_port; k++) begin
         int index = p * reads_per_port + k;
-        env.ports[p].push(env.ports[p].read_line(line_addr_t'(46'h80_0000) + line_addr_t'(index), 1,
-                                                 axi_id_t'(env.ports[p].id_base + k % 4)));
+        env.ports[p].push(env.ports[p].read_line(
+                          line_addr_t'(46'h80_0000) + line_addr_t'(index),
+                          1,
+                          axi_id_t'(env.ports[p].id_base + k % 4)
+                          ));
       end
     start = env.cycle;
-    while (trackers_live(env) < int'(env.cfg.num_trackers) && env.cycle - start < 1000) env.wait_cycles(1);
+    while (trackers_live(
+        env
+    ) < int'(env.cfg.num_trackers) && env.cycle - start < 1000)
+      env.wait_cycles(1);
 
     // every GO-E in, no data yet
     foreach (lines[i]) begin
@@ -275,13 +307,18 @@
       end
       while (r.time_go < 0 && env.cycle - start < 2000) env.wait_cycles(1);
       if (r.time_go < 0 || r.data_seen)
-        env.model.error($sformatf("line 0x%0h: GO-E %0s and data %0s before the snoop", lines[i],
-                                  r.time_go < 0 ? "missing" : "seen", r.data_seen ? "seen" : "held"));
+        env.model.error($sformatf(
+                        "line 0x%0h: GO-E %0s and data %0s before the snoop",
+                        lines[i],
+                        r.time_go < 0 ? "missing" : "seen",
+                        r.data_seen ? "seen" : "held"
+                        ));
     end
     live = trackers_live(env);
     if (live < int'(env.cfg.num_trackers))
-      env.model.error($sformatf("only %0d of %0d trackers live when the snoops were sent", live,
-                                env.cfg.num_trackers));
+      env.model.error(
+          $sformatf(
+          "only %0d of %0d trackers live when the snoops were sent", live, env.cfg.num_trackers));
     foreach (lines[i]) snoops.push_back(env.host.snoop_now(lines[i], SnpInv));
 
     // each answer after its data and write, within the bound
@@ -293,29 +330,51 @@
       env.wait_op(writes[i]);
       ref_at = (writes[i].t_end > data_at) ? writes[i].t_end : data_at;
       if (snoops[i].rsp.prior_state != MesiM || snoops[i].rsp.final_state != MesiI || !snoops[i].rsp.fwd_data)
-        env.model.error($sformatf("line 0x%0h: SnpInv answered %s->%s fwd %0b, expected M->I with data", lines[i],
-                                  mesi_name(snoops[i].rsp.prior_state), mesi_name(snoops[i].rsp.final_state),
-                                  snoops[i].rsp.fwd_data));
+        env.model.error($sformatf(
+                        "line 0x%0h: SnpInv answered %s->%s fwd %0b, expected M->I with data",
+                        lines[i],
+                        mesi_name(
+                            snoops[i].rsp.prior_state
+                        ),
+                        mesi_name(
+                            snoops[i].rsp.final_state
+                        ),
+                        snoops[i].rsp.fwd_data
+                        ));
       if (snoops[i].t_rsp <= data_at)
-        env.model.error($sformatf("line 0x%0h: SnpInv answered at %0d, before its data at %0d", lines[i],
-                                  snoops[i].t_rsp, data_at));
+        env.model.error($sformatf(
+                        "line 0x%0h: SnpInv answered at %0d, before its data at %0d",
+                        lines[i],
+                        snoops[i].t_rsp,
+                        data_at
+                        ));
       for (int b = 0; b < LineBytesTb; b++)
-        if (masks[i][b] && snoops[i].data.data[b*8+:8] !== written[i][b*8+:8]) begin
-          env.model.error($sformatf("line 0x%0h byte %0d: forwarded data lacks the pending write", lines[i], b));
-          break;
-        end
+      if (masks[i][b] && snoops[i].data.data[b*8+:8] !== written[i][b*8+:8]) begin
+        env.model.error(
+            $sformatf("line 0x%0h byte %0d: forwarded data lacks the pending write", lines[i], b));
+        break;
+      end
       if (snoops[i].t_rsp - ref_at > SpecSnoopBound)
-        env.model.error($sformatf("line 0x%0h: SnpInv sent %0d, data %0d, write done %0d, answered %0d", lines[i],
-                                  snoops[i].t_snoop, data_at, writes[i].t_end, snoops[i].t_rsp));
+        env.model.error($sformatf(
+                        "line 0x%0h: SnpInv sent %0d, data %0d, write done %0d, answered %0d",
+                        lines[i],
+                        snoops[i].t_snoop,
+                        data_at,
+                        writes[i].t_end,
+                        snoops[i].t_rsp
+                        ));
       if (snoops[i].t_rsp - ref_at > worst) worst = snoops[i].t_rsp - ref_at;
       if (snoops[i].t_rsp - data_at > worst_data) worst_data = snoops[i].t_rsp - data_at;
     end
     env.read_counter(0, CountFull, full_after);
-    $display("snoop data parked: %0d trackers live, %0d tracker-full cycles, worst answer %0d cycles after data and write, %0d after data",
-             live, full_after - full_before, worst, worst_data);
-    if (full_after == full_before) env.model.error("no tracker-full cycle counted while the trackers were held");
+    $display(
+        "snoop data parked: %0d trackers live, %0d tracker-full cycles, worst answer %0d cycles after data and write, %0d after data",
+        live, full_after - full_before, worst, worst_data);
+    if (full_after == full_before)
+      env.model.error("no tracker-full cycle counted while the trackers were held");
     env.measure("snoop_data_parked", real'(worst));
-    env.finish(worst <= SpecSnoopBound, $sformatf("a parked snoop took %0d cycles after its data and write", worst));
+    env.finish(worst <= SpecSnoopBound, $sformatf(
+               "a parked snoop took %0d cycles after its data and write", worst));
   endtask
 
   // Random traffic with snoop bursts while D2H Data credits are withheld
@@ -340,11 +399,13 @@
     env.watchdog_limit    = longint'(cycles) * 3 + 100000;
     env.wait_cycles(int'(cycles));
     env.host.burst_enable = 0;
-    $display("snoop bursts: %0d bursts, at most %0d snoops open and %0d with data waiting, %0d cycles full of waiting data",
-             env.host.bursts_sent, env.host.peak_snoops_open, env.host.peak_fwd_waiting,
-             env.host.data_full_cycles);
+    $display(
+        "snoop bursts: %0d bursts, at most %0d snoops open and %0d with data waiting, %0d cycles full of waiting data",
+        env.host.bursts_sent, env.host.peak_snoops_open, env.host.peak_fwd_waiting,
+        env.host.data_full_cycles);
     env.measure("snoop_burst_full_cycles", real'(env.host.data_full_cycles));
-    env.finish(env.host.data_full_cycles > 0, "the snoop queue never filled with forwarded data waiting");
+    env.finish(env.host.data_full_cycles > 0,
+               "the snoop queue never filled with forwarded data waiting");
   endtask
 
   // ===========================================================================
@@ -358,13 +419,18 @@
     env.cfg.split_pull_pct = 0;
     env.cfg.max_writes     = 32;
     start_up(env);
-    foreach (next[p]) next[p] = line_addr_t'(46'h500_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000);
+    foreach (next[p])
+      next[p] = line_addr_t'(46'h500_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000);
 
     // fill the cache with modified lines, then every allocation evicts one
-    while (count_of(env, D2hDirtyEvict) < 4 * SpecEvictEntries * 4) begin
+    while (count_of(
+        env, D2hDirtyEvict
+    ) < 4 * SpecEvictEntries * 4) begin
       stream_writes(env, 1, 100, next);
       if (env.cycle > 30000) begin
-        env.model.error($sformatf("only %0d DirtyEvict after %0d cycles", count_of(env, D2hDirtyEvict), env.cycle));
+        env.model.error(
+            $sformatf(
+            "only %0d DirtyEvict after %0d cycles", count_of(env, D2hDirtyEvict), env.cycle));
         break;
       end
     end
@@ -383,7 +449,8 @@
     env.cfg.split_pull_pct = 0;
     env.cfg.max_writes     = 32;
     start_up(env);
-    foreach (next[p]) next[p] = line_addr_t'(46'h600_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000);
+    foreach (next[p])
+      next[p] = line_addr_t'(46'h600_0000) + line_addr_t'(p) * line_addr_t'(46'h10_0000);
 
     // non-allocating full-line writes, each held in a pull slot until its pull
     stream_writes(env, 0, 2000, next);

@@ -15,17 +15,21 @@
   endfunction
 
   // First request of a kind for one line sent at or after a cycle
-  static function automatic pin_req first_req(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op);
+  static function automatic pin_req first_req(tb_env env, line_addr_t line, longint from,
+                                              d2h_req_opcode_e op);
     foreach (env.model.req_history[i])
-      if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from &&
+    if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from &&
           env.model.req_history[i].req.opcode == op)
-        return env.model.req_history[i];
+      return env.model.req_history[i];
     return null;
   endfunction
 
-  static task automatic wait_req(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op, int limit = 5000);
+  static task automatic wait_req(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op,
+                                 int limit = 5000);
     longint start = env.cycle;
-    while (first_req(env, line, from, op) == null) begin
+    while (first_req(
+        env, line, from, op
+    ) == null) begin
       env.wait_cycles(1);
       if (env.cycle - start > longint'(limit)) begin
         env.report_outstanding();
@@ -45,8 +49,8 @@
   endfunction
 
   // Each byte holds one of the writes that cover it, or the prior value
-  static function automatic void check_merged_line(tb_env env, string what, line_t seen, line_t prior, line_t datas[$],
-                                            mask_t masks[$]);
+  static function automatic void check_merged_line(tb_env env, string what, line_t seen,
+                                                   line_t prior, line_t datas[$], mask_t masks[$]);
     for (int b = 0; b < LineBytesTb; b++) begin
       bit legal = 0;
       bit covered = 0;
@@ -57,8 +61,9 @@
       end
       if (!covered) legal = (seen[b*8+:8] === prior[b*8+:8]);
       if (!legal) begin
-        env.model.error($sformatf("%s: byte %0d is %02h, not the value of a write to it", what, b,
-                                  seen[b*8+:8]));
+        env.model.error(
+            $sformatf("%s: byte %0d is %02h, not the value of a write to it", what, b, seen[b*8+:8]
+            ));
         return;
       end
     end
@@ -97,10 +102,12 @@
       if (env.model.req_history[k].time_sent < first_go) before_go++;
     env.read_counter(0, CountFull, full_after);
     if (before_go != trackers)
-      env.model.error($sformatf("only %0d of %0d trackers were free after the merges", before_go, trackers));
+      env.model.error($sformatf(
+                      "only %0d of %0d trackers were free after the merges", before_go, trackers));
     if (full_after != full_before)
-      env.model.error($sformatf("%0d tracker-full cycles with every tracker expected free",
-                                full_after - full_before));
+      env.model.error(
+          $sformatf(
+          "%0d tracker-full cycles with every tracker expected free", full_after - full_before));
   endtask
 
   // ===========================================================================
@@ -134,8 +141,14 @@
           env.model.error($sformatf("%s: data differs from the host's line", ops[i].name()));
       end
       if (reqs_on(env, line, from, D2hRdShared) != 1 || reqs_any(env, line, from) != 1)
-        env.model.error($sformatf("line 0x%0h: %0d requests for %0d reads of one line", line,
-                                  reqs_any(env, line, from), ports));
+        env.model.error($sformatf(
+                        "line 0x%0h: %0d requests for %0d reads of one line",
+                        line,
+                        reqs_any(
+                            env, line, from
+                        ),
+                        ports
+                        ));
     end
     check_trackers_free(env, line_addr_t'(46'h61_0000));
     $display("%s: %0d merges", env.test_name, env.model.merges);
@@ -179,8 +192,9 @@
       // the partition's other four credits, held by RdOwn the host answers late
       env.wait_cycles(40);
       for (int k = 0; k < 4; k++) begin
-        eng_op op = env.ports[3].write_bytes(line_at(env, k, 56 + round, 1151), tb_rand::line(), 64'hf0, 1,
-                                             axi_id_t'(60 + k));
+        eng_op op = env.ports[3].write_bytes(
+            line_at(env, k, 56 + round, 1151), tb_rand::line(), 64'hf0, 1, axi_id_t'(60 + k)
+        );
         env.ports[3].push(op);
         holders.push_back(op);
       end
@@ -196,11 +210,16 @@
       foreach (merged[i]) begin
         expect_resp(env, merged[i], AxiRespOkay, "merged read");
         if (merged[i].t_end >= first_go)
-          env.model.error($sformatf("%s: done at %0d, after its partition's credits came back at %0d",
-                                    merged[i].name(), merged[i].t_end, first_go));
+          env.model.error($sformatf(
+                          "%s: done at %0d, after its partition's credits came back at %0d",
+                          merged[i].name(),
+                          merged[i].t_end,
+                          first_go
+                          ));
       end
       if (reqs_any(env, line, from) != 1)
-        env.model.error($sformatf("line 0x%0h: %0d requests for three reads", line, reqs_any(env, line, from)));
+        env.model.error(
+            $sformatf("line 0x%0h: %0d requests for three reads", line, reqs_any(env, line, from)));
     end
     env.host.hold_own_cycles = 0;
     env.set_trackers(part, 0, int'(env.cfg.num_trackers));
@@ -245,16 +264,23 @@
       foreach (ops[i]) env.wait_op(ops[i]);
       foreach (ops[i]) expect_resp(env, ops[i], AxiRespOkay, "merged write");
       if (reqs_on(env, line, from, own) != 1 || reqs_any(env, line, from) != 1)
-        env.model.error($sformatf("line 0x%0h: %0d requests for %0d writes to one line", line,
-                                  reqs_any(env, line, from), ports));
+        env.model.error($sformatf(
+                        "line 0x%0h: %0d requests for %0d writes to one line",
+                        line,
+                        reqs_any(
+                            env, line, from
+                        ),
+                        ports
+                        ));
 
       // every byte in the cache, then in host memory after a SnpInv
       env.read_line(round % ports, line, 1, op);
-      check_merged_line(env, $sformatf("read of line 0x%0h", line), read_value(op), prior, datas, masks);
+      check_merged_line(env, $sformatf("read of line 0x%0h", line), read_value(op), prior, datas,
+                        masks);
       t = env.host.snoop(line, SnpInv);
       expect_snoop(env, t, MesiM, MesiI, 1, "SnpInv after merged writes");
-      check_merged_line(env, $sformatf("host memory of line 0x%0h", line), env.host.get_line(line).mem, prior,
-                        datas, masks);
+      check_merged_line(env, $sformatf("host memory of line 0x%0h", line), env.host.get_line(line
+                        ).mem, prior, datas, masks);
     end
     env.host.hold_own_cycles = 0;
     check_trackers_free(env, line_addr_t'(46'h62_0000));
@@ -295,8 +321,8 @@
       env.ports[0].push(write_op);
       wait_req(env, line, from, D2hRdOwnNoData);
       env.wait_cycles(round % 4);
-      read_op = env.ports[1 + round % readers].read_line(line, 1, axi_id_t'(8'h1d));
-      env.ports[1 + round % readers].push(read_op);
+      read_op = env.ports[1+round%readers].read_line(line, 1, axi_id_t'(8'h1d));
+      env.ports[1+round%readers].push(read_op);
       env.wait_op(write_op);
       env.wait_op(read_op);
       expect_resp(env, write_op, AxiRespOkay, "full-line write");
@@ -304,11 +330,21 @@
 
       // the written line, or the host's line if the read was ordered first
       if (read_value(read_op) !== data && read_value(read_op) !== prior)
-        env.model.error($sformatf("%s: neither the written line nor the host's line: %s", read_op.name(),
-                                  hex_line(read_value(read_op))));
+        env.model.error($sformatf(
+                        "%s: neither the written line nor the host's line: %s",
+                        read_op.name(),
+                        hex_line(
+                            read_value(read_op)
+                        )
+                        ));
       if (reqs_any(env, line, from) != 1)
-        env.model.error($sformatf("line 0x%0h: %0d requests for a write and a merged read", line,
-                                  reqs_any(env, line, from)));
+        env.model.error($sformatf(
+                        "line 0x%0h: %0d requests for a write and a merged read",
+                        line,
+                        reqs_any(
+                            env, line, from
+                        )
+                        ));
       env.read_line(2, line, 1, op);
     end
     env.host.hold_own_cycles = 0;
@@ -354,15 +390,36 @@
 
       shared  = first_req(env, line, from, D2hRdShared);
       upgrade = first_req(env, line, from, own);
-      if (reqs_on(env, line, from, D2hRdShared) != 1 || reqs_on(env, line, from, own) != 1 ||
-          reqs_any(env, line, from) != 2) begin
-        env.model.error($sformatf("line 0x%0h: %0d RdShared, %0d %s of %0d requests, expected one each", line,
-                                  reqs_on(env, line, from, D2hRdShared), reqs_on(env, line, from, own), own.name(),
-                                  reqs_any(env, line, from)));
+      if (reqs_on(
+              env, line, from, D2hRdShared
+          ) != 1 || reqs_on(
+              env, line, from, own
+          ) != 1 || reqs_any(
+              env, line, from
+          ) != 2) begin
+        env.model.error($sformatf(
+                        "line 0x%0h: %0d RdShared, %0d %s of %0d requests, expected one each",
+                        line,
+                        reqs_on(
+                            env, line, from, D2hRdShared
+                        ),
+                        reqs_on(
+                            env, line, from, own
+                        ),
+                        own.name(),
+                        reqs_any(
+                            env, line, from
+                        )
+                        ));
       end else begin
         if (upgrade.time_sent <= shared.time_done)
-          env.model.error($sformatf("line 0x%0h: %s at %0d before the RdShared completed at %0d", line,
-                                    own.name(), upgrade.time_sent, shared.time_done));
+          env.model.error($sformatf(
+                          "line 0x%0h: %s at %0d before the RdShared completed at %0d",
+                          line,
+                          own.name(),
+                          upgrade.time_sent,
+                          shared.time_done
+                          ));
         if (!upgrade.was_upgrade)
           env.model.error($sformatf("line 0x%0h: %s was not an upgrade from S", line, own.name()));
       end
@@ -426,20 +483,26 @@
       for (int b = 0; b < LineBytesTb; b++) begin
         logic [7:0] expect_byte = masks[0][b] ? datas[0][b*8+:8] : prior[b*8+:8];
         if (fwd[b*8+:8] !== expect_byte) begin
-          env.model.error($sformatf("line 0x%0h byte %0d: forwarded %02h, expected %02h (%s)", line, b,
-                                    fwd[b*8+:8], expect_byte,
-                                    masks[0][b] ? "primary write" : "merged write not yet performed"));
+          env.model.error($sformatf(
+                          "line 0x%0h byte %0d: forwarded %02h, expected %02h (%s)",
+                          line,
+                          b,
+                          fwd[b*8+:8],
+                          expect_byte,
+                          masks[0][b] ? "primary write" : "merged write not yet performed"
+                          ));
           break;
         end
       end
       if (reqs_on(env, line, t.t_snoop, D2hRdOwn) == 0)
-        env.model.error($sformatf("line 0x%0h: the merged writes sent no new RdOwn after the snoop", line));
+        env.model.error($sformatf(
+                        "line 0x%0h: the merged writes sent no new RdOwn after the snoop", line));
 
       // host memory ends with every write
       last = env.host.snoop(line, SnpInv);
       env.wait_txn(last);
-      check_merged_line(env, $sformatf("host memory of line 0x%0h", line), env.host.get_line(line).mem, prior,
-                        datas, masks);
+      check_merged_line(env, $sformatf("host memory of line 0x%0h", line), env.host.get_line(line
+                        ).mem, prior, datas, masks);
     end
     env.host.snoop_after_go  = 0;
     env.host.hold_own_cycles = 0;
@@ -481,8 +544,8 @@
         expect_resp(env, primary, AxiRespSlvErr, "primary read with GO-Err");
       end else begin
         expect_resp(env, primary, AxiRespOkay, "primary read with GO-I");
-        if (read_value(primary) !== prior) env.model.error($sformatf("%s: data differs from the host's line",
-                                                                     primary.name()));
+        if (read_value(primary) !== prior)
+          env.model.error($sformatf("%s: data differs from the host's line", primary.name()));
       end
       foreach (merged[i]) begin
         expect_resp(env, merged[i], AxiRespOkay, $sformatf("read merged into a GO-%s", go.name()));
@@ -491,9 +554,19 @@
       end
 
       // the merged reads go back to their ports and send one new RdShared
-      if (ports > 1 && (reqs_on(env, line, from, D2hRdShared) != 2 || reqs_any(env, line, from) != 2))
-        env.model.error($sformatf("line 0x%0h: %0d requests after GO-%s with merged reads, expected 2", line,
-                                  reqs_any(env, line, from), go.name()));
+      if (ports > 1 && (reqs_on(
+              env, line, from, D2hRdShared
+          ) != 2 || reqs_any(
+              env, line, from
+          ) != 2))
+        env.model.error($sformatf(
+                        "line 0x%0h: %0d requests after GO-%s with merged reads, expected 2",
+                        line,
+                        reqs_any(
+                            env, line, from
+                        ),
+                        go.name()
+                        ));
       if (env.host.forced_go_valid) env.model.error("the forced GO was never used");
     end
     check_trackers_free(env, line_addr_t'(46'h65_0000) + (go == GoI ? 0 : 46'h1000));
@@ -541,22 +614,47 @@
       first = first_req(env, line, from, own);
       again = (first == null) ? null : first_req(env, line, first.time_sent + 1, write_through);
       if (first == null || again == null) begin
-        env.model.error($sformatf("line 0x%0h: no %s followed by %s", line, own.name(), write_through.name()));
+        env.model.error(
+            $sformatf("line 0x%0h: no %s followed by %s", line, own.name(), write_through.name()));
       end else begin
-        if (first.go_state != GoI) env.model.error($sformatf("line 0x%0h: %s answered GO-%s, GO-I expected", line,
-                                                             own.name(), first.go_state.name()));
+        if (first.go_state != GoI)
+          env.model.error($sformatf(
+                          "line 0x%0h: %s answered GO-%s, GO-I expected",
+                          line,
+                          own.name(),
+                          first.go_state.name()
+                          ));
         if (again.req.cqid != first.req.cqid)
-          env.model.error($sformatf("line 0x%0h: %s cqid 0x%0h, the %s had 0x%0h", line, write_through.name(),
-                                    again.req.cqid, own.name(), first.req.cqid));
-        if (!again.pull_data_seen) env.model.error($sformatf("line 0x%0h: %s without pull data", line,
-                                                             write_through.name()));
+          env.model.error($sformatf(
+                          "line 0x%0h: %s cqid 0x%0h, the %s had 0x%0h",
+                          line,
+                          write_through.name(),
+                          again.req.cqid,
+                          own.name(),
+                          first.req.cqid
+                          ));
+        if (!again.pull_data_seen)
+          env.model.error($sformatf("line 0x%0h: %s without pull data", line, write_through.name()
+                          ));
         else if (again.pull_byte_en != mask)
-          env.model.error($sformatf("line 0x%0h: %s byte enables %h, expected %h", line, write_through.name(),
-                                    again.pull_byte_en, mask));
+          env.model.error($sformatf(
+                          "line 0x%0h: %s byte enables %h, expected %h",
+                          line,
+                          write_through.name(),
+                          again.pull_byte_en,
+                          mask
+                          ));
       end
       if (kind != 2 && reqs_any(env, line, from) != 2)
-        env.model.error($sformatf("line 0x%0h: %0d requests, expected %s and %s", line, reqs_any(env, line, from),
-                                  own.name(), write_through.name()));
+        env.model.error($sformatf(
+                        "line 0x%0h: %0d requests, expected %s and %s",
+                        line,
+                        reqs_any(
+                            env, line, from
+                        ),
+                        own.name(),
+                        write_through.name()
+                        ));
 
       // host memory holds the write; a host CPU read takes any cached copy
       t = env.host.cpu_op(TxnCpuRead, line, '0, '0);
@@ -564,11 +662,14 @@
       memory = env.host.host_value(line);
       for (int b = 0; b < LineBytesTb; b++) begin
         bit ok;
-        if (kind == 2) ok = (memory[b*8+:8] === full_data[b*8+:8]) || (mask[b] && memory[b*8+:8] === data[b*8+:8]);
+        if (kind == 2)
+          ok = (memory[b*8+:8] === full_data[b*8+:8]) || (mask[b] && memory[b*8+:8] === data[b*8+:8]);
         else ok = !mask[b] || memory[b*8+:8] === data[b*8+:8];
         if (!ok) begin
-          env.model.error($sformatf("line 0x%0h byte %0d: host memory holds %02h after the write", line, b,
-                                    memory[b*8+:8]));
+          env.model.error(
+              $sformatf(
+              "line 0x%0h byte %0d: host memory holds %02h after the write", line, b, memory[b*8+:8]
+              ));
           break;
         end
       end

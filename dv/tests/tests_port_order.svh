@@ -5,13 +5,13 @@
   // ===========================================================================
   // Settings
   // ===========================================================================
-  localparam int      OrderRounds     = 4;
-  localparam int      OrderHoldCycles = 3000;
-  localparam int      OrderSeenTries  = 20;
-  localparam int      OrderHeldId     = 'h6a;
-  localparam int      OrderLaterId    = 'h6b;
-  localparam mask_t   OrderHeldMask   = 64'h00ff_ff00_ff00_0ff0;
-  localparam mask_t   OrderFetchMask  = 64'h0000_0000_0000_00ff;
+  localparam int OrderRounds = 4;
+  localparam int OrderHoldCycles = 3000;
+  localparam int OrderSeenTries = 20;
+  localparam int OrderHeldId = 'h6a;
+  localparam int OrderLaterId = 'h6b;
+  localparam mask_t OrderHeldMask = 64'h00ff_ff00_ff00_0ff0;
+  localparam mask_t OrderFetchMask = 64'h0000_0000_0000_00ff;
 
   // ===========================================================================
   // Shared steps
@@ -21,8 +21,7 @@
   endfunction
 
   static function automatic bit bytes_match(line_t seen, line_t want, mask_t mask);
-    for (int b = 0; b < LineBytesTb; b++)
-      if (mask[b] && seen[b*8+:8] !== want[b*8+:8]) return 0;
+    for (int b = 0; b < LineBytesTb; b++) if (mask[b] && seen[b*8+:8] !== want[b*8+:8]) return 0;
     return 1;
   endfunction
 
@@ -36,7 +35,8 @@
       if (r != null && r.time_sent < from) r = null;
       if (env.cycle - start > 5000) begin
         env.report_outstanding();
-        $fatal(1, "[%0d] %s: no GO for a %s of line 0x%0h", env.cycle, env.test_name, opcode.name(), line);
+        $fatal(1, "[%0d] %s: no GO for a %s of line 0x%0h", env.cycle, env.test_name,
+               opcode.name(), line);
       end
     end
   endtask
@@ -111,8 +111,10 @@
       env.cfg.go_err_ev_pct = 0;
       env.wait_op(op);
       if (evict.go_state != GoErr)
-        env.model.error($sformatf("round %0d: DirtyEvict of line 0x%0h answered GO-%s", round, line,
-                                  evict.go_state.name()));
+        env.model.error(
+            $sformatf(
+            "round %0d: DirtyEvict of line 0x%0h answered GO-%s", round, line, evict.go_state.name()
+            ));
 
       // W2 of the same port and line, full line without allocating
       later = env.port_agent(0).write_bytes(line, late_data, '1, 0, later_id);
@@ -120,8 +122,10 @@
       env.wait_op(later);
       expect_resp(env, later, AxiRespOkay, "full-line write after the drop");
       if (reqs_on(env, line, evict.time_sent, D2hItoMWr) != 1)
-        env.model.error($sformatf("round %0d: W2 sent %0d ItoMWr", round,
-                                  reqs_on(env, line, evict.time_sent, D2hItoMWr)));
+        env.model.error(
+            $sformatf(
+            "round %0d: W2 sent %0d ItoMWr", round, reqs_on(env, line, evict.time_sent, D2hItoMWr)
+            ));
 
       // Another port fetches the line again before W1's B
       env.write_bytes(1, line, fetch_data, OrderFetchMask, 1, op);
@@ -129,7 +133,8 @@
       if (fetch == null || fetch.time_sent < later.t_end)
         env.model.error($sformatf("round %0d: no RdOwn of line 0x%0h after W2", round, line));
       if (held.done)
-        env.model.error($sformatf("round %0d: W1's B came before the line was fetched again", round));
+        env.model.error($sformatf("round %0d: W1's B came before the line was fetched again", round
+                        ));
 
       env.wait_op(first);
       env.wait_op(held);
@@ -140,17 +145,23 @@
       // sequence above rather than the reference model, which judges the next.
       expected = late_data;
       for (int b = 0; b < LineBytesTb; b++)
-        if (OrderFetchMask[b]) expected[b*8+:8] = fetch_data[b*8+:8];
+      if (OrderFetchMask[b]) expected[b*8+:8] = fetch_data[b*8+:8];
       op = env.port_agent(1).read_line(line, 1, axi_id_t'(8'h13));
       op.check_off = 1;
       run_op(env, 1, op);
       value = line_of_read(op);
       for (int b = 0; b < LineBytesTb; b++)
-        if (value[b*8+:8] !== expected[b*8+:8]) begin
-          env.model.error($sformatf("round %0d: line 0x%0h byte %0d read %02h, expected %02h", round, line, b,
-                                    value[b*8+:8], expected[b*8+:8]));
-          break;
-        end
+      if (value[b*8+:8] !== expected[b*8+:8]) begin
+        env.model.error($sformatf(
+                        "round %0d: line 0x%0h byte %0d read %02h, expected %02h",
+                        round,
+                        line,
+                        b,
+                        value[b*8+:8],
+                        expected[b*8+:8]
+                        ));
+        break;
+      end
 
       // Reference model holds the same read
       env.read_line(0, line, 1, op);

@@ -6,15 +6,15 @@
   // Settings
   // ===========================================================================
   localparam int RulesTrackerReserve = 4;
-  localparam int RulesPullReserve    = 4;
-  localparam int RulesHostHold       = 1500;
-  localparam int RulesSnoopBound     = 40;
-  localparam int RulesShareWindow    = 30000;
-  localparam int RulesRateWindow     = 20000;
+  localparam int RulesPullReserve = 4;
+  localparam int RulesHostHold = 1500;
+  localparam int RulesSnoopBound = 40;
+  localparam int RulesShareWindow = 30000;
+  localparam int RulesRateWindow = 20000;
 
   // A window's lookup rate may differ by the operations in flight at its
   // edges, about 50 in 20,000 cycles
-  localparam real RulesRateSlack     = 0.02;
+  localparam real RulesRateSlack = 0.02;
 
   // ===========================================================================
   // Shared steps
@@ -22,7 +22,8 @@
   // Live tracker requests for a set of lines. A write counts until its pull
   // reaches the block, because the block frees the pull slot before the pull
   // data leaves and may send the next write in the same cycle.
-  static function automatic int tracker_reqs_of(tb_env env, bit lines[line_addr_t], bit writes_only);
+  static function automatic int tracker_reqs_of(tb_env env, bit lines[line_addr_t],
+                                                bit writes_only);
     int count = 0;
     foreach (env.model.reqs[c]) begin
       pin_req r = env.model.reqs[c];
@@ -38,8 +39,8 @@
   // Sent time of the request for a line, or -1 while none was sent
   static function automatic longint sent_at(tb_env env, line_addr_t line, longint from);
     foreach (env.model.req_history[i])
-      if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from)
-        return env.model.req_history[i].time_sent;
+    if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from)
+      return env.model.req_history[i].time_sent;
     return -1;
   endfunction
 
@@ -47,9 +48,9 @@
   static function automatic longint first_done(tb_env env, longint from);
     longint earliest = Never;
     foreach (env.model.req_history[i])
-      if (env.model.req_history[i].time_sent >= from && env.model.req_history[i].time_done >= 0 &&
+    if (env.model.req_history[i].time_sent >= from && env.model.req_history[i].time_done >= 0 &&
           env.model.req_history[i].time_done < earliest)
-        earliest = env.model.req_history[i].time_done;
+      earliest = env.model.req_history[i].time_done;
     return earliest;
   endfunction
 
@@ -57,13 +58,14 @@
   static function automatic longint first_go(tb_env env, longint from);
     longint earliest = Never;
     foreach (env.model.req_history[i])
-      if (env.model.req_history[i].time_sent >= from && env.model.req_history[i].time_go >= 0 &&
+    if (env.model.req_history[i].time_sent >= from && env.model.req_history[i].time_go >= 0 &&
           env.model.req_history[i].time_go < earliest)
-        earliest = env.model.req_history[i].time_go;
+      earliest = env.model.req_history[i].time_go;
     return earliest;
   endfunction
 
-  static task automatic wait_sent(tb_env env, line_addr_t lines[$], longint from, int limit, output bit all_sent);
+  static task automatic wait_sent(tb_env env, line_addr_t lines[$], longint from, int limit,
+                                  output bit all_sent);
     longint start = env.cycle;
     all_sent = 0;
     while (env.cycle - start <= longint'(limit)) begin
@@ -92,12 +94,15 @@
     expect_reg(env, CoverRegProtoCount, 32'd1, {what, ": PROTO_ERR_COUNT"});
     expect_reg(env, CoverRegProtoLog, {1'b1, 3'd0, cqid, 13'd0, code}, {what, ": PROTO_ERR_LOG"});
     env.csr_read(CoverRegIrqStatus, value);
-    if (!value[CoverIrqProto]) env.model.error($sformatf("%s: IRQ_STATUS protocol bit not set", what));
-    if (env.apb.vif.irq !== 1'b1) env.model.error($sformatf("%s: irq low with the protocol bit enabled", what));
+    if (!value[CoverIrqProto])
+      env.model.error($sformatf("%s: IRQ_STATUS protocol bit not set", what));
+    if (env.apb.vif.irq !== 1'b1)
+      env.model.error($sformatf("%s: irq low with the protocol bit enabled", what));
   endtask
 
   // Completed lines of a group of ports over a window
-  static task automatic lines_window(tb_env env, int first, int last, int cycles, output longint counts[8]);
+  static task automatic lines_window(tb_env env, int first, int last, int cycles,
+                                     output longint counts[8]);
     longint start_count[8];
     for (int p = first; p <= last; p++) start_count[p] = env.ports[p].lines_done;
     env.wait_cycles(cycles);
@@ -161,26 +166,30 @@
         for (int i = 0; i < RulesTrackerReserve; i++) begin
           line_addr_t line = line_at(env, i % 4, i, 2200);
           eng_op      op = env.ports[6 + i % 2].read_line(line, 1, axi_id_t'('h60 + i));
-          env.ports[6 + i % 2].push(op);
+          env.ports[6+i%2].push(op);
           ops.push_back(op);
           first_b.push_back(line);
         end
         wait_sent(env, first_b, b_start, 300, all_sent);
         if (!all_sent)
-          env.model.error($sformatf("partition B's %0d reserved reads were not all sent within 300 cycles",
-                                    RulesTrackerReserve));
+          env.model.error($sformatf(
+                          "partition B's %0d reserved reads were not all sent within 300 cycles",
+                          RulesTrackerReserve
+                          ));
         if (first_done(env, 0) < env.cycle)
-          env.model.error("a tracker of partition A was released before B's reads went out, so A never held the pool");
+          env.model.error(
+              "a tracker of partition A was released before B's reads went out, so A never held the pool");
         env.read_counter(part_b, CountFull, full_b);
         if (full_b != 0)
-          env.model.error($sformatf("partition B counted %0d tracker-full cycles within its reserve", full_b));
+          env.model.error(
+              $sformatf("partition B counted %0d tracker-full cycles within its reserve", full_b));
 
         // B beyond its reserve waits for the pool
         later_start = env.cycle;
         for (int i = 0; i < 2; i++) begin
           line_addr_t line = line_at(env, i % 4, 8 + i, 2200);
           eng_op      op = env.ports[6 + i % 2].read_line(line, 1, axi_id_t'('h68 + i));
-          env.ports[6 + i % 2].push(op);
+          env.ports[6+i%2].push(op);
           ops.push_back(op);
           later_b.push_back(line);
         end
@@ -190,22 +199,33 @@
     join
     env.host.hold_shared_cycles = 0;
 
-    $display("[%0d] %s: A held at most %0d trackers, pool %0d", env.cycle, env.test_name, peak_a, pool);
+    $display("[%0d] %s: A held at most %0d trackers, pool %0d", env.cycle, env.test_name, peak_a,
+             pool);
     if (peak_a > pool)
-      env.model.error($sformatf("partition A held %0d trackers, more than the %0d left by B's reserve", peak_a, pool));
+      env.model.error(
+          $sformatf(
+          "partition A held %0d trackers, more than the %0d left by B's reserve", peak_a, pool));
     if (peak_a < pool)
-      env.model.error($sformatf("partition A held at most %0d trackers with 192 reads waiting, expected the pool of %0d",
-                                peak_a, pool));
+      env.model.error($sformatf(
+                      "partition A held at most %0d trackers with 192 reads waiting, expected the pool of %0d",
+                      peak_a,
+                      pool
+                      ));
     if (peak_a == pool)
       foreach (later_b[i]) begin
         longint sent = sent_at(env, later_b[i], later_start);
         longint freed = first_done(env, 0);
         if (sent >= 0 && sent < freed)
-          env.model.error($sformatf("partition B's read of line 0x%0h beyond its reserve sent at %0d, before the first release at %0d",
-                                    later_b[i], sent, freed));
+          env.model.error($sformatf(
+                          "partition B's read of line 0x%0h beyond its reserve sent at %0d, before the first release at %0d",
+                          later_b[i],
+                          sent,
+                          freed
+                          ));
       end
     env.read_counter(part_a, CountFull, full_a);
-    if (full_a == 0) env.model.error("partition A counted no tracker-full cycle with its reads waiting");
+    if (full_a == 0)
+      env.model.error("partition A counted no tracker-full cycle with its reads waiting");
     env.set_trackers(part_b, 0, int'(env.cfg.num_trackers));
     env.finish();
   endtask
@@ -264,20 +284,22 @@
         for (int i = 0; i < RulesPullReserve; i++) begin
           line_addr_t line = line_at(env, i % 4, i, 2600);
           eng_op      op = env.ports[4 + i % 2].write_bytes(line, tb_rand::line(), '1, 0, axi_id_t'('h60 + i));
-          env.ports[4 + i % 2].push(op);
+          env.ports[4+i%2].push(op);
           ops.push_back(op);
           first_b.push_back(line);
         end
         wait_sent(env, first_b, b_start, 150, all_sent);
         if (!all_sent)
-          env.model.error($sformatf("partition B's %0d writes within its pull reserve were not all sent within 150 cycles",
-                                    RulesPullReserve));
+          env.model.error($sformatf(
+                          "partition B's %0d writes within its pull reserve were not all sent within 150 cycles",
+                          RulesPullReserve
+                          ));
 
         later_start = env.cycle;
         for (int i = 0; i < 2; i++) begin
           line_addr_t line = line_at(env, i % 4, 8 + i, 2600);
           eng_op      op = env.ports[4 + i % 2].write_bytes(line, tb_rand::line(), '1, 0, axi_id_t'('h68 + i));
-          env.ports[4 + i % 2].push(op);
+          env.ports[4+i%2].push(op);
           ops.push_back(op);
           later_b.push_back(line);
         end
@@ -287,21 +309,31 @@
       end
     join
 
-    $display("[%0d] %s: A held at most %0d pull slots, %0d unreserved", env.cycle, env.test_name, peak_a,
-             shared_slots);
+    $display("[%0d] %s: A held at most %0d pull slots, %0d unreserved", env.cycle, env.test_name,
+             peak_a, shared_slots);
     if (peak_a > shared_slots)
-      env.model.error($sformatf("partition A held %0d write-pull slots, more than the %0d left by B's reserve",
-                                peak_a, shared_slots));
+      env.model.error($sformatf(
+                      "partition A held %0d write-pull slots, more than the %0d left by B's reserve",
+                      peak_a,
+                      shared_slots
+                      ));
     if (peak_a < shared_slots)
-      env.model.error($sformatf("partition A held at most %0d write-pull slots with 128 writes waiting, expected %0d",
-                                peak_a, shared_slots));
+      env.model.error($sformatf(
+                      "partition A held at most %0d write-pull slots with 128 writes waiting, expected %0d",
+                      peak_a,
+                      shared_slots
+                      ));
     if (peak_a == shared_slots)
       foreach (later_b[i]) begin
         longint sent = sent_at(env, later_b[i], later_start);
         longint freed = first_go(env, 0);
         if (sent >= 0 && sent < freed)
-          env.model.error($sformatf("partition B's write of line 0x%0h beyond its reserve sent at %0d, before the first pull at %0d",
-                                    later_b[i], sent, freed));
+          env.model.error($sformatf(
+                          "partition B's write of line 0x%0h beyond its reserve sent at %0d, before the first pull at %0d",
+                          later_b[i],
+                          sent,
+                          freed
+                          ));
       end
     env.set_evict(part_b, 0, 0);
     env.finish();
@@ -334,8 +366,14 @@
       expect_proto(env, ProtoGoState, r.req.cqid, what);
       env.read_line(1, line, 1, op);
       if (reqs_on(env, line, 0, D2hRdShared) != 2)
-        env.model.error($sformatf("%s: line 0x%0h served from the cache afterwards (%0d RdShared)", what, line,
-                                  reqs_on(env, line, 0, D2hRdShared)));
+        env.model.error($sformatf(
+                        "%s: line 0x%0h served from the cache afterwards (%0d RdShared)",
+                        what,
+                        line,
+                        reqs_on(
+                            env, line, 0, D2hRdShared
+                        )
+                        ));
       fresh_epoch(env);
     end
 
@@ -370,8 +408,13 @@
       r = last_req(env, line, D2hRdOwn);
       expect_proto(env, ProtoGoState, r.req.cqid, "RdOwn with GO-S");
       if (reqs_on(env, line, from, D2hWrInv) != 1)
-        env.model.error($sformatf("RdOwn with GO-S: %0d WrInv for line 0x%0h, expected the write sent again once",
-                                  reqs_on(env, line, from, D2hWrInv), line));
+        env.model.error($sformatf(
+                        "RdOwn with GO-S: %0d WrInv for line 0x%0h, expected the write sent again once",
+                        reqs_on(
+                            env, line, from, D2hWrInv
+                        ),
+                        line
+                        ));
       env.read_line(1, line, 1, op);
       fresh_epoch(env);
     end
@@ -436,11 +479,17 @@
       d2h_req_opcode_e opcode = (k == 0) ? D2hRdShared : D2hRdOwn;
       string           what = $sformatf("second data for %s", opcode.name());
       if (k == 0) op = env.port_agent(0).read_line(line, 1, 8'h24);
-      else op = env.port_agent(0).write_bytes(line, tb_rand::line(), 64'hf0f0_0000_0000_0f0f, 1, 8'h25);
+      else
+        op = env.port_agent(
+            0
+        ).write_bytes(
+            line, tb_rand::line(), 64'hf0f0_0000_0000_0f0f, 1, 8'h25
+        );
       env.port_agent(0).push(op);
       wait_request(env, line, opcode, r);
       while (!r.data_seen) env.wait_cycles(1);
-      if (r.go_seen) env.model.error($sformatf("%s: GO sent before the second data could be", what));
+      if (r.go_seen)
+        env.model.error($sformatf("%s: GO sent before the second data could be", what));
       send_raw_data(env, r.req.cqid);
       env.wait_op(op);
       expect_resp(env, op, AxiRespOkay, what);
@@ -529,8 +578,10 @@
           distances.push_back(rsp_ticks[first_rsp] - clear_at);
           ends_set.push_back(value[CoverIrqProto]);
           dropped.push_back(low);
-          $display("[%0d] %s: event on H2D Rsp %0d cycles from the clear, irq from 4 cycles before the clear %s, status bit %0b",
-                   env.cycle, env.test_name, rsp_ticks[first_rsp] - clear_at, trace, value[CoverIrqProto]);
+          $display(
+              "[%0d] %s: event on H2D Rsp %0d cycles from the clear, irq from 4 cycles before the clear %s, status bit %0b",
+              env.cycle, env.test_name, rsp_ticks[first_rsp] - clear_at, trace,
+              value[CoverIrqProto]);
           if (value[CoverIrqProto]) env.csr_write(CoverRegIrqStatus, 32'h1 << CoverIrqProto);
           env.wait_cycles(5);
         end
@@ -541,17 +592,23 @@
     // cleared up to one distance, set from the next on
     foreach (distances[i]) begin
       if (i > 0 && distances[i] <= distances[i-1])
-        env.model.error($sformatf("sweep distances not rising: %0d after %0d", distances[i], distances[i-1]));
+        env.model.error($sformatf(
+                        "sweep distances not rising: %0d after %0d", distances[i], distances[i-1]));
       if (ends_set[i] && boundary < 0) boundary = i;
       if (!ends_set[i] && boundary >= 0)
-        env.model.error($sformatf("event %0d cycles from the clear left the bit clear, after an earlier one left it set",
-                                  distances[i]));
+        env.model.error($sformatf(
+                        "event %0d cycles from the clear left the bit clear, after an earlier one left it set",
+                        distances[i]
+                        ));
     end
     if (boundary <= 0) begin
-      env.model.error("the sweep did not reach both an event cleared by the write and one left set");
+      env.model.error(
+          "the sweep did not reach both an event cleared by the write and one left set");
     end else if (dropped[boundary]) begin
-      env.model.error($sformatf("first event left set (%0d cycles from the clear) dropped irq for a cycle, so the clear won the cycle they met in",
-                                distances[boundary]));
+      env.model.error($sformatf(
+                      "first event left set (%0d cycles from the clear) dropped irq for a cycle, so the clear won the cycle they met in",
+                      distances[boundary]
+                      ));
     end
     expect_reg(env, CoverRegProtoCount, 32'(sent), "PROTO_ERR_COUNT after the sweep");
     env.finish();
@@ -592,10 +649,14 @@
       env.wait_cycles(int'(tb_rand::below(40)));
       env.csr_read(low_addr + 12'h4, high);
       if (high != 32'h0)
-        env.model.error($sformatf("tracker-full counter high word 0x%08h, expected 0 below 2^32 counts", high));
+        env.model.error(
+            $sformatf("tracker-full counter high word 0x%08h, expected 0 below 2^32 counts", high));
       if (last_low >= 0 && longint'(low) - last_low != at - last_at)
-        env.model.error($sformatf("tracker-full counter moved by %0d in %0d cycles with a request waiting",
-                                  longint'(low) - last_low, at - last_at));
+        env.model.error($sformatf(
+                        "tracker-full counter moved by %0d in %0d cycles with a request waiting",
+                        longint'(low) - last_low,
+                        at - last_at
+                        ));
       last_low = longint'(low);
       last_at  = at;
     end
@@ -608,9 +669,12 @@
     env.wait_cycles(50);
     env.read_counter(part, CountFull, again);
     if (again != settled)
-      env.model.error($sformatf("tracker-full counter moved from %0d to %0d with nothing waiting", settled, again));
+      env.model.error(
+          $sformatf(
+          "tracker-full counter moved from %0d to %0d with nothing waiting", settled, again));
     if (settled < last_low)
-      env.model.error($sformatf("tracker-full counter went back from %0d to %0d", last_low, settled));
+      env.model.error($sformatf("tracker-full counter went back from %0d to %0d", last_low, settled
+                      ));
     env.finish();
   endtask
 
@@ -667,12 +731,17 @@
         released = first_done(env, from);
         if (env.cycle - from > 5000) break;
       end
-      foreach (ops[i]) if (ops[i].t_addr > 0 && ops[i].t_addr < released) accepted += lines_of_op[i];
-      $display("[%0d] %s: %s, %0d line requests accepted before the first completion at %0d", env.cycle,
-               env.test_name, shapes[round], accepted, released);
+      foreach (ops[i])
+      if (ops[i].t_addr > 0 && ops[i].t_addr < released) accepted += lines_of_op[i];
+      $display("[%0d] %s: %s, %0d line requests accepted before the first completion at %0d",
+               env.cycle, env.test_name, shapes[round], accepted, released);
       if (accepted != int'(PortOutstanding))
-        env.model.error($sformatf("%s: port accepted %0d line requests before any completed, expected %0d",
-                                  shapes[round], accepted, PortOutstanding));
+        env.model.error($sformatf(
+                        "%s: port accepted %0d line requests before any completed, expected %0d",
+                        shapes[round],
+                        accepted,
+                        PortOutstanding
+                        ));
       foreach (ops[i]) env.wait_op(ops[i], 20000);
       foreach (ops[i]) expect_resp(env, ops[i], AxiRespOkay, shapes[round]);
       env.wait_quiet();
@@ -717,7 +786,8 @@
           expect_snoop(env, t, MesiM, MesiS, 1, "SnpData after GO-M");
           env.read_line(2, line, 1, op);
           if (reqs_any(env, line, from) != 1)
-            env.model.error($sformatf("line 0x%0h: read of the S line left by SnpData missed", line));
+            env.model.error($sformatf("line 0x%0h: read of the S line left by SnpData missed", line
+                            ));
         end
         1: begin
           t = env.host.snoop(line, SnpInv);
@@ -737,10 +807,21 @@
           env.cfg.rdany_s_pct = 100;
           env.read_line(1, other, 1, op);
           env.wait_quiet();
-          if (reqs_on(env, line, from, D2hDirtyEvict) != 1 || reqs_on(env, line, from, D2hCleanEvict) != 0)
-            env.model.error($sformatf("line 0x%0h held M after GO-M left with %0d DirtyEvict and %0d CleanEvict",
-                                      line, reqs_on(env, line, from, D2hDirtyEvict),
-                                      reqs_on(env, line, from, D2hCleanEvict)));
+          if (reqs_on(
+                  env, line, from, D2hDirtyEvict
+              ) != 1 || reqs_on(
+                  env, line, from, D2hCleanEvict
+              ) != 0)
+            env.model.error($sformatf(
+                            "line 0x%0h held M after GO-M left with %0d DirtyEvict and %0d CleanEvict",
+                            line,
+                            reqs_on(
+                                env, line, from, D2hDirtyEvict
+                            ),
+                            reqs_on(
+                                env, line, from, D2hCleanEvict
+                            )
+                            ));
           env.set_way_mask(part, 8'hff);
           env.read_line(2, line, 1, op);
         end
@@ -767,7 +848,8 @@
     start_up(env);
     for (int i = 0; i < 32; i++) begin
       eng_op op;
-      env.write_bytes(i % 8, line_at(env, 0, 0, 3000) + line_addr_t'(i * NumBanks), tb_rand::line(), '1, 1, op);
+      env.write_bytes(i % 8, line_at(env, 0, 0, 3000) + line_addr_t'(i * NumBanks), tb_rand::line(),
+                      '1, 1, op);
     end
 
     for (int phase = 0; phase < 2; phase++) begin
@@ -778,9 +860,12 @@
       real        weight_sum = 0.0;
       for (int p = 0; p < 8; p++) weights[p] = phase_weights[phase][p];
       env.set_weights(weights);
-      expect_reg(env, CoverRegWeightLow, {weights[3], weights[2], weights[1], weights[0]}, "WRR_WEIGHT_LO");
-      expect_reg(env, CoverRegWeightHigh, {weights[7], weights[6], weights[5], weights[4]}, "WRR_WEIGHT_HI");
-      for (int p = first; p < first + 4; p++) set_gen(env, p, 4, line_at(env, 0, 0, 3000), 32, NumBanks);
+      expect_reg(env, CoverRegWeightLow, {weights[3], weights[2], weights[1], weights[0]},
+                 "WRR_WEIGHT_LO");
+      expect_reg(env, CoverRegWeightHigh, {weights[7], weights[6], weights[5], weights[4]},
+                 "WRR_WEIGHT_HI");
+      for (int p = first; p < first + 4; p++)
+      set_gen(env, p, 4, line_at(env, 0, 0, 3000), 32, NumBanks);
       env.wait_cycles(2000);
       lines_window(env, first, first + 3, RulesShareWindow, counts);
       for (int p = first; p < first + 4; p++) begin
@@ -790,14 +875,21 @@
       for (int p = first; p < first + 4; p++) begin
         real share = total * real'(weights[p] == 0 ? 8'd1 : weights[p]) / weight_sum;
         real dev = deviation(real'(counts[p]), share);
-        $display("weight_zero phase %0d: port %0d weight %0d completions %0d share %0.1f deviation %0.2f%%", phase, p,
-                 weights[p], counts[p], share, dev);
+        $display(
+            "weight_zero phase %0d: port %0d weight %0d completions %0d share %0.1f deviation %0.2f%%",
+            phase, p, weights[p], counts[p], share, dev);
         if (dev > real'(FairnessBound))
-          env.model.error($sformatf("port %0d at weight %0d: %0d completions, %0.2f%% off its share of %0.1f", p,
-                                    weights[p], counts[p], dev, share));
+          env.model.error($sformatf(
+                          "port %0d at weight %0d: %0d completions, %0.2f%% off its share of %0.1f",
+                          p,
+                          weights[p],
+                          counts[p],
+                          dev,
+                          share
+                          ));
       end
-      env.measure($sformatf("weight_zero_%0d", phase),
-                  deviation(real'(counts[zero_port[phase]]), real'(counts[one_port[phase]])));
+      env.measure($sformatf("weight_zero_%0d", phase), deviation(
+                  real'(counts[zero_port[phase]]), real'(counts[one_port[phase]])));
       env.stop_traffic();
       env.wait_quiet(100000);
     end
@@ -838,12 +930,22 @@
       end
       env.wait_op(op);
       env.wait_txn(t);
-      $display("[%0d] %s: snoop at %0d, miss address at %0d, answered %s->%s fwd %0b", env.cycle, env.test_name,
-               t.t_snoop, op.t_addr, mesi_name(t.rsp.prior_state), mesi_name(t.rsp.final_state), t.rsp.fwd_data);
+      $display("[%0d] %s: snoop at %0d, miss address at %0d, answered %s->%s fwd %0b", env.cycle,
+               env.test_name, t.t_snoop, op.t_addr, mesi_name(t.rsp.prior_state), mesi_name(
+               t.rsp.final_state), t.rsp.fwd_data);
       if (t.rsp.prior_state != MesiM || t.rsp.final_state != MesiI || !t.rsp.fwd_data)
-        env.model.error($sformatf("SnpInv to dirty line 0x%0h %0d cycles from the miss that evicts it answered %s->%s fwd %0b",
-                                  dirty, shift, mesi_name(t.rsp.prior_state), mesi_name(t.rsp.final_state),
-                                  t.rsp.fwd_data));
+        env.model.error($sformatf(
+                        "SnpInv to dirty line 0x%0h %0d cycles from the miss that evicts it answered %s->%s fwd %0b",
+                        dirty,
+                        shift,
+                        mesi_name(
+                            t.rsp.prior_state
+                        ),
+                        mesi_name(
+                            t.rsp.final_state
+                        ),
+                        t.rsp.fwd_data
+                        ));
       env.wait_quiet();
       env.read_line(1, dirty, 1, op);
     end
@@ -863,8 +965,15 @@
         env.wait_op(first_op);
         env.wait_op(second_op);
         if (reqs_any(env, line, 0) != 1)
-          env.model.error($sformatf("reads of line 0x%0h %0d cycles apart from %s sent %0d requests", line, shift,
-                                    (same == 1) ? "one port" : "two ports", reqs_any(env, line, 0)));
+          env.model.error($sformatf(
+                          "reads of line 0x%0h %0d cycles apart from %s sent %0d requests",
+                          line,
+                          shift,
+                          (same == 1) ? "one port" : "two ports",
+                          reqs_any(
+                              env, line, 0
+                          )
+                          ));
       end
     end
     env.finish();
@@ -892,7 +1001,7 @@
       host_txn    t;
       longint     answered_from;
       for (int k = 1; k < 8; k++)
-        if (!(second_miss && k == 4)) env.read_line(1, first + line_addr_t'(k), 1, op);
+      if (!(second_miss && k == 4)) env.read_line(1, first + line_addr_t'(k), 1, op);
       env.cfg.order_mode = round % 3;
       env.cfg.ready_pct  = 0;
       burst = env.port_agent(0).make(0, paddr_of(first), 15, 5, AxiBurstIncr, 4'b1111, 8'h40);
@@ -905,9 +1014,16 @@
       env.wait_txn(t, 1000);
       answered_from = (r.time_done > t.t_snoop) ? r.time_done : t.t_snoop;
       if (r.time_done < 0 || t.t_rsp - answered_from > longint'(RulesSnoopBound))
-        env.model.error($sformatf("round %0d: snoop to line 0x%0h answered at %0d, the request done at %0d and the snoop sent at %0d",
-                                  round, first, t.t_rsp, r.time_done, t.t_snoop));
-      if (burst.done) env.model.error($sformatf("round %0d: burst completed with RREADY low", round));
+        env.model.error($sformatf(
+                        "round %0d: snoop to line 0x%0h answered at %0d, the request done at %0d and the snoop sent at %0d",
+                        round,
+                        first,
+                        t.t_rsp,
+                        r.time_done,
+                        t.t_snoop
+                        ));
+      if (burst.done)
+        env.model.error($sformatf("round %0d: burst completed with RREADY low", round));
       env.wait_cycles(100 + 100 * (round % 3));
       env.cfg.ready_pct = (round < 3) ? 100 : 40;
       env.wait_op(burst);
@@ -934,8 +1050,13 @@
       env.read_line(4 + bank, line, 1, op);
       env.read_line(4 + bank, line, 1, op);
       if (reqs_any(env, line, from) != 1)
-        env.model.error($sformatf("line 0x%0h of partition B: %0d requests for a miss and a read right after", line,
-                                  reqs_any(env, line, from)));
+        env.model.error($sformatf(
+                        "line 0x%0h of partition B: %0d requests for a miss and a read right after",
+                        line,
+                        reqs_any(
+                            env, line, from
+                        )
+                        ));
     end
   endtask
 
@@ -958,7 +1079,7 @@
     for (int i = 0; i < 256; i++) begin
       line_addr_t line = line_at(env, i % 4, (i / 4) % 16, 3300 + i / 64);
       eng_op      op = env.ports[i % 4].read_line(line, 1, axi_id_t'('h10 + i % 4));
-      env.ports[i % 4].push(op);
+      env.ports[i%4].push(op);
       ops.push_back(op);
       resident.push_back(line);
     end
@@ -983,7 +1104,9 @@
     env.wait_quiet();
     foreach (resident[i])
       if (reqs_any(env, resident[i], from) != 0)
-        env.model.error($sformatf("resident line 0x%0h of partition A missed beside B's tag writes", resident[i]));
+        env.model.error(
+            $sformatf("resident line 0x%0h of partition A missed beside B's tag writes", resident[i]
+            ));
     env.set_way_mask(part_a, 8'hff);
     env.set_way_mask(part_b, 8'hff);
     env.finish();
@@ -1005,7 +1128,8 @@
     real        alone;
     real        shared;
     eng_op      ops[$];
-    if (!eight_ports(env, "dr17_tag_write_rate")) env.finish(0, "built with fewer than eight ports");
+    if (!eight_ports(env, "dr17_tag_write_rate"))
+      env.finish(0, "built with fewer than eight ports");
     env.cfg.valid_gap_max = 0;
     env.cfg.ready_pct     = 100;
     env.cfg.max_reads     = 32;
@@ -1019,7 +1143,7 @@
     for (int i = 0; i < 256; i++) begin
       line_addr_t line = line_at(env, 0, i % 64, 3500 + i / 64);
       eng_op      op = env.ports[i % 7].read_line(line, 1, axi_id_t'('h10 + i % 4));
-      env.ports[i % 7].push(op);
+      env.ports[i%7].push(op);
       ops.push_back(op);
     end
     foreach (ops[i]) env.wait_op(ops[i]);
@@ -1038,8 +1162,8 @@
     shared = 2.0 * real'(counts[7]);
     for (int p = 0; p < 7; p++) shared += real'(counts[p]);
     shared = shared / real'(RulesRateWindow);
-    $display("DR-17: bank 0 lookups per cycle %0.4f alone, %0.4f with %0.4f misses per cycle", alone, shared,
-             real'(counts[7]) / real'(RulesRateWindow));
+    $display("DR-17: bank 0 lookups per cycle %0.4f alone, %0.4f with %0.4f misses per cycle",
+             alone, shared, real'(counts[7]) / real'(RulesRateWindow));
     env.measure("dr17_lookups_alone", alone);
     env.measure("dr17_lookups_with_misses", shared);
     if (counts[7] == 0) env.model.error("the miss stream completed nothing");
@@ -1047,8 +1171,9 @@
     env.wait_quiet(100000);
     env.set_way_mask(part_a, 8'hff);
     env.set_way_mask(part_b, 8'hff);
-    env.finish(shared >= alone - RulesRateSlack,
-               $sformatf("bank 0 served %0.4f lookups per cycle with tag writes, %0.4f without", shared, alone));
+    env.finish(shared >= alone - RulesRateSlack, $sformatf(
+               "bank 0 served %0.4f lookups per cycle with tag writes, %0.4f without", shared, alone
+               ));
   endtask
 
   // ===========================================================================

@@ -40,16 +40,19 @@
         if (agent.reads_open() >= int'(env.cfg.max_reads)) return;
         id = axi_id_t'(port * 16 + int'(tb_rand::below(4)));
         if (tb_rand::chance(15) && index + 1 < lines.size())
-          op = agent.make(0, paddr_of(line) + 32, 2, 5, AxiBurstIncr, alloc ? 4'b1111 : 4'b0011, id);
-        else
-          op = agent.read_line(line, alloc, id);
+          op = agent.make(
+              0, paddr_of(line) + 32, 2, 5, AxiBurstIncr, alloc ? 4'b1111 : 4'b0011, id
+          );
+        else op = agent.read_line(line, alloc, id);
         agent.push(op);
         return;
       end
 
       // partial and full-line writes, counters left alone
       if (pick < 80) begin
-        mask_t mask = tb_rand::chance(30) ? '1 : mask_t'(tb_rand::next()) & mask_t'(tb_rand::next() | 64'h0f0f);
+        mask_t mask = tb_rand::chance(
+            30
+        ) ? '1 : mask_t'(tb_rand::next()) & mask_t'(tb_rand::next() | 64'h0f0f);
         if (agent.writes_open() >= int'(env.cfg.max_writes)) return;
         if (is_counter(index)) mask &= ~CounterBytes;
         if (mask == '0) mask = 64'h100;
@@ -102,8 +105,9 @@
   endclass
 
   // Loaded counter values must step by one from the start value
-  static function automatic void check_counters(tb_env env, merge_traffic traffic, logic [63:0] start[line_addr_t],
-                                         ref int performed[line_addr_t]);
+  static function automatic void check_counters(tb_env env, merge_traffic traffic,
+                                                logic [63:0] start[line_addr_t],
+                                                ref int performed[line_addr_t]);
     logic [63:0] loaded[line_addr_t][$];
     foreach (traffic.counter_ops[i]) begin
       eng_op op = traffic.counter_ops[i];
@@ -115,11 +119,17 @@
       loaded[line].sort();
       performed[line] = loaded[line].size();
       foreach (loaded[line][k])
-        if (loaded[line][k] != start[line] + 64'(k)) begin
-          env.model.error($sformatf("counter of line 0x%0h: load %0d of %0d returned %0d, expected %0d", line, k,
-                                    loaded[line].size(), loaded[line][k] - start[line], k));
-          break;
-        end
+      if (loaded[line][k] != start[line] + 64'(k)) begin
+        env.model.error($sformatf(
+                        "counter of line 0x%0h: load %0d of %0d returned %0d, expected %0d",
+                        line,
+                        k,
+                        loaded[line].size(),
+                        loaded[line][k] - start[line],
+                        k
+                        ));
+        break;
+      end
     end
   endfunction
 
@@ -149,14 +159,15 @@
     foreach (traffic.lines[i]) begin
       line_t value;
       if (!env.model.current(traffic.lines[i], value))
-        env.model.tb_error($sformatf("line 0x%0h has no single value at the start", traffic.lines[i]));
+        env.model.tb_error($sformatf("line 0x%0h has no single value at the start", traffic.lines[i]
+                           ));
       if (traffic.is_counter(i)) start[traffic.lines[i]] = value[63:0];
     end
     cpu_traffic(env, base, 1);
     env.host.cpu_lines      = count;
     env.host.cpu_mask_limit = ~CounterBytes;
-    $display("%s: %0d lines from 0x%0h, host latency %0d to %0d", env.test_name, count, base, env.cfg.lat_min,
-             env.cfg.lat_max);
+    $display("%s: %0d lines from 0x%0h, host latency %0d to %0d", env.test_name, count, base,
+             env.cfg.lat_min, env.cfg.lat_max);
 
     // traffic
     for (int unsigned c = 0; c < cycles; c++) begin
@@ -181,17 +192,28 @@
     foreach (start[line]) begin
       line_t value = env.host.host_value(line);
       if (value[63:0] != start[line] + 64'(performed[line]))
-        env.model.error($sformatf("counter of line 0x%0h: host memory %0d above the start, %0d atomics performed",
-                                  line, value[63:0] - start[line], performed[line]));
+        env.model.error($sformatf(
+                        "counter of line 0x%0h: host memory %0d above the start, %0d atomics performed",
+                        line,
+                        value[63:0] - start[line],
+                        performed[line]
+                        ));
     end
 
-    $display("%s: %0d merges, %0d GO-I re-issues, %0d snoops (%0d hits, %0d on a tracker), %0d atomics",
-             env.test_name, env.model.merges, env.model.reissues, traffic.snoops_sent, env.model.snoop_hits,
-             env.model.tracker_snoops, traffic.atomics_sent);
-    env.finish(env.model.merges > 0 && env.model.reissues > 0 && env.model.snoop_hits > 0 &&
+    $display(
+        "%s: %0d merges, %0d GO-I re-issues, %0d snoops (%0d hits, %0d on a tracker), %0d atomics",
+        env.test_name, env.model.merges, env.model.reissues, traffic.snoops_sent,
+        env.model.snoop_hits, env.model.tracker_snoops, traffic.atomics_sent);
+    env.finish(
+        env.model.merges > 0 && env.model.reissues > 0 && env.model.snoop_hits > 0 &&
                env.model.tracker_snoops > 0,
-               $sformatf("%0d merges, %0d GO-I re-issues, %0d snoop hits, %0d snoops on a tracker",
-                         env.model.merges, env.model.reissues, env.model.snoop_hits, env.model.tracker_snoops));
+        $sformatf(
+        "%0d merges, %0d GO-I re-issues, %0d snoop hits, %0d snoops on a tracker",
+        env.model.merges,
+        env.model.reissues,
+        env.model.snoop_hits,
+        env.model.tracker_snoops
+        ));
   endtask
 
   // ===========================================================================
