@@ -12,9 +12,11 @@ SYNTH_UNITS   ?= dh_port dh_arb dh_tag dh_data dh_mshr dh_d2hreq dh_h2drx dh_snp
 SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_UNITS))
 PROOFS        := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 PROOF_TARGETS := $(addprefix formal-,$(PROOFS))
+SOURCES       := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+CLASS_BODIES  := $(filter dv/tests/tests_%.svh,$(SOURCES))
 
-.PHONY: all lint test elab formal $(PROOF_TARGETS) model unit top coverage synth $(SYNTH_TARGETS) pnr \
-        unit-timing mutants clean
+.PHONY: all lint format test elab formal $(PROOF_TARGETS) model unit top coverage synth $(SYNTH_TARGETS) pnr \
+        unit-timing top-timing mutants clean
 
 all: lint test elab
 
@@ -24,6 +26,12 @@ all: lint test elab
 lint:
 	verilator --lint-only -Wall --top-module dh_top -f $(TOP_F) -f $(CHK_F)
 	slang --top dh_top -f $(TOP_F) -f $(CHK_F) -Werror --color-diagnostics=false -q
+	@scripts/format.sh check $(filter-out $(CLASS_BODIES),$(SOURCES)) --class-body $(CLASS_BODIES)
+
+# Verible layout with the committed flags. The test bodies are included inside
+# a class, so each is formatted within a class of its own.
+format:
+	@scripts/format.sh fix $(filter-out $(CLASS_BODIES),$(SOURCES)) --class-body $(CLASS_BODIES)
 
 # =============================================================================
 # Tests
@@ -103,6 +111,18 @@ unit-timing: $(if $(NETLIST),synth-$(UNIT))
 	mkdir -p $(BUILD)/timing/$(UNIT)
 	$(call UNIT_FLOW,timing) floorplan
 	set -o pipefail; $(call UNIT_FLOW,timing) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl | tee $(BUILD)/timing/$(UNIT)/report.txt
+
+# every unit boundary of the whole-design netlist of make synth SYNTH_UNITS=dh_top,
+# or of TOP_NETLIST, before placement
+TOP_NETLIST ?= $(BUILD)/synth/dh_top/netlist.v
+STA         ?= $(firstword $(wildcard $(FLOW_HOME)/../tools/install/OpenROAD/bin/sta) \
+                 $(shell command -v sta))
+
+top-timing:
+	@test -n "$(STA)" || { echo "missing tool: sta"; exit 1; }
+	mkdir -p $(BUILD)/top_timing
+	set -o pipefail; DH_NETLIST=$(abspath $(TOP_NETLIST)) JOBS=$(JOBS) \
+	  $(STA) -no_init -no_splash -exit syn/top_timing.tcl 2>&1 | tee $(BUILD)/top_timing/report.txt
 
 # through detailed route and the flow's final report, ending on the summary
 pnr: $(if $(NETLIST),synth-$(UNIT))

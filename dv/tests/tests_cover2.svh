@@ -33,7 +33,7 @@
       for (int i = 0; i < 2; i++) env.read_line(port, line_at(env, i % 4, 1, tag + i), 1, op);
       for (int i = 0; i < 2; i++) env.read_line(port, line_at(env, i % 4, 1, tag + i), 1, op);
       expect_value[n][CountMisses] += 2;
-      expect_value[n][CountHits]   += 2;
+      expect_value[n][CountHits] += 2;
 
       // a snoop on a line the partition wrote
       env.write_bytes(port, owned, tb_rand::line(), 64'hff, 1, op);
@@ -45,16 +45,17 @@
       // three writes through one way of one set evict two lines
       env.set_way_mask(n, 8'h01);
       for (int i = 0; i < 3; i++)
-        env.write_bytes(port, line_at(env, 1, 8 + n, tag + i), tb_rand::line(), 64'hf0, 1, op);
+      env.write_bytes(port, line_at(env, 1, 8 + n, tag + i), tb_rand::line(), 64'hf0, 1, op);
       env.set_way_mask(n, 8'hff);
-      expect_value[n][CountMisses]    += 3;
+      expect_value[n][CountMisses] += 3;
       expect_value[n][CountEvictions] += 2;
 
       // four reads behind a one-tracker cap
       env.set_trackers(n, 0, 1);
       from = env.cycle;
       for (int i = 0; i < 4; i++) begin
-        op = env.port_agent(port).read_line(line_at(env, i % 4, 4, tag + i), 1, axi_id_t'('h70 + i));
+        op =
+            env.port_agent(port).read_line(line_at(env, i % 4, 4, tag + i), 1, axi_id_t'('h70 + i));
         env.port_agent(port).push(op);
         ops.push_back(op);
       end
@@ -73,11 +74,18 @@
         env.read_counter(n, k, value);
         if (k == CountFull) begin
           if (value < full_low[n] || value > full_high[n])
-            env.model.error($sformatf("partition %0d tracker-full cycles %0d, expected %0d to %0d", n, value,
-                                      full_low[n], full_high[n]));
+            env.model.error($sformatf(
+                            "partition %0d tracker-full cycles %0d, expected %0d to %0d",
+                            n,
+                            value,
+                            full_low[n],
+                            full_high[n]
+                            ));
         end else if (value != expect_value[n][k]) begin
-          env.model.error($sformatf("partition %0d %s counter %0d, expected %0d", n, kinds[k], value,
-                                    expect_value[n][k]));
+          env.model.error(
+              $sformatf(
+              "partition %0d %s counter %0d, expected %0d", n, kinds[k], value, expect_value[n][k]
+              ));
         end
       end
     end
@@ -89,9 +97,9 @@
   // ===========================================================================
   static function automatic pin_req live_on(tb_env env, line_addr_t line, bit eviction);
     foreach (env.model.reqs[c])
-      if (env.model.reqs[c].req.addr == line &&
+    if (env.model.reqs[c].req.addr == line &&
           (env.model.reqs[c].req.opcode inside {D2hDirtyEvict, D2hCleanEvict}) == eviction)
-        return env.model.reqs[c];
+      return env.model.reqs[c];
     return null;
   endfunction
 
@@ -157,7 +165,9 @@
       while (i > 0 && env.cycle - start < 300) begin
         pin_req r = live_on(env, victim, 1);
         int     o = (caught[0] == 0) ? 0 : ((caught[1] == 0) ? 1 : 2);
-        if (r != null && r.go_seen && r.pull_seen && !r.pull_data_seen && !env.model.snoop_pending(victim)) begin
+        if (r != null && r.go_seen && r.pull_seen && !r.pull_data_seen && !env.model.snoop_pending(
+                victim
+            )) begin
           void'(env.host.snoop_now(victim, ops[o]));
           caught[o]++;
           env.wait_cycles(20);
@@ -175,9 +185,10 @@
     env.host.hold_credit[2] = 0;
     env.set_way_mask(0, 8'hff);
     env.cfg.split_pull_pct = 50;
-    $display("%s: %0d, %0d and %0d snoops on pulled eviction entries", env.test_name, caught[0], caught[1],
-             caught[2]);
-    env.finish(caught[0] > 0 && caught[1] > 0 && caught[2] > 0, "no eviction entry was caught after its pull");
+    $display("%s: %0d, %0d and %0d snoops on pulled eviction entries", env.test_name, caught[0],
+             caught[1], caught[2]);
+    env.finish(caught[0] > 0 && caught[1] > 0 && caught[2] > 0,
+               "no eviction entry was caught after its pull");
   endtask
 
   // ===========================================================================
@@ -196,9 +207,9 @@
       env.write_bytes(0, line, tb_rand::line(), '1, 1, op);
       // compare equal on every other try
       if (i % 4 >= 2 && env.model.current(line, value))
-        for (int k = 0; k < (1 << size) / 2; k++) operand[k*8+:8] = value[(int'(addr[5:0]) + k)*8+:8];
-      op = env.port_agent(1).atomic(addr, atops[i % 2], size, operand, {tb_rand::next(), tb_rand::next()},
-                                    axi_id_t'('h88 + i));
+        for (int k = 0; k < (1 << size) / 2; k++) operand[k*8+:8] = value[(int'(addr[5:0])+k)*8+:8];
+      op = env.port_agent(1).atomic(addr, atops[i%2], size, operand,
+                                    {tb_rand::next(), tb_rand::next()}, axi_id_t'('h88 + i));
       run_op(env, 1, op);
       expect_resp(env, op, AxiRespOkay, "atomic on a written line");
       if (reqs_any(env, line, 0) != 1)
@@ -211,7 +222,7 @@
   // ===========================================================================
   // Host protocol errors not met elsewhere
   // ===========================================================================
-  localparam logic [2:0] ProtoGoStateCode  = 3'd2;
+  localparam logic [2:0] ProtoGoStateCode = 3'd2;
   localparam logic [2:0] ProtoDataIdleCode = 3'd3;
 
   // A GO for an idle eviction entry, a WritePull for RdShared and RdCurr
@@ -234,7 +245,8 @@
     env.csr_write(CoverRegIrqEnable, 32'h1 << CoverIrqProto);
 
     send_raw_rsp(env, H2dGo, GoI, evict_cqid(4));
-    expect_proto(env, proto_err_e'(ProtoGoIdleCode), evict_cqid(4), "GO for an idle eviction entry");
+    expect_proto(env, proto_err_e'(ProtoGoIdleCode), evict_cqid(4),
+                 "GO for an idle eviction entry");
 
     // host answers held back, so the trackers stay live for the raw messages
     fresh_epoch(env);
@@ -272,7 +284,8 @@
     send_raw_rsp(env, H2dWritePull, GoI, cqid);
     env.wait_op(op);
     expect_resp(env, op, AxiRespOkay, "RdOwn write beside a WritePull for its tracker");
-    expect_proto(env, proto_err_e'(ProtoPullReadCode), cqid, "WritePull for an RdOwn tracker after its GO");
+    expect_proto(env, proto_err_e'(ProtoPullReadCode), cqid,
+                 "WritePull for an RdOwn tracker after its GO");
     env.cfg.order_mode            = 0;
     env.host.hold_own_data_cycles = 0;
 
@@ -306,10 +319,15 @@
     log_data = {1'b1, 3'd0, tracker_cqid(11), 13'd0, ProtoDataIdleCode};
     env.csr_read(CoverRegProtoLog, value);
     if (value !== log_rsp && value !== log_data)
-      env.model.error($sformatf("PROTO_ERR_LOG after two errors in one cycle reads 0x%08h, expected 0x%08h or 0x%08h",
-                                value, log_rsp, log_data));
+      env.model.error($sformatf(
+                      "PROTO_ERR_LOG after two errors in one cycle reads 0x%08h, expected 0x%08h or 0x%08h",
+                      value,
+                      log_rsp,
+                      log_data
+                      ));
     env.csr_read(CoverRegIrqStatus, value);
-    if (!value[CoverIrqProto]) env.model.error("two errors in one cycle: IRQ_STATUS protocol bit not set");
+    if (!value[CoverIrqProto])
+      env.model.error("two errors in one cycle: IRQ_STATUS protocol bit not set");
 
     env.read_line(2, read_target, 1, op);
     env.read_line(3, write_target, 1, op);

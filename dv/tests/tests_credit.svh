@@ -7,7 +7,7 @@
   // ===========================================================================
   localparam int CreditFullCount = 64;
   localparam int CreditFullExtra = 16;
-  localparam int CreditSettle    = 400;
+  localparam int CreditSettle = 400;
 
   // First read and write after a release, each needing a D2H Req credit
   static task automatic credit_first_ops(tb_env env, line_addr_t line, string what);
@@ -39,9 +39,11 @@
   static task automatic expect_credit_limit(tb_env env, int channel, string what);
     longint count;
     settled_messages(env, channel, count);
-    $display("[%0d] %s: %0d %s messages on the initial credits", env.cycle, env.test_name, count, what);
+    $display("[%0d] %s: %0d %s messages on the initial credits", env.cycle, env.test_name, count,
+             what);
     if (count != longint'(CreditFullCount))
-      env.model.error($sformatf("%s: %0d messages sent on %0d initial credits", what, count, CreditFullCount));
+      env.model.error(
+          $sformatf("%s: %0d messages sent on %0d initial credits", what, count, CreditFullCount));
   endtask
 
   // ===========================================================================
@@ -114,7 +116,8 @@
     ops.delete();
 
     // D2H Rsp
-    for (int i = 0; i < total; i++) snoops.push_back(env.host.snoop(quiet_lines + line_addr_t'(i), SnpInv));
+    for (int i = 0; i < total; i++)
+      snoops.push_back(env.host.snoop(quiet_lines + line_addr_t'(i), SnpInv));
     expect_credit_limit(env, 1, "D2H Rsp");
     env.host.hold_owed[1] = 0;
     foreach (snoops[i]) env.wait_txn(snoops[i]);
@@ -130,8 +133,10 @@
     end
     foreach (ops[i]) env.wait_op(ops[i]);
     if (env.host.messages_in[2] != 0)
-      env.model.error($sformatf("%0d D2H Data messages before the snoops", env.host.messages_in[2]));
-    for (int i = 0; i < total; i++) snoops.push_back(env.host.snoop(base + line_addr_t'(i), SnpInv));
+      env.model.error($sformatf("%0d D2H Data messages before the snoops", env.host.messages_in[2]
+                      ));
+    for (int i = 0; i < total; i++)
+      snoops.push_back(env.host.snoop(base + line_addr_t'(i), SnpInv));
     expect_credit_limit(env, 2, "D2H Data");
     env.host.hold_owed[2] = 0;
     foreach (snoops[i]) env.wait_txn(snoops[i]);

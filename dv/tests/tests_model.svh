@@ -5,17 +5,17 @@
   // ===========================================================================
   // Settings
   // ===========================================================================
-  localparam int    ModelRounds      = 4;
-  localparam int    ModelHoldCycles  = 1500;
-  localparam int    ModelSeenTries   = 20;
-  localparam int    ModelRWaitCycles = 2000;
-  localparam int    ModelHeldId      = 'h5a;
-  localparam int    ModelLaterId     = 'h5b;
-  localparam int    ModelAtomicId    = 'h9c;
+  localparam int ModelRounds = 4;
+  localparam int ModelHoldCycles = 1500;
+  localparam int ModelSeenTries = 20;
+  localparam int ModelRWaitCycles = 2000;
+  localparam int ModelHeldId = 'h5a;
+  localparam int ModelLaterId = 'h5b;
+  localparam int ModelAtomicId = 'h9c;
   localparam mask_t ModelPartialMask = 64'h0ff0_00ff_ff00_0ff0;
-  localparam mask_t ModelHeldMask    = 64'h00ff_ff00_ff00_0ff0;
-  localparam mask_t ModelFetchMask   = 64'h0000_0000_0000_000f;
-  localparam int    ModelAtomicByte  = 16;
+  localparam mask_t ModelHeldMask = 64'h00ff_ff00_ff00_0ff0;
+  localparam mask_t ModelFetchMask = 64'h0000_0000_0000_000f;
+  localparam int ModelAtomicByte = 16;
 
   // ===========================================================================
   // Shared steps
@@ -28,22 +28,30 @@
     line_t seen;
     env.wait_quiet();
     if (!env.model.current(line, value)) begin
-      env.model.error($sformatf("%s: the model holds more than one value for line 0x%0h", why, line));
+      env.model.error($sformatf("%s: the model holds more than one value for line 0x%0h", why, line
+                      ));
       return;
     end
     env.read_line(0, line, 1, op);
     seen = {op.rdata[1], op.rdata[0]};
     for (int b = 0; b < LineBytesTb; b++)
       if (seen[b*8+:8] !== value[b*8+:8]) begin
-        env.model.error($sformatf("%s: line 0x%0h byte %0d read %02h, the model holds %02h", why, line, b,
-                                  seen[b*8+:8], value[b*8+:8]));
+        env.model.error($sformatf(
+                        "%s: line 0x%0h byte %0d read %02h, the model holds %02h",
+                        why,
+                        line,
+                        b,
+                        seen[b*8+:8],
+                        value[b*8+:8]
+                        ));
         return;
       end
   endtask
 
   // Older write of an ID held on a slow RdOwn, so later writes of that ID
   // are performed but answered late
-  static task automatic model_hold_id(tb_env env, line_addr_t slow, axi_id_t id, output eng_op first);
+  static task automatic model_hold_id(tb_env env, line_addr_t slow, axi_id_t id,
+                                      output eng_op first);
     pin_req fetch;
     env.host.hold_own_cycles = ModelHoldCycles;
     first = env.port_agent(0).write_bytes(slow, tb_rand::line(), 64'h0f0f, 1, id);
@@ -54,8 +62,8 @@
 
   // Line owned and dirty, then evicted by a write of port 1 to another line
   // of its set, with the DirtyEvict answered GO-Err
-  static task automatic model_drop_line(tb_env env, int round, line_addr_t line, line_addr_t neighbour,
-                                        longint from, output pin_req evict);
+  static task automatic model_drop_line(tb_env env, int round, line_addr_t line,
+                                        line_addr_t neighbour, longint from, output pin_req evict);
     eng_op op;
     env.cfg.go_err_ev_pct = 100;
     op = env.port_agent(1).write_bytes(neighbour, tb_rand::line(), 64'hf0, 1, axi_id_t'(8'h12));
@@ -64,8 +72,10 @@
     env.cfg.go_err_ev_pct = 0;
     env.wait_op(op);
     if (evict.go_state != GoErr)
-      env.model.error($sformatf("round %0d: DirtyEvict of line 0x%0h answered GO-%s", round, line,
-                                evict.go_state.name()));
+      env.model.error(
+          $sformatf(
+          "round %0d: DirtyEvict of line 0x%0h answered GO-%s", round, line, evict.go_state.name()
+          ));
   endtask
 
   // Port 1 fetches the dropped line again, with a partial write or a read
@@ -74,7 +84,8 @@
     if (round % 2 == 0) env.write_bytes(1, line, tb_rand::line(), ModelFetchMask, 1, op);
     else env.read_line(1, line, 1, op);
     if (reqs_any(env, line, evict.time_go) == 0)
-      env.model.error($sformatf("round %0d: line 0x%0h not fetched again after the drop", round, line));
+      env.model.error($sformatf(
+                      "round %0d: line 0x%0h not fetched again after the drop", round, line));
   endtask
 
   static task automatic model_setup(tb_env env);
@@ -128,7 +139,8 @@
       env.wait_op(full);
       expect_resp(env, full, AxiRespOkay, "full-line write");
       if (owned && partial.done)
-        env.model.error($sformatf("round %0d: the partial write was answered before the full line", round));
+        env.model.error($sformatf(
+                        "round %0d: the partial write was answered before the full line", round));
 
       // Read at once after F, and again after both answers
       env.read_line(1, line, 1, op);
@@ -174,12 +186,14 @@
         seen = bytes_match({op.rdata[1], op.rdata[0]}, held_data, ModelHeldMask);
       end
       seen_at = env.cycle;
-      if (!seen) env.model.error($sformatf("round %0d: W never read back from line 0x%0h", round, line));
+      if (!seen)
+        env.model.error($sformatf("round %0d: W never read back from line 0x%0h", round, line));
 
       model_drop_line(env, round, line, neighbour, seen_at, evict);
       model_fetch_again(env, round, line, evict);
       if (held.done)
-        env.model.error($sformatf("round %0d: W's B came before the line was fetched again", round));
+        env.model.error($sformatf("round %0d: W's B came before the line was fetched again", round
+                        ));
 
       // Reads before and after W's B
       env.read_line(1, line, 1, op);
@@ -219,9 +233,10 @@
       env.wait_quiet();
       // compare equal in its round, so the swap is written
       if (atops[round] == 6'b110001 && env.model.current(line, value))
-        for (int k = 0; k < (1 << sizes[round]) / 2; k++) operand[k*8+:8] = value[(ModelAtomicByte + k)*8+:8];
+        for (int k = 0; k < (1 << sizes[round]) / 2; k++)
+        operand[k*8+:8] = value[(ModelAtomicByte+k)*8+:8];
 
-      env.port_agent(0).hold_b = 1;
+      env.ports[0].hold_b = 1;
       atomic = env.port_agent(0).atomic(addr, atops[round], sizes[round], operand,
                                         {tb_rand::next(), tb_rand::next()}, axi_id_t'(ModelAtomicId + round));
       env.port_agent(0).push(atomic);
@@ -237,9 +252,10 @@
       model_drop_line(env, round, line, neighbour, env.cycle, evict);
       model_fetch_again(env, round, line, evict);
       if (atomic.got_b)
-        env.model.error($sformatf("round %0d: the atomic's B came before the line was fetched again", round));
+        env.model.error($sformatf(
+                        "round %0d: the atomic's B came before the line was fetched again", round));
 
-      env.port_agent(0).hold_b = 0;
+      env.ports[0].hold_b = 0;
       env.wait_op(atomic);
       expect_resp(env, atomic, AxiRespOkay, "atomic before the drop");
       model_single_value(env, line, $sformatf("round %0d", round));

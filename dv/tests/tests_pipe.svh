@@ -11,21 +11,23 @@
   localparam int PipeCreditBound = 100;
   localparam int PipeHostLatency = 40;
   localparam int PipeProbeWindow = 150;
-  localparam int PipeProbeFull   = 100;
+  localparam int PipeProbeFull = 100;
 
-  static function automatic longint go_of(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op);
+  static function automatic longint go_of(tb_env env, line_addr_t line, longint from,
+                                          d2h_req_opcode_e op);
     foreach (env.model.req_history[i])
-      if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from &&
+    if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from &&
           env.model.req_history[i].req.opcode == op)
-        return env.model.req_history[i].time_go;
+      return env.model.req_history[i].time_go;
     return -1;
   endfunction
 
-  static function automatic longint sent_of(tb_env env, line_addr_t line, longint from, d2h_req_opcode_e op);
+  static function automatic longint sent_of(tb_env env, line_addr_t line, longint from,
+                                            d2h_req_opcode_e op);
     foreach (env.model.req_history[i])
-      if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from &&
+    if (env.model.req_history[i].req.addr == line && env.model.req_history[i].time_sent >= from &&
           env.model.req_history[i].req.opcode == op)
-        return env.model.req_history[i].time_sent;
+      return env.model.req_history[i].time_sent;
     return -1;
   endfunction
 
@@ -55,13 +57,18 @@
       if (sent_of(env, line_at(env, i % 4, 60 + i, tag), from, D2hRdShared) >= 0) sent++;
     env.read_counter(part, CountFull, full_after);
     if (sent != credits)
-      env.model.error($sformatf("%s: %0d of %0d reads reached the host with %0d credits", why, sent, reads,
-                                credits));
+      env.model.error(
+          $sformatf(
+          "%s: %0d of %0d reads reached the host with %0d credits", why, sent, reads, credits));
     if (full_after - full_before < longint'(PipeProbeFull))
-      env.model.error($sformatf("%s: %0d tracker-full cycles in a %0d-cycle window with reads waiting", why,
-                                full_after - full_before, PipeProbeWindow));
-    $display("[%0d] %s: %s, %0d of %0d reads sent in %0d cycles, %0d tracker-full cycles", env.cycle, env.test_name,
-             why, sent, reads, PipeProbeWindow, full_after - full_before);
+      env.model.error($sformatf(
+                      "%s: %0d tracker-full cycles in a %0d-cycle window with reads waiting",
+                      why,
+                      full_after - full_before,
+                      PipeProbeWindow
+                      ));
+    $display("[%0d] %s: %s, %0d of %0d reads sent in %0d cycles, %0d tracker-full cycles",
+             env.cycle, env.test_name, why, sent, reads, PipeProbeWindow, full_after - full_before);
     env.host.hold_shared_cycles = saved_hold;
     foreach (ops[i]) env.wait_op(ops[i], 5000);
   endtask
@@ -106,10 +113,15 @@
       env.wait_cycles(PipeProbeWindow);
       env.read_counter(part, CountFull, full_after);
       if (reqs_any(env, next, from) != 0)
-        env.model.error($sformatf("round %0d: read sent while the write holds the only credit", round));
+        env.model.error($sformatf(
+                        "round %0d: read sent while the write holds the only credit", round));
       if (full_after - full_before < longint'(PipeProbeFull))
-        env.model.error($sformatf("round %0d: %0d tracker-full cycles while the read waits %0d cycles", round,
-                                  full_after - full_before, PipeProbeWindow));
+        env.model.error($sformatf(
+                        "round %0d: %0d tracker-full cycles while the read waits %0d cycles",
+                        round,
+                        full_after - full_before,
+                        PipeProbeWindow
+                        ));
 
       // replay and the waiting read both complete
       env.wait_op(write, 2000);
@@ -120,14 +132,25 @@
       go        = go_of(env, held, from, D2hRdOwn);
       next_sent = sent_of(env, next, from, D2hRdShared);
       if (go < 0 || write.t_end - go > longint'(PipeReplayBound))
-        env.model.error($sformatf("round %0d: write done at %0d, GO at %0d, bound %0d cycles", round,
-                                  write.t_end, go, PipeReplayBound));
+        env.model.error($sformatf(
+                        "round %0d: write done at %0d, GO at %0d, bound %0d cycles",
+                        round,
+                        write.t_end,
+                        go,
+                        PipeReplayBound
+                        ));
       if (next_sent < go || next_sent - go > longint'(PipeCreditBound))
-        env.model.error($sformatf("round %0d: read sent at %0d, GO of the write at %0d, bound %0d cycles", round,
-                                  next_sent, go, PipeCreditBound));
+        env.model.error($sformatf(
+                        "round %0d: read sent at %0d, GO of the write at %0d, bound %0d cycles",
+                        round,
+                        next_sent,
+                        go,
+                        PipeCreditBound
+                        ));
 
-      $display("[%0d] %s: round %0d, RdOwn sent %0d, GO %0d, write B %0d, next read sent %0d", env.cycle,
-               env.test_name, round, sent_of(env, held, from, D2hRdOwn), go, write.t_end, next_sent);
+      $display("[%0d] %s: round %0d, RdOwn sent %0d, GO %0d, write B %0d, next read sent %0d",
+               env.cycle, env.test_name, round, sent_of(env, held, from, D2hRdOwn), go,
+               write.t_end, next_sent);
 
       // the credit is back exactly once
       expect_credits(env, part, 1, 1320 + round, $sformatf("round %0d", round));
@@ -175,13 +198,16 @@
       expect_resp(env, primary, AxiRespOkay, "primary read");
       expect_resp(env, merged, AxiRespOkay, "merged read");
       if (reqs_any(env, line, from) != 1)
-        env.model.error($sformatf("round %0d: %0d requests for two reads of one line", round,
-                                  reqs_any(env, line, from)));
+        env.model.error(
+            $sformatf(
+            "round %0d: %0d requests for two reads of one line", round, reqs_any(env, line, from)));
       if (env.model.merges - merges != 1)
-        env.model.error($sformatf("round %0d: %0d merges, expected 1", round, env.model.merges - merges));
+        env.model.error($sformatf(
+                        "round %0d: %0d merges, expected 1", round, env.model.merges - merges));
 
-      $display("[%0d] %s: round %0d, %0d request for the line, reads done at %0d and %0d", env.cycle,
-               env.test_name, round, reqs_any(env, line, from), primary.t_end, merged.t_end);
+      $display("[%0d] %s: round %0d, %0d request for the line, reads done at %0d and %0d",
+               env.cycle, env.test_name, round, reqs_any(env, line, from), primary.t_end,
+               merged.t_end);
       expect_credits(env, part, 2, 1340 + round, $sformatf("after merge %0d", round));
     end
 
