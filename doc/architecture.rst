@@ -128,13 +128,18 @@ instead and sends its first beat from the completion data, so the completion onl
 selects between two prepared choices. A completion from ``dh_mshr`` writes its line
 into the entry's return slot, and the line starts from the slot one cycle later.
 
-The port counts the line requests it holds. An accepted burst counts every entry it
-will take from its address handshake on, one per line it touches and one more for the
-wrapped beats of a WRAP read that starts inside a line. An entry stops counting when it
-is freed. With 32 counted, ``awready`` and ``arready`` are low. The later lines of a
-burst accepted below 32 wait for free entries, and for a write ``wready`` stays low
-meanwhile. A write takes the last free entry in the cycle after it was refused one,
-because reads are held off in that cycle so that the two cannot take the same entry.
+The port counts the line requests it holds. An accepted burst counts every entry it will
+take from its address handshake on, one per line it touches and one more for the wrapped
+beats of a WRAP read that starts inside a line. An entry stops counting when it is
+freed. With 32 counted, ``awready`` and ``arready`` are low. The lines of a new burst
+are compared with the room left and are added to the count one cycle later from a
+register, so no address input reaches the count adder. The result of the compare is
+registered as the room flag that drives both ready signals. When bursts arrive on AR and
+AW together, each is compared with half the room, rounded up, and the flag may stay low
+for one cycle before the port is full. The later lines of a burst accepted below 32 wait
+for free entries, and for a write ``wready`` stays low meanwhile. A write takes the last
+free entry in the cycle after it was refused one, because reads are held off in that
+cycle so that the two cannot take the same entry.
 
 An idle read is presented in the cycle after its AR handshake, because the new segment
 bypasses the table into the presentation register. The same-line compare of the AR

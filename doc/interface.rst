@@ -180,7 +180,10 @@ Atomics          ``atop`` as in the table of section 4.4. Executed in the cache
 Ordering         Responses with one ID on one channel return in request order.
                  Different IDs, and reads against writes, are not ordered.
 Outstanding      Up to 32 line requests per port. ``awready``, ``wready`` and
-                 ``arready`` are deasserted when the port is full.
+                 ``arready`` are deasserted when the port is full. When an AR and
+                 an AW are accepted in the same cycle and either burst takes half
+                 or more of the line requests left, ``awready`` and ``arready``
+                 are low in the next cycle even if the port is not full.
 ================ ===============================================================
 
 Line requests

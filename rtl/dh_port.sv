@@ -93,10 +93,12 @@ module dh_port
   port_slot_t                table_wr_idx;
   logic                      rd_alloc_valid;
   ent_alloc_t                rd_alloc;
+  logic                      rd_burst_new;
   burst_lines_t              rd_lines_new;
   logic                      wr_alloc_valid;
   ent_alloc_t                wr_alloc;
   logic                      wr_alloc_want;
+  logic                      wr_burst_new;
   burst_lines_t              wr_lines_new;
   wr_finish_t                wr_finish;
   logic                      ram_we;
@@ -129,6 +131,7 @@ module dh_port
       .table_rd_keep (table_rd_keep),
       .rd_alloc_valid(rd_alloc_valid),
       .rd_alloc      (rd_alloc),
+      .rd_burst_new  (rd_burst_new),
       .rd_lines_new  (rd_lines_new)
   );
 
@@ -145,6 +148,7 @@ module dh_port
       .table_room    (table_room),
       .table_wr_ok   (table_wr_ok),
       .table_wr_idx  (table_wr_idx),
+      .wr_burst_new  (wr_burst_new),
       .wr_lines_new  (wr_lines_new),
       .wr_alloc_valid(wr_alloc_valid),
       .wr_alloc      (wr_alloc),
@@ -174,6 +178,8 @@ module dh_port
       .wr_alloc           (wr_alloc),
       .wr_alloc_want      (wr_alloc_want),
       .wr_finish          (wr_finish),
+      .rd_burst_new       (rd_burst_new),
+      .wr_burst_new       (wr_burst_new),
       .rd_lines_new       (rd_lines_new),
       .wr_lines_new       (wr_lines_new),
       .port_arb_req_valid (port_arb_req_valid),

@@ -63,6 +63,8 @@ module dh_port_chk
     input logic                             w_handshake,
     input logic                             w_burst_end,
     input held_count_t                      held,
+    input logic                             room,
+    input logic                             bursts_both,
     input logic                             bursts_open
 );
 
@@ -189,6 +191,17 @@ module dh_port_chk
   a_held_covers_table :
   assert property (@(posedge clk) disable iff (!rst_n) int'(held) >= int'(valid_entries))
   else $error("more entries in the table than line requests held");
+
+  a_room_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) room |-> (held < held_count_t'(PortOutstanding)))
+  else $error("address channels open with the port full");
+
+  a_room_late_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !room && (held < held_count_t'(PortOutstanding)) |-> $past(
+      bursts_both
+  ))
+  else $error("address channels closed below full without a burst on both channels");
 
   a_held_settles :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -372,6 +385,9 @@ bind dh_port dh_port_chk #(
     .b_start_idx        (u_table.b_idx),
     .w_handshake        (u_wr.w_handshake),
     .w_burst_end        (u_wr.burst_end),
-    .held               (u_table.u_link.held_q),
+    .held               (u_table.u_link.held_q + dh_port_pkg::held_count_t'(u_table.u_link.rd_pend_q) +
+                         dh_port_pkg::held_count_t'(u_table.u_link.wr_pend_q)),
+    .room               (u_table.u_link.room_q),
+    .bursts_both        (u_rd.rd_burst_new && u_wr.wr_burst_new),
     .bursts_open        (u_wr.cur_valid_q || u_wr.pend_valid_q || u_rd.busy_q)
 );

@@ -28,6 +28,8 @@ module dh_port_link
     input  ent_alloc_t   wr_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         wr_alloc_want,
+    input  logic         rd_burst_new,
+    input  logic         wr_burst_new,
     input  burst_lines_t rd_lines_new,
     input  burst_lines_t wr_lines_new,
     output entry_vec_t   rd_new_vec,
@@ -194,14 +196,43 @@ module dh_port_link
   // ===========================================================================
   // An accepted burst counts every entry it will take, so the port is full at
   // 32 line requests even while their W beats or later lines are still to come.
-  held_count_t held_left;
-  held_count_t held_d;
+  // The lines of a new burst arrive late from the address channels, so they are
+  // only compared here and added to the count one cycle later.
+  typedef logic signed [HeldWidth:0] room_count_t;
 
-  // Freed entries are taken off first, because they come from registers and
-  // the lines of a new burst arrive late from the address channels
-  assign held_left = held_q - entry_count(free_vec);
-  assign held_d    = held_left + held_count_t'(rd_lines_new) + held_count_t'(wr_lines_new);
-  assign table_room = alive && (held_q < held_count_t'(Entries));
+  burst_lines_t rd_pend_q;
+  burst_lines_t wr_pend_q;
+  logic         room_q;
+  room_count_t  room_base;
+  room_count_t  room_base_up;
+  room_count_t  room_left;
+  room_count_t  room_share;
+  held_count_t  held_freed;
+  held_count_t  held_d;
+  burst_lines_t lines_one;
+  logic         room_one;
+  logic         room_both;
+  logic         room_d;
+
+  assign held_freed   = entry_count(free_vec);
+  assign held_d       = held_q + held_count_t'(rd_pend_q) + held_count_t'(wr_pend_q) - held_freed;
+
+  // Room left after the entries freed this cycle, and its upper half
+  assign room_base    = room_count_t'(Entries) - room_count_t'(held_q) - room_count_t'(rd_pend_q) -
+                        room_count_t'(wr_pend_q);
+  assign room_base_up = room_count_t'(Entries + 1) - room_count_t'(held_q) -
+                        room_count_t'(rd_pend_q) - room_count_t'(wr_pend_q);
+  assign room_left    = room_base + room_count_t'(held_freed);
+  assign room_share   = (room_base_up + room_count_t'(held_freed)) >>> 1;
+
+  // Bursts on both channels are each held to half the room, which never
+  // over-admits and may close the port for one cycle early.
+  assign lines_one    = rd_lines_new | wr_lines_new;
+  assign room_one     = room_count_t'(lines_one) < room_left;
+  assign room_both    = (room_count_t'(rd_lines_new) < room_share) &&
+                        (room_count_t'(wr_lines_new) < room_share);
+  assign room_d       = (rd_burst_new && wr_burst_new) ? room_both : room_one;
+  assign table_room   = alive && room_q;
 
   // ===========================================================================
   // Registers
@@ -213,12 +244,18 @@ module dh_port_link
       end
       wr_starve_q <= 1'b0;
       held_q      <= '0;
+      rd_pend_q   <= '0;
+      wr_pend_q   <= '0;
+      room_q      <= 1'b1;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         older_q[e] <= older_d[e];
       end
       wr_starve_q <= wr_alloc_want;
       held_q      <= held_d;
+      rd_pend_q   <= rd_lines_new;
+      wr_pend_q   <= wr_lines_new;
+      room_q      <= room_d;
     end
   end
 

@@ -19,6 +19,7 @@ module dh_port_rd
     input  logic         table_rd_keep,
     output logic         rd_alloc_valid,
     output ent_alloc_t   rd_alloc,
+    output logic         rd_burst_new,
     output burst_lines_t rd_lines_new
 );
 
@@ -66,6 +67,7 @@ module dh_port_rd
   assign ar_lines     = ar_info.err ? burst_lines_t'(1) :
                         burst_lines(eng_ar.burst, eng_ar.len, eng_ar.size, ar_offset) +
                         burst_lines_t'(ar_wrap_back);
+  assign rd_burst_new = ar_handshake;
   assign rd_lines_new = ar_handshake ? ar_lines : '0;
 
   // ===========================================================================

@@ -23,6 +23,8 @@ module dh_port_table
     input  ent_alloc_t     wr_alloc,
     input  logic           wr_alloc_want,
     input  wr_finish_t     wr_finish,
+    input  logic           rd_burst_new,
+    input  logic           wr_burst_new,
     input  burst_lines_t   rd_lines_new,
     input  burst_lines_t   wr_lines_new,
     // presentation
@@ -210,6 +212,8 @@ module dh_port_table
       .wr_alloc_valid  (wr_alloc_valid),
       .wr_alloc        (wr_alloc),
       .wr_alloc_want   (wr_alloc_want),
+      .rd_burst_new    (rd_burst_new),
+      .wr_burst_new    (wr_burst_new),
       .rd_lines_new    (rd_lines_new),
       .wr_lines_new    (wr_lines_new),
       .rd_new_vec      (rd_new_vec),

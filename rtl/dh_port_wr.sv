@@ -20,6 +20,7 @@ module dh_port_wr
     input  logic                      table_room,
     input  logic                      table_wr_ok,
     input  port_slot_t                table_wr_idx,
+    output logic                      wr_burst_new,
     output burst_lines_t              wr_lines_new,
     output logic                      wr_alloc_valid,
     output ent_alloc_t                wr_alloc,
@@ -152,6 +153,7 @@ module dh_port_wr
   assign aw_lines     = (aw_burst.mode == WrLine) ?
                         burst_lines(eng_aw.burst, eng_aw.len, eng_aw.size, aw_offset) :
                         burst_lines_t'(1);
+  assign wr_burst_new = aw_handshake;
   assign wr_lines_new = aw_handshake ? aw_lines : '0;
 
   // ===========================================================================
