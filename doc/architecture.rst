@@ -148,6 +148,18 @@ register and the new entry. Return slot grants to completions and merge wakes do
 depend on it. A new read bypasses only in a cycle with no completion or merge wake for
 the port, and otherwise it waits in the table for the next pick.
 
+A burst is split into one segment per line. The first segment of a read is formed
+from the AR fields in the handshake cycle. It splits when AxLEN exceeds the beats that
+follow the first beat in its line, a figure taken as the inverted line offset shifted
+right by the size, so the split needs a compare and no subtract. The burst state holds
+AxLEN, the first line and that figure as they arrive, and the first continuation
+derives its beat count and line from these registers in the next cycle. The write
+queue holds AxLEN as the count of beats after the current one, so an AW burst is
+queued without an increment. The line count of a burst adds the line of its last beat,
+and the wrapped line of a read, within the sum of its start offset and length. From
+the AR and AW inputs, that sum is the only add that follows the burst decode on the
+way to a register.
+
 A WRAP burst that starts inside a line comes back to its first line with its last
 beats. The port still forms one line request for that line.
 

@@ -275,14 +275,18 @@ package dh_port_pkg;
   endfunction
 
   // Lines touched by a burst, counted from the start of its last beat, which
-  // never crosses a line. A WRAP counts its whole region.
+  // never crosses a line. A WRAP counts its whole region. The line of the last
+  // beat and the extra line are added as whole lines in the same sum as the
+  // beats, so no increment follows the wide add.
   function automatic burst_lines_t burst_lines(axi_burst_e burst, logic [7:0] len, logic [2:0] size,
-                                               line_offset_t offset);
+                                               line_offset_t offset, logic extra_line);
     logic [15:0] start;
-    logic [15:0] last_start;
-    start      = (burst == AxiBurstWrap) ? '0 : 16'(align_offset(offset, size));
-    last_start = start + (16'(len) << size);
-    return burst_lines_t'(last_start >> LineOffsetWidth) + burst_lines_t'(1);
+    logic [15:0] lines_added;
+    logic [15:0] last_end;
+    start       = (burst == AxiBurstWrap) ? '0 : 16'(align_offset(offset, size));
+    lines_added = extra_line ? 16'(2 * LineBytes) : 16'(LineBytes);
+    last_end    = start + (16'(len) << size) + lines_added;
+    return burst_lines_t'(last_end >> LineOffsetWidth);
   endfunction
 
   function automatic burst_info_t burst_decode(axi_burst_e burst, logic [7:0] len, logic [2:0] size,

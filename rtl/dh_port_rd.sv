@@ -27,8 +27,10 @@ module dh_port_rd
   // Burst in progress
   // ===========================================================================
   logic                             busy_q;
+  logic                             first_q;
   line_addr_t                       line_q;
   beat_count_t                      beats_left_q;
+  beat_count_t                      first_rest_q;
   logic         [              2:0] size_q;
   logic         [PageLineWidth-1:0] line_mask_q;
   axi_id_t                          id_q;
@@ -42,8 +44,10 @@ module dh_port_rd
   burst_info_t                      ar_info;
   beat_count_t                      ar_beats;
   beat_count_t                      ar_in_line;
-  beat_count_t                      ar_seg_beats;
+  beat_count_t                      ar_in_line_rest;
+  logic                             ar_split;
   line_offset_t                     ar_offset;
+  line_offset_t                     ar_offset_inv;
   logic                             ar_alloc;
   logic                             ar_wrap_back;
   logic                             ar_handshake;
@@ -52,8 +56,13 @@ module dh_port_rd
   assign ar_offset    = eng_ar.addr[LineOffsetWidth-1:0];
   assign ar_info      = burst_decode(eng_ar.burst, eng_ar.len, eng_ar.size, ar_offset);
   assign ar_beats     = beat_count_t'(eng_ar.len) + beat_count_t'(1);
-  assign ar_in_line   = ar_info.small_wrap ? ar_beats : beats_to_line_end(ar_offset, eng_ar.size);
-  assign ar_seg_beats = (ar_in_line < ar_beats) ? ar_in_line : ar_beats;
+  assign ar_in_line   = beats_to_line_end(ar_offset, eng_ar.size);
+
+  // Beats after the first of the first line, taken from the inverted offset
+  // rather than a subtract, so the split needs only a compare with AxLEN
+  assign ar_offset_inv   = ~ar_offset;
+  assign ar_in_line_rest = beat_count_t'(ar_offset_inv) >> eng_ar.size;
+  assign ar_split        = !ar_info.small_wrap && (ar_in_line_rest < beat_count_t'(eng_ar.len));
   assign ar_alloc     = eng_ar.cache[1] && (eng_ar.cache[3] || eng_ar.cache[2]);
   assign ar_wrap_back = (eng_ar.burst == AxiBurstWrap) && !ar_info.small_wrap && (ar_offset != '0);
 
@@ -65,8 +74,7 @@ module dh_port_rd
   // Table entries of the burst. The wrapped beats of the first line take an
   // entry of their own.
   assign ar_lines     = ar_info.err ? burst_lines_t'(1) :
-                        burst_lines(eng_ar.burst, eng_ar.len, eng_ar.size, ar_offset) +
-                        burst_lines_t'(ar_wrap_back);
+                        burst_lines(eng_ar.burst, eng_ar.len, eng_ar.size, ar_offset, ar_wrap_back);
   assign rd_burst_new = ar_handshake;
   assign rd_lines_new = ar_handshake ? ar_lines : '0;
 
@@ -77,10 +85,16 @@ module dh_port_rd
   beat_count_t cont_seg_beats;
   logic        cont_last;
   logic        rejoin;
+  beat_count_t cont_beats_left;
+  line_addr_t  cont_line;
 
-  assign cont_in_line   = beats_to_line_end('0, size_q);
-  assign cont_seg_beats = (cont_in_line < beats_left_q) ? cont_in_line : beats_left_q;
-  assign cont_last      = (cont_seg_beats == beats_left_q);
+  // The first continuation takes its beats and line from the raw fields held
+  // at the handshake, so no AR input reaches an adder in that cycle.
+  assign cont_beats_left = first_q ? (beats_left_q - first_rest_q) : beats_left_q;
+  assign cont_line       = next_line(line_q, line_mask_q);
+  assign cont_in_line    = beats_to_line_end('0, size_q);
+  assign cont_seg_beats  = (cont_in_line < cont_beats_left) ? cont_in_line : cont_beats_left;
+  assign cont_last       = (cont_seg_beats == cont_beats_left);
   assign rejoin         = wrap_back_q && cont_last;
 
   // ===========================================================================
@@ -93,7 +107,7 @@ module dh_port_rd
     rd_alloc.resp          = AxiRespOkay;
     rd_alloc.seg.wrap_mask = '1;
     // The address skips the error decode, because it feeds the same-line compare
-    rd_alloc.addr          = busy_q ? line_q : eng_ar.addr[PaddrWidth-1:LineOffsetWidth];
+    rd_alloc.addr          = busy_q ? cont_line : eng_ar.addr[PaddrWidth-1:LineOffsetWidth];
     if (busy_q) begin
       // Wrapped beats of the first line are sent from that line's return slot
       rd_alloc.line_req   = !rejoin;
@@ -119,8 +133,8 @@ module dh_port_rd
       rd_alloc.seg.offset    = ar_offset;
       rd_alloc.seg.size      = eng_ar.size;
       rd_alloc.seg.wrap_mask = ar_info.wrap_mask;
-      rd_alloc.seg.beats     = ar_seg_beats;
-      rd_alloc.seg.last      = (ar_seg_beats == ar_beats);
+      rd_alloc.seg.beats     = ar_split ? ar_in_line : ar_beats;
+      rd_alloc.seg.last      = !ar_split;
       rd_alloc.keep_slot     = ar_wrap_back;
     end
   end
@@ -133,8 +147,10 @@ module dh_port_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q       <= 1'b0;
+      first_q      <= 1'b0;
       line_q       <= '0;
       beats_left_q <= '0;
+      first_rest_q <= '0;
       size_q       <= '0;
       line_mask_q  <= '0;
       id_q         <= '0;
@@ -144,13 +160,17 @@ module dh_port_rd
     end else if (busy_q) begin
       if (table_rd_ok) begin
         busy_q       <= !cont_last;
-        line_q       <= next_line(line_q, line_mask_q);
-        beats_left_q <= beats_left_q - cont_seg_beats;
+        first_q      <= 1'b0;
+        line_q       <= cont_line;
+        // Only read again while lines follow, so a whole line is taken off
+        beats_left_q <= cont_beats_left - cont_in_line;
       end
-    end else if (ar_handshake && !ar_info.err && (ar_seg_beats != ar_beats)) begin
+    end else if (ar_handshake && !ar_info.err && ar_split) begin
       busy_q       <= 1'b1;
-      line_q       <= next_line(eng_ar.addr[PaddrWidth-1:LineOffsetWidth], ar_info.line_mask);
-      beats_left_q <= ar_beats - ar_seg_beats;
+      first_q      <= 1'b1;
+      line_q       <= eng_ar.addr[PaddrWidth-1:LineOffsetWidth];
+      beats_left_q <= beat_count_t'(eng_ar.len);
+      first_rest_q <= ar_in_line_rest;
       size_q       <= eng_ar.size;
       line_mask_q  <= ar_info.line_mask;
       id_q         <= eng_ar.id;

@@ -43,7 +43,7 @@ module dh_port_wr
     line_addr_t               line;
     line_offset_t             offset;
     logic [2:0]               size;
-    beat_count_t              beats;
+    beat_count_t              later_beats;
     logic                     small_wrap;
     line_offset_t             wrap_mask;
     logic [PageLineWidth-1:0] line_mask;
@@ -77,7 +77,7 @@ module dh_port_wr
     aw_burst.line           = eng_aw.addr[PaddrWidth-1:LineOffsetWidth];
     aw_burst.offset         = aw_offset;
     aw_burst.size           = eng_aw.size;
-    aw_burst.beats          = beat_count_t'(eng_aw.len) + beat_count_t'(1);
+    aw_burst.later_beats    = beat_count_t'(eng_aw.len);
     aw_burst.small_wrap     = aw_info.small_wrap;
     aw_burst.wrap_mask      = aw_info.wrap_mask;
     aw_burst.line_mask      = aw_info.line_mask;
@@ -151,7 +151,7 @@ module dh_port_wr
 
   // Table entries of the burst
   assign aw_lines     = (aw_burst.mode == WrLine) ?
-                        burst_lines(eng_aw.burst, eng_aw.len, eng_aw.size, aw_offset) :
+                        burst_lines(eng_aw.burst, eng_aw.len, eng_aw.size, aw_offset, 1'b0) :
                         burst_lines_t'(1);
   assign wr_burst_new = aw_handshake;
   assign wr_lines_new = aw_handshake ? aw_lines : '0;
@@ -161,7 +161,7 @@ module dh_port_wr
   // ===========================================================================
   logic                            seg_open_q;
   port_slot_t                      seg_idx_q;
-  beat_count_t                     seg_left_q;
+  beat_count_t                     seg_rest_q;
   line_strb_t                      strb_acc_q;
   port_slot_t                      head_idx_q;
   logic                            first_seg_q;
@@ -175,9 +175,10 @@ module dh_port_wr
   logic                            seg_first;
   logic                            seg_hold;
   logic                            seg_alloc;
-  beat_count_t                     seg_in_line;
-  beat_count_t                     seg_new_beats;
-  beat_count_t                     seg_left;
+  line_offset_t                    seg_offset_inv;
+  beat_count_t                     seg_in_line_rest;
+  beat_count_t                     seg_new_rest;
+  beat_count_t                     seg_rest;
   port_slot_t                      seg_idx;
   port_slot_t                      head_idx;
   logic                            seg_end;
@@ -196,20 +197,28 @@ module dh_port_wr
   assign seg_first = seg_start ? first_seg_q : in_first_q;
   assign seg_hold = seg_first && cur_q.wrap_back;
   assign seg_alloc = seg_start && !rejoin;
-  assign seg_in_line = cur_q.small_wrap ? cur_q.beats : beats_to_line_end(cur_q.offset, cur_q.size);
+
+  // Beat counts exclude the current beat, as AxLEN does, so the queue takes
+  // AxLEN unchanged and no count needs an increment
+  assign seg_offset_inv = ~cur_q.offset;
+  assign seg_in_line_rest = cur_q.small_wrap ? cur_q.later_beats :
+                            beat_count_t'(seg_offset_inv) >> cur_q.size;
   always_comb begin
     case (cur_q.mode)
-      WrDiscard: seg_new_beats = cur_q.beats;
-      WrAtomic:  seg_new_beats = beat_count_t'(1);
-      WrLine:    seg_new_beats = (seg_in_line < cur_q.beats) ? seg_in_line : cur_q.beats;
-      default:   seg_new_beats = cur_q.beats;
+      WrDiscard: seg_new_rest = cur_q.later_beats;
+      WrAtomic:  seg_new_rest = '0;
+      WrLine: begin
+        seg_new_rest = (seg_in_line_rest < cur_q.later_beats) ? seg_in_line_rest :
+                                                                cur_q.later_beats;
+      end
+      default:   seg_new_rest = cur_q.later_beats;
     endcase
   end
-  assign seg_left = seg_start ? seg_new_beats : seg_left_q;
+  assign seg_rest = seg_start ? seg_new_rest : seg_rest_q;
   assign seg_idx = rejoin ? head_idx_q : seg_start ? table_wr_idx : seg_idx_q;
   assign head_idx = (seg_start && first_seg_q) ? table_wr_idx : head_idx_q;
-  assign seg_end = (seg_left == beat_count_t'(1));
-  assign burst_end = (cur_q.beats == beat_count_t'(1));
+  assign seg_end = (seg_rest == '0);
+  assign burst_end = (cur_q.later_beats == '0);
 
   assign eng_wready = cur_valid_q && (!seg_alloc || table_wr_ok);
   assign w_handshake = eng_wvalid && eng_wready;
@@ -292,7 +301,7 @@ module dh_port_wr
       pend_valid_q <= 1'b0;
       seg_open_q   <= 1'b0;
       seg_idx_q    <= '0;
-      seg_left_q   <= '0;
+      seg_rest_q   <= '0;
       strb_acc_q   <= '0;
       head_idx_q   <= '0;
       first_seg_q  <= 1'b1;
@@ -322,7 +331,7 @@ module dh_port_wr
         first_seg_q <= burst_end;
         strb_acc_q  <= strb_acc;
         seg_idx_q   <= seg_idx;
-        seg_left_q  <= seg_left - beat_count_t'(1);
+        seg_rest_q  <= seg_rest - beat_count_t'(1);
         seg_open_q  <= !seg_end;
         in_first_q  <= seg_first;
         if (seg_end && seg_hold) begin
@@ -335,7 +344,7 @@ module dh_port_wr
           first_line_q <= cur_q.line[PageLineWidth-1:0];
         end
         if (!burst_end) begin
-          cur_q.beats  <= cur_q.beats - beat_count_t'(1);
+          cur_q.later_beats <= cur_q.later_beats - beat_count_t'(1);
           cur_q.offset <= next_offset(cur_q.offset, cur_q.size, cur_q.wrap_mask);
           if (seg_end) begin
             cur_q.line <= next_line(cur_q.line, cur_q.line_mask);
