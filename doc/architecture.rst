@@ -128,13 +128,18 @@ instead and sends its first beat from the completion data, so the completion onl
 selects between two prepared choices. A completion from ``dh_mshr`` writes its line
 into the entry's return slot, and the line starts from the slot one cycle later.
 
-The port counts the line requests it holds. An accepted burst counts every entry it
-will take from its address handshake on, one per line it touches and one more for the
-wrapped beats of a WRAP read that starts inside a line. An entry stops counting when it
-is freed. With 32 counted, ``awready`` and ``arready`` are low. The later lines of a
-burst accepted below 32 wait for free entries, and for a write ``wready`` stays low
-meanwhile. A write takes the last free entry in the cycle after it was refused one,
-because reads are held off in that cycle so that the two cannot take the same entry.
+The port counts the line requests it holds. An accepted burst counts every entry it will
+take from its address handshake on, one per line it touches and one more for the wrapped
+beats of a WRAP read that starts inside a line. An entry stops counting when it is
+freed. With 32 counted, ``awready`` and ``arready`` are low. The lines of a new burst
+are compared with the room left and are added to the count one cycle later from a
+register, so no address input reaches the count adder. The result of the compare is
+registered as the room flag that drives both ready signals. When bursts arrive on AR and
+AW together, each is compared with half the room, rounded up, and the flag may stay low
+for one cycle before the port is full. The later lines of a burst accepted below 32 wait
+for free entries, and for a write ``wready`` stays low meanwhile. A write takes the last
+free entry in the cycle after it was refused one, because reads are held off in that
+cycle so that the two cannot take the same entry.
 
 An idle read is presented in the cycle after its AR handshake, because the new segment
 bypasses the table into the presentation register. The same-line compare of the AR
@@ -142,6 +147,18 @@ address against the table is the longest path of the unit, so it drives only tha
 register and the new entry. Return slot grants to completions and merge wakes do not
 depend on it. A new read bypasses only in a cycle with no completion or merge wake for
 the port, and otherwise it waits in the table for the next pick.
+
+A burst is split into one segment per line. The first segment of a read is formed
+from the AR fields in the handshake cycle. It splits when AxLEN exceeds the beats that
+follow the first beat in its line, a figure taken as the inverted line offset shifted
+right by the size, so the split needs a compare and no subtract. The burst state holds
+AxLEN, the first line and that figure as they arrive, and the first continuation
+derives its beat count and line from these registers in the next cycle. The write
+queue holds AxLEN as the count of beats after the current one, so an AW burst is
+queued without an increment. The line count of a burst adds the line of its last beat,
+and the wrapped line of a read, within the sum of its start offset and length. From
+the AR and AW inputs, that sum is the only add that follows the burst decode on the
+way to a register.
 
 A WRAP burst that starts inside a line comes back to its first line with its last
 beats. The port still forms one line request for that line.
