@@ -35,8 +35,8 @@ Four rules shape every unit.
 Units
 =====
 
-The units and the state they own are listed in the table below. Unit outputs that cross
-to another unit are registered, except the T2 paths named in section 3.
+The units and the state they own are listed in the table below. Signals between units
+follow the boundary rule of the physical design section.
 
 ============= ============================================================= ==========================================
 Unit          Job                                                           State
@@ -965,6 +965,48 @@ Hold is repaired by the flow over both corners after clock tree synthesis and ag
 after global route. The final slacks are taken after detailed route, with the
 parasitics extracted in the final report of the flow. A routed unit passes when neither
 corner has a negative setup or hold slack and detailed route leaves no DRC violation.
+
+Unit boundaries
+---------------
+
+Each unit run assumes that its inputs arrive at 30% of the period and that its outputs
+are needed at 70%, so two units that each use more than that on one path both pass on
+their own while the path between them fails. The units therefore keep to one rule. A
+unit output is driven by a flop, by a RAM read port or by shallow logic on the unit's own
+flops (a valid bit gated by a bank or port compare, a 2:1 mux), so it is valid by 30% of
+the period, and the receiving unit may then use the remaining 70% before a flop or a RAM
+pin. A new output is registered, and a decision that needs another unit's output is
+prepared a cycle ahead from registered state wherever the protocol allows it.
+
+The paths in the table below are the exceptions. They are same-cycle exchanges that the
+pipeline relies on, and each one crosses a boundary with logic on both sides. The last
+column gives the share of the period by which the driving unit must produce the signal,
+and the receiving unit has the rest. The unit runs apply 30% on every port, so these
+paths are checked as a whole only by the whole-design timing run (``make top-timing``).
+
+====================================== ============================================= ==========
+Path                                   Logic on each side                            Driver by
+====================================== ============================================= ==========
+``mshr_tag_lookup_t2``,                tracker and eviction search reduced over the  40%
+``mshr_tag_member_t2``,                match vectors, then the T2 decision in
+``evict_tag_lookup_t2``                ``dh_tag``
+``tag_mshr_alloc_t2``,                 T2 decision and victim pick, then the         75%
+``tag_evict_alloc_t2``,                tracker table, free list and eviction and
+``tag_data_op_t2``                     pull offers, or the data RAM pins
+``arb_port_req_ready``                 credit need of the presented request, then    30%
+                                       the port's presentation pick
+``port_mshr_cpl_ready``                return-slot grant of the completing entry,    50%
+                                       then the tracker free and release
+``arb_snp_ready``,                     snoop interlock compare, then the snoop       55%
+``arb_mshr_fill_grant``                queue pick or the fill lane rotation
+``d2h_mshr_req_ready``,                rotation over the five request sources, then  40%
+``d2h_evict_req_ready``                a queue pop
+====================================== ============================================= ==========
+
+The T2 row includes the GO of ``h2drx_mshr_go``, which reaches ``mshr_tag_lookup_t2``
+through a 7-bit compare with the tracker found. Inside ``dh_data`` the operands and
+results of ``dh_amo`` cross in both directions with deep logic on each side, and they
+are timed whole in the ``dh_data`` run.
 
 Units
 -----
