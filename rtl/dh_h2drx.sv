@@ -211,30 +211,93 @@ module dh_h2drx
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  // A response error and a data error in one cycle are reported in two
-  // cycles; a third error arriving while one waits is counted once only.
-  proto_err_t err_wait_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       h2drx_mshr_go   <= '0;
       h2drx_mshr_data <= '0;
       h2drx_evict_rsp <= '0;
-      h2drx_csr_proto <= '0;
-      err_wait_q      <= '0;
     end else begin
       h2drx_mshr_go   <= go_d;
       h2drx_mshr_data <= data_d;
       h2drx_evict_rsp <= evict_d;
-      if (err_wait_q.valid) begin
-        h2drx_csr_proto <= err_wait_q;
-        err_wait_q      <= rsp_err.valid ? rsp_err : data_err;
-      end else if (rsp_err.valid) begin
-        h2drx_csr_proto <= rsp_err;
-        err_wait_q      <= data_err;
-      end else begin
-        h2drx_csr_proto <= data_err;
+    end
+  end
+
+  // ===========================================================================
+  // Protocol error report
+  // ===========================================================================
+  // Errors are registered as decoded and leave one per cycle, the response
+  // error first. Only the first error reaches PROTO_ERR_LOG, so a backlog
+  // keeps just the fields of its newest error and a count.
+  localparam int unsigned ErrOwedWidth = 32;
+
+  proto_err_t              rsp_err_q;
+  proto_err_t              data_err_q;
+  proto_err_t              err_wait_q;
+  logic [ErrOwedWidth-1:0] err_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_err_q  <= '0;
+      data_err_q <= '0;
+    end else begin
+      rsp_err_q  <= rsp_err;
+      data_err_q <= data_err;
+    end
+  end
+
+  // backlog
+  // Two errors a cycle against one sent grows the backlog by one a cycle for
+  // as long as the host keeps it up. The count is as wide as PROTO_ERR_COUNT
+  // and holds at all ones, which it reaches only after that register has
+  // saturated, so every error is counted up to the register's own limit.
+  logic                    err_owed_any;
+  logic                    err_both;
+  logic                    err_none;
+  logic                    err_wait_en;
+  logic                    err_owed_en;
+  logic [ErrOwedWidth-1:0] err_owed_d;
+  proto_err_t              err_report_d;
+
+  always_comb begin
+    err_owed_any = err_owed_q != '0;
+    err_both     = rsp_err_q.valid && data_err_q.valid;
+    err_none     = !rsp_err_q.valid && !data_err_q.valid;
+
+    err_wait_en  = err_both || (err_owed_any && !err_none);
+
+    err_owed_en  = 1'b0;
+    err_owed_d   = err_owed_q;
+    if (err_both && err_owed_q != '1) begin
+      err_owed_en = 1'b1;
+      err_owed_d  = err_owed_q + ErrOwedWidth'(1);
+    end else if (err_none && err_owed_any) begin
+      err_owed_en = 1'b1;
+      err_owed_d  = err_owed_q - ErrOwedWidth'(1);
+    end
+
+    if (err_owed_any) begin
+      err_report_d = err_wait_q;
+    end else if (rsp_err_q.valid) begin
+      err_report_d = rsp_err_q;
+    end else begin
+      err_report_d = data_err_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_wait_q      <= '0;
+      err_owed_q      <= '0;
+      h2drx_csr_proto <= '0;
+    end else begin
+      if (err_wait_en) begin
+        err_wait_q <= data_err_q.valid ? data_err_q : rsp_err_q;
       end
+      if (err_owed_en) begin
+        err_owed_q <= err_owed_d;
+      end
+      h2drx_csr_proto <= err_report_d;
     end
   end
 

@@ -18,7 +18,10 @@ module dh_h2drx_chk
     input trk_status_t mshr_h2drx_status     [NumTrackers],
     input trk_go_t     h2drx_mshr_go,
     input trk_data_t   h2drx_mshr_data,
-    input evict_rsp_t  h2drx_evict_rsp
+    input evict_rsp_t  h2drx_evict_rsp,
+    input logic        rsp_err_valid,
+    input logic        data_err_valid,
+    input logic        proto_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -121,6 +124,35 @@ module dh_h2drx_chk
   ))
   else $error("dh_h2drx: pull delivered for a tracker that is not a write");
 
+  // ===========================================================================
+  // Protocol error count
+  // ===========================================================================
+  // An idle report output means the backlog was empty a cycle earlier, so by
+  // then every error detected up to the cycle before must have gone out once.
+  longint err_in;
+  longint err_in_lag;
+  longint err_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_in     <= 0;
+      err_in_lag <= 0;
+      err_out    <= 0;
+    end else begin
+      err_in     <= err_in + longint'(rsp_err_valid) + longint'(data_err_valid);
+      err_in_lag <= err_in;
+      err_out    <= err_out + longint'(proto_valid);
+    end
+  end
+
+  a_proto_drained :
+  assert property (@(posedge clk) disable iff (!check_q) !proto_valid |-> err_out == err_in_lag)
+  else $error("dh_h2drx: %0d protocol errors detected, %0d reported", err_in_lag, err_out);
+
+  a_proto_no_extra :
+  assert property (@(posedge clk) disable iff (!check_q) err_out + longint'(proto_valid) <= err_in)
+  else $error("dh_h2drx: more protocol errors reported than detected");
+
 endmodule
 
 bind dh_h2drx dh_h2drx_chk #(
@@ -135,5 +167,8 @@ bind dh_h2drx dh_h2drx_chk #(
     .mshr_h2drx_status     (mshr_h2drx_status),
     .h2drx_mshr_go         (h2drx_mshr_go),
     .h2drx_mshr_data       (h2drx_mshr_data),
-    .h2drx_evict_rsp       (h2drx_evict_rsp)
+    .h2drx_evict_rsp       (h2drx_evict_rsp),
+    .rsp_err_valid         (rsp_err.valid),
+    .data_err_valid        (data_err.valid),
+    .proto_valid           (h2drx_csr_proto.valid)
 );

@@ -191,7 +191,8 @@ module tb_mshr;
     ModeRandom,
     ModeLoop,
     ModeStream,
-    ModeSkew
+    ModeSkew,
+    ModeBurst
   } mode_e;
 
   mode_e  mode;
@@ -463,6 +464,19 @@ module tb_mshr;
   longint     data_lines;
   longint     evict_sent;
   longint     evict_seen;
+
+  // Protocol error bursts, counted rather than matched one by one
+  typedef enum int {
+    BurstNone,
+    BurstRsp,
+    BurstData,
+    BurstPair
+  } burst_e;
+
+  burst_e     burst_plan        [$];
+  longint     burst_sent;
+  longint     burst_seen;
+  proto_err_t burst_first;
 
   function automatic line_data_t random_line();
     line_data_t line;
@@ -1675,6 +1689,22 @@ module tb_mshr;
   endtask
 
   task automatic monitor_proto();
+    if (mode == ModeBurst) begin
+      if (h2drx_csr_proto.valid) begin
+        if (burst_seen == 0 && (h2drx_csr_proto.kind != burst_first.kind ||
+                                h2drx_csr_proto.cqid != burst_first.cqid)) begin
+          fail($sformatf(
+               "burst: first error reported as %0d cqid %h, sent %0d cqid %h",
+               h2drx_csr_proto.kind,
+               h2drx_csr_proto.cqid,
+               burst_first.kind,
+               burst_first.cqid
+               ));
+        end
+        burst_seen++;
+      end
+      return;
+    end
     if (h2drx_csr_proto.valid) begin
       int pick;
       pick = -1;
@@ -1884,7 +1914,7 @@ module tb_mshr;
   endfunction
 
   // Messages for the next cycle; one protocol error per cycle at most, so
-  // that none is lost in the error register
+  // that each is reported with its own fields
   task automatic host_drive();
     longint    next;
     bit        rsp_sent;
@@ -2005,6 +2035,8 @@ module tb_mshr;
       end
     end
 
+    if (mode == ModeBurst) burst_drive(next);
+
     // D2H Req credits, with starvation windows in random mode
     if (mode == ModeRandom && $urandom_range(1999) == 0) begin
       starve_until = cyc + 100;
@@ -2013,6 +2045,49 @@ module tb_mshr;
     if (d2h_owed > 0 && cyc >= starve_until) begin
       d2h_owed--;
       d2h_req_credit_return <= 1'b1;
+    end
+  endtask
+
+  // Errors on idle trackers and entries, on one or both channels a cycle
+  task automatic burst_note(proto_err_e kind, cqid_t cqid);
+    if (burst_sent == 0) begin
+      burst_first.valid = 1'b1;
+      burst_first.kind  = kind;
+      burst_first.cqid  = cqid;
+    end
+    burst_sent++;
+  endtask
+
+  task automatic burst_drive(longint next);
+    burst_e pick;
+    if (burst_plan.size() == 0) return;
+    pick = burst_plan.pop_front();
+    if (pick inside {BurstRsp, BurstPair}) begin
+      cqid_fields_t idle;
+      h2d_rsp_t     rsp;
+      if (host_rsp_credits == 0) fail("burst: no H2D Rsp credit");
+      idle.kind  = chance(50) ? CqidEvict : CqidTracker;
+      idle.index = idle.kind == CqidEvict ? (CqidWidth - 1)'($urandom_range(NumEvictEntries - 1))
+          : (CqidWidth - 1)'($urandom_range(NumTrackers + 100));
+      rsp = make_rsp(chance(50) ? H2dGo : H2dWritePull, GoI, cqid_t'(idle));
+      host_rsp_credits--;
+      h2d_rsp_valid <= 1'b1;
+      h2d_rsp       <= rsp;
+      burst_note(rsp.opcode == H2dWritePull ? ProtoPullIdle : ProtoGoIdle, rsp.cqid);
+    end
+    if (pick inside {BurstData, BurstPair}) begin
+      cqid_fields_t idle;
+      h2d_data_t    data;
+      if (host_data_credits == 0) fail("burst: no H2D Data credit");
+      idle.kind  = chance(50) ? CqidEvict : CqidTracker;
+      idle.index = idle.kind == CqidEvict ? (CqidWidth - 1)'($urandom_range(NumEvictEntries - 1))
+          : (CqidWidth - 1)'($urandom_range(NumTrackers + 100));
+      data.cqid = cqid_t'(idle);
+      data.data = random_line();
+      host_data_credits--;
+      h2d_data_valid <= 1'b1;
+      h2d_data       <= data;
+      burst_note(ProtoDataIdle, data.cqid);
     end
   endtask
 
@@ -2327,6 +2402,52 @@ module tb_mshr;
     repeat (8000) @(posedge clk);
     drain("after reset");
     if (evict_seen != evict_sent && evict_seen + 1 != evict_sent) fail("eviction requests lost");
+
+    // Protocol error bursts on an idle block: a pair of errors every cycle
+    // behind a waiting one, then a random mix. Each burst must be reported
+    // in full, at one error a cycle once the host stops.
+    mode = ModeBurst;
+    for (int k = 0; k < 12; k++) begin
+      int     length;
+      longint left;
+      longint limit;
+      length = k == 11 ? 200 : int'($urandom_range(4, 24));
+      burst_plan.delete();
+      burst_plan.push_back(k % 3 == 0 ? BurstPair : k % 3 == 1 ? BurstRsp : BurstData);
+      for (int c = 1; c < length; c++) begin
+        int roll;
+        roll = int'($urandom_range(99));
+        if (c < 4 || k == 11 || roll < 70) burst_plan.push_back(BurstPair);
+        else if (roll < 80) burst_plan.push_back(BurstRsp);
+        else if (roll < 90) burst_plan.push_back(BurstData);
+        else burst_plan.push_back(BurstNone);
+      end
+      burst_sent = 0;
+      burst_seen = 0;
+      while (burst_plan.size() != 0) @(posedge clk);
+      left  = burst_sent - burst_seen;
+      limit = cyc + left + 8;
+      while (burst_seen != burst_sent && cyc < limit) @(posedge clk);
+      checks++;
+      if (burst_seen != burst_sent) begin
+        fail($sformatf(
+             "burst %0d: %0d of %0d protocol errors left after %0d cycles",
+             k,
+             burst_sent - burst_seen,
+             burst_sent,
+             left + 8
+             ));
+      end
+      repeat (16) @(posedge clk);
+      checks++;
+      if (burst_seen != burst_sent) begin
+        fail($sformatf(
+             "burst %0d: %0d protocol errors sent, %0d reported", k, burst_sent, burst_seen));
+      end
+      $display("tb_mshr: burst %0d of %0d cycles, %0d errors sent and %0d reported", k, length,
+               burst_sent, burst_seen);
+    end
+    mode = ModeIdle;
 
     for (int k = 0; k < NumCov; k++) begin
       cov_e which;
