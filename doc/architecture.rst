@@ -57,7 +57,7 @@ Unit          Job                                                           Stat
               and fill queues, release broadcast, credit return
 ``dh_d2hreq`` D2H Req channel: tracker, eviction and CacheFlushed requests, D2H Req credit counter
               credits
-``dh_h2drx``  H2D Rsp and H2D Data receive, matching to trackers and        input registers
+``dh_h2drx``  H2D Rsp and H2D Data receive, matching to trackers and        input registers, protocol error backlog
               eviction entries, protocol checks, H2D credit return
 ``dh_snp``    16-entry snoop queue, per-line order, snoop slot of each      snoop queue, D2H Rsp credits
               bank, D2H Rsp
