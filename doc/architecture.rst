@@ -870,8 +870,9 @@ form in the table below, each a small form that can reach the case. Every run us
 threads and the checks of the default model. Compared with the pipe form, the forms
 leave out the snoop (all but P5), a request of port 0 (P3 to P5, where P3 and P4 give
 port 1 a second one instead), port 1 (P6) and full-line writes (P6), so each run shows
-that the removal fails, not every way in which it fails. Each removal still gives a counterexample. The trace length counts the clock
-cycles from reset, and the time is the wall time of the verifier without its compile.
+that the removal fails, not every way in which it fails. Each removal still gives a
+counterexample. The trace length counts the clock cycles from reset, and the time is the
+wall time of the verifier without its compile.
 
 ==== ============================================== ================================= ====== ====== ======
 No.  Form                                           Counterexample                    Cycles States Time

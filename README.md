@@ -81,8 +81,8 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with slang, SymbiYosys with Yices and eqy,
-ccache (optional, used when found), and for `make model` the rumur package
+The tools are Verilator 5.052, slang, Verible, Yosys with slang, SymbiYosys with Yices
+and eqy, ccache (optional, used when found), and for `make model` the rumur package
 (`apt-get install rumur`). The test command is
 
 ```
@@ -102,7 +102,8 @@ changed, and a mutant's test stops at its first failing seed.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang `-Werror` on the default build with its bound checkers |
+| `make lint` | Verilator `-Wall` and slang `-Werror` on the default build with its bound checkers, and the Verible layout of every `.sv` and `.svh` file under `rtl/` and `dv/` against the flags of `verible-format.flags` |
+| `make format` | formats those files with the same flags (`scripts/format.sh`, which formats the class-body fragments `dv/tests/tests_*.svh` inside a wrapper class) |
 | `make elab` | Yosys reads the whole design with slang, finds no latch, loop, undriven or multiply driven net |
 | `make test` | every unit test in `dv/unit/`, every top-level test in `dv/tests/list.txt`, and the reduced and wide builds of `dv/tests/params.txt` |
 | `make unit UNIT=name` | one unit test |
@@ -112,6 +113,7 @@ changed, and a mutant's test stops at its first failing seed.
 | `make model` | the rumur message and bank pipeline models in `dv/model/` (outside CI) |
 | `make synth` | Yosys synthesis of every unit at full default size on its own, with cells, flops and macros per unit and a netlist for the flow (outside CI); `SYNTH_UNITS=dh_top` takes the whole design with one row per unit instance |
 | `make unit-timing UNIT=name` | one unit through the OpenROAD flow to floorplan with timing repair, with its worst paths; `NETLIST=1` hands the flow the netlist of `make synth` (outside CI) |
+| `make top-timing` | OpenSTA on the whole-design netlist of `make synth SYNTH_UNITS=dh_top` at the slow corner, with the worst slack, the violating endpoints and the worst path between every pair of unit instances (outside CI) |
 | `make pnr UNIT=name` | one unit through detailed route, closing with area, utilization, setup slack at the slow corner, hold slack at the fast corner and the DRC count (outside CI) |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree |
 
@@ -170,14 +172,18 @@ run.
 | `dh_ecc` | 64-bit data, any error positions | every single-bit error corrected, every double-bit error flagged | proved (PDR) |
 | `dh_arb_credit` | 2 ports, 2 partitions, 8 trackers | credits a partition holds never above its reserve plus pool cap | proved (k-induction, depth 3) |
 | `dh_arb_credit_wide` | 6 ports, 2 partitions, 8 trackers | as above, with more ports in a partition than banks | proved (k-induction, depth 8) |
+| `dh_arb_credit_pool` | 2 ports, 2 partitions, 4 trackers | credits held beyond their reserves by all partitions together never above the trackers less every reserve | proved (k-induction, depth 5) |
 
 The wide credit proof first failed with a counterexample: a partition with more ports
 than banks granted a permit to every port while its room covered one take per bank, and
 the unpicked ports kept their permits. The credit unit now drops a kept permit in any
 cycle that finds its partition or the pool short of the permits outstanding. The same
 assertion in the bound checker had fired in `a1_stream`, `writeback_rate` and
-`a4_fairness` (partition 0 holding 129 credits against 128). The property that the pool
-as a whole stays within the trackers less every reserve has no proof.
+`a4_fairness` (partition 0 holding 129 credits against 128). The pool-wide proof fails
+its induction step at depth 4 without a counterexample and holds at depth 5. With the
+second half of the pool sum removed from the credit unit, a bounded run finds a
+counterexample at step 9, so the property is not vacuous. A six-port form of it was still
+undecided after ten minutes and is not part of `make formal`.
 
 ### Coverage
 
@@ -247,17 +253,24 @@ stage).
 
 ### Models
 
-`make model` runs the rumur models of `dv/model/` (three threads each). The figures
-below were measured on a loaded machine, where `pipe` took between 169 and 248 s.
+`make model` runs the rumur models of `dv/model/` (three threads each). The figures below
+are from one run on the final models, on a machine shared with other builds.
 
 | Run | Scope | States | Time | Result |
 | --- | --- | --- | --- | --- |
-| `msg_line` | host, two trackers and a host cache on one line, with liveness | 23,316 | 1 s | no error |
-| `msg_set` | two lines in one way, bounded at depth 19 | 3,804,695 | 117 s | no error |
-| `pipe` | one bank with the request stage, credits and T2 merges, two requests on port 0 and one on port 1, one snoop | 1,397,122 | 169 s | no error |
+| `msg_line` | host, two trackers and a host cache on one line, with liveness | 23,316 | 4 s | no error |
+| `msg_set` | two lines in one way, bounded at depth 19 | 3,991,915 | 175 s | no error |
+| `pipe` | one bank with the request stage, credits and T2 merges, two requests on port 0 and one on port 1, one snoop | 1,397,122 | 181 s | no error |
 | `pipe_stage` | two entries per port, one credit | 82,501 | 17 s | no error |
-| `pipe_fail` | as `pipe` without the snoop, one GO-I or GO-Err | 364,966 | 31 s | no error |
-| `pipe_fail_snoop` | one request per port, one snoop, one GO-I or GO-Err | 425,367 | 46 s | no error |
+| `pipe_fail` | as `pipe` without the snoop, one GO-I or GO-Err | 364,966 | 25 s | no error |
+| `pipe_fail_snoop` | one request per port, one snoop, one GO-I or GO-Err | 425,367 | 67 s | no error |
+
+The state count of `msg_set` differs from run to run by a few percent, because the
+bounded search runs on three threads. Each of the pipeline model's rules P1 to P10 was
+removed once from the present model, on a copy, and each removal gives a counterexample
+(the architecture's table of the rules lists the forms used, from 657 to 40,184 states).
+In an earlier run on a heavily loaded machine `pipe` passed its state search in 149 s
+but did not finish its liveness check within the five-minute limit.
 
 ### Timing
 
