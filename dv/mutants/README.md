@@ -48,5 +48,8 @@ accept: the bytes of a write still read after a later full-line write of the sam
 with a line dropped on GO-Err showing on the line fetched again (row 75 leaves the RAM
 unwritten at the fill of an RdOwn, so the way keeps its old bytes), and an atomic that
 returns an earlier line instead of the value it read (row 76 keeps an atomic's completion
-out of its return slot). Their top-level tests are not in `joined.txt`, so they run only
-once those tests are joined or with `MUTANT_JOINED` naming a list that holds them.
+out of its return slot). Rows 74 and 75 are killed by the directed tests of the two
+cases, `model_full_line_after_partial` and `model_dropped_write`. Row 76 survives
+`model_atomic_dropped_line`, whose atomics follow a read of the same line, so the stale
+slot holds the value the atomic read. It is killed by `random_partitions`, which sees a
+wrong returned value, and that test is its row's test.
