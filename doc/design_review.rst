@@ -329,6 +329,40 @@ model"), and each has a directed test.
      - early credit only without merged requests
      - top-level ``p10_merge_credit``
 
+Findings of later tests
+=======================
+
+The cases below were found by tests and probes after the design was built. A case
+without a fix is in the known issues of the README with its figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 20 20
+
+   * - ID
+     - Case
+     - Fix
+     - Test
+   * - T1
+     - The link returns its initial D2H credits in the cycles after ``rst_n`` rises,
+       while the reset synchronizer still holds the block, so they are lost, and a link
+       with one credit per D2H channel never sends a D2H Req.
+     - D2H credits count only from the block's first H2D credit return, which the link
+       sees; an earlier one is a link protocol error
+     - ``credit_single``, ``credit_full`` (default and reduced builds)
+   * - T2
+     - An H2D Rsp error and an H2D Data error arrive in one cycle while another error
+       waits to be reported, and one of them is not counted.
+     - backlog count of errors in ``dh_h2drx``
+     - unit test ``mshr`` (error bursts), ``proto_more``
+   * - T3
+     - A snoop parks on a tracker whose GO and data have both arrived, and the tracker
+       waits behind older fills, completions and read-modify-write reservations of its
+       bank's fill lane, so the snoop is answered 62 cycles after its arrival.
+     - none yet; the fill of a tracker with a parked snoop needs a path ahead of the
+       bank's fill queue
+     - ``a2_snoop_latency`` seed 7 (fails)
+
 Cover points
 ============
 
