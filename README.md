@@ -42,7 +42,9 @@ The specification is in `doc/interface.rst`, the microarchitecture in
   byte masks before issue, AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare executed in
   the cache on lines held E or M. FIXED bursts answer SLVERR, exclusive accesses OKAY
   with no effect. Each port's request table prepares its R order and its return-slot
-  grants from registered state, so a completion only compares an index.
+  grants from registered state, so a completion only compares an index. The address
+  channels register their raw fields at the handshake, and a burst's lines are compared
+  with a registered room flag and counted a cycle later.
 - Four bank pipelines with a lookup lane and a fill lane, tags in 1R1W register files,
   MESI state, partition-masked tree PLRU, same-line interlock, same-set forwarding and
   bypass of the decisions ahead, data in two way groups per bank with SECDED (72,64).
@@ -59,7 +61,8 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 - D2H requests RdCurr, RdShared, RdOwn, RdAny, RdOwnNoData, ItoMWr, WrCur, WrInv,
   CLFlush, CleanEvict, DirtyEvict and CacheFlushed. Snoops SnpData, SnpInv and SnpCur
   answered as prior state, final state and forwarded-data flag, with a dedicated snoop
-  slot in every bank and a 16-entry snoop queue.
+  slot in every bank and a 16-entry snoop queue. After a reset, D2H credits count from
+  the block's first H2D credit return, which the link can see.
 - A 16-entry write-back buffer and 32 write-pull slots, WritePull and GO_WritePull in
   either order with GO, stale flag on data that a snoop already forwarded. Eviction,
   pull and snoop data lines sit in one 1R1W RAM store per bank, and partition occupancy
