@@ -125,16 +125,16 @@ reported but does not fail the run. Every such entry is in the known-issues list
 
 ## Measured results
 
-The figures below were measured by `make test` (the top-level test named in each row,
-seed 1, default build) unless another target is named. Each target is the requirements'
-or the specification's figure.
+The figures below were measured by `make test` in the final `.ci/run` (the top-level test
+named in each row, seed 1, default build) unless another target is named. Each target is
+the requirements' or the specification's figure.
 
 | Figure | Target | Measured | Test or target |
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
 | A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.807 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | 28 cycles | `a2_snoop_latency` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | 31 cycles (seed 7: 62 cycles, fails) | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 7 cycles | `snoop_data_parked` |
 | A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 loss 0%, bandwidth loss 0.87% | `a3_isolation` |
@@ -142,21 +142,23 @@ or the specification's figure.
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.26% | `credit_order` |
 | Write-backs per cycle, 144-cycle host | 0.11 (stated limit) | 0.100 | `writeback_rate` |
 | Write pulls per cycle, 144-cycle host | 0.22 (stated limit) | 0.206 | `pull_rate` |
-| Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle (3,650 evictions; up to 209 cycles after the miss request while credits were withheld) | `bound_evict_request` |
+| Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle (3,636 evictions; up to 206 cycles after the miss request while credits were withheld) | `bound_evict_request` |
 | Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | p99 170, worst 215 cycles (4,134 writes) | `bound_interlock` |
 | Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 3 (195 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
-| Peak memory of the largest simulation (`a4_fairness`, `/usr/bin/time -v`) | at most 2 GB | 209 MB (5.88 GB before the reference model pruned settled history) | `make top TEST=a4_fairness` |
+| Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 211 MB, as Verilator reports it | `a4_fairness` |
 
-`make test` runs the eleven unit tests, the 115 directed and random top-level runs of
-`dv/tests/list.txt` in the default build, 28 of them again in a reduced build (2 ports,
+`make test` runs the eleven unit tests, the 124 directed and random top-level runs of
+`dv/tests/list.txt` in the default build, 30 of them again in a reduced build (2 ports,
 32 trackers, 32 KiB, 1 partition) and ten in a wide build (5 ports, 96 trackers,
 256 KiB, 3 partitions). The reference model checks every read value, every beat of
 every burst (wrapped beats included, each byte counted against the burst's size), every
 D2H message and every snoop answer, and the bound checkers hold the AXI, APB and
 host-channel handshakes and credits and the proved properties below. Data errors are
 injected at the top level by flipping stored bits of the data RAM model from the
-testbench. `make lint` is clean, and `make elab` finds no latch, loop, undriven or
-multiply driven net and gives no warning.
+testbench. The host model returns D2H credits from the block's first H2D credit return
+after each reset, the earliest cycle the specification allows, and the host checker
+flags a credit returned before it. `make lint` is clean, and `make elab` finds no latch,
+loop, undriven or multiply driven net and gives no warning.
 
 ### Proofs
 
