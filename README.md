@@ -196,9 +196,11 @@ undecided after ten minutes and is not part of `make formal`.
 functional coverage (bound checkers and testbench left out of code coverage), runs the
 test list in each, merges the results with `verilator_coverage`, and prints coverage
 per unit and every functional bin. Lines that no legal build can reach are excluded in
-`dv/coverage/exclude.txt`, each with its reason. The figures below are from one run on
-the final design (`JOBS=3 make coverage`, 31 min 25 s on an eight-core machine shared
-with other runs, 153 runs passed, `a4_fairness` included). `make coverage` stays
+`dv/coverage/exclude.txt`, each with its reason. The figures below are from one run
+(`JOBS=3 make coverage`, 31 min 25 s on an eight-core machine shared with other runs,
+153 runs passed, `a4_fairness` included) on the design before the registered burst count
+of `dh_port`, the snoop park record of `dh_mshr`, the error backlog of `dh_h2drx` and the
+tests added with them. They have not been measured again since. `make coverage` stays
 outside CI, because it would add about 30 to 35 minutes on two cores.
 
 | Unit | Lines | Branches |
