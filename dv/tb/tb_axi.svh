@@ -55,6 +55,15 @@ class eng_op;
     return beats() * nbytes - offset;
   endfunction
 
+  // Line bytes an atomic reads and writes
+  function mask_t amo_bytes();
+    int unsigned nbytes = 1 << aw.size;
+    int unsigned vbytes = (aw.atop == 6'b110001) ? nbytes / 2 : nbytes;
+    mask_t       mask = '0;
+    for (int unsigned k = 0; k < vbytes; k++) mask[int'(aw.addr[5:0])+k] = 1'b1;
+    return mask;
+  endfunction
+
   function string name();
     return $sformatf(
         "port %0d %s id 0x%0h addr 0x%0h len %0d size %0d %s",
@@ -416,7 +425,7 @@ class eng_agent;
       line_t value;
       line_addr_t line = line_of(op.aw.addr);
       if (op.amo_free) return;
-      op.amo_known = model.current(line, value);
+      op.amo_known = model.current(line, value, op.amo_bytes());
       op.amo_old   = value;
       if (!op.amo_known && !op.check_off)
         model.tb_error($sformatf("%s: atomic issued to a line with a write in flight", op.name()));
@@ -632,7 +641,7 @@ class eng_agent;
         returned_mask[off+k]   = 1'b1;
       end
       op.amo_old = model.atomic_base(line, op.t_start, op.amo_old, has_r, op.t_first, returned,
-                                     returned_mask);
+                                     returned_mask, op.amo_bytes());
     end
     for (int unsigned k = 0; k < vbytes; k++) begin
       old_value[k*8+:8] = op.amo_old[(off+k)*8+:8];
@@ -842,6 +851,9 @@ class eng_agent;
             128'(tb_rand::next()),
             aid
         );
+        line_t value;
+        // skip bytes that a GO-Err drop left with two values, as their old value is open
+        if (!model.current(aline, value, op.amo_bytes())) return;
         // the line counts as busy from now, so no other atomic joins it
         void'(model.eng_open(aline, port, 0, 1, 1, 0));
         model.inflight[aline][model.inflight[aline].size()-1].t_begin = -1;

@@ -507,13 +507,14 @@ class dh_ref_model;
   // An R before the drop, or an R that only the issued value explains,
   // decides for the first; without R both stay legal.
   function line_t atomic_base(line_addr_t line, longint start, line_t issued, bit has_r = 0,
-                              longint r_time = 0, line_t returned = '0, mask_t returned_mask = '0);
+                              longint r_time = 0, line_t returned = '0, mask_t returned_mask = '0,
+                              mask_t bytes = '1);
     line_t host;
     bit    host_known;
     bit    as_issued;
     bit    as_host;
     if (!drop_time.exists(line) || drop_time[line] <= start) return issued;
-    host_known = current(line, host);
+    host_known = current(line, host, bytes);
     if (start >= drop_sent[line]) begin
       if (refetched_at(line) < 0 || !host_known) return issued;
       return host;
@@ -615,12 +616,15 @@ class dh_ref_model;
     return ok;
   endfunction
 
-  // The single value of a quiet line (no write in flight), for atomics
-  function bit current(line_addr_t line, output line_t value);
+  // The single value of the bytes in mask of a quiet line, for atomics. A
+  // write or atomic whose line was dropped on GO-Err can leave two values
+  // until a read picks one, and only the bytes an atomic uses need deciding.
+  function bit current(line_addr_t line, output line_t value, input mask_t mask = '1);
     line_hist h = get_hist(line);
     value = '0;
     for (int b = 0; b < LineBytesTb; b++) begin
       int live = 0;
+      if (!mask[b]) continue;
       foreach (h.byte_hist[b][i]) begin
         if (h.byte_hist[b][i].dropped == Never) begin
           live++;
