@@ -229,34 +229,37 @@ bin and fails on a zero one. All 206 were hit.
 ### Mutants
 
 `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test bugs, one-line
-faults drawn by `scripts/mutants.sh`, run on copies of the tree) and runs its test.
-All 62 rows were run by `.ci/run`'s mutant stage: 58 are killed, rows 2 and 30 are waived
-and rows 58 and 61 are proved equivalent by eqy. Row 61 survived that run, because the
-port's response stage no longer hands its done flag to the table, and its proof was
-added afterwards and run on its own (`MUTANT_IDS=61 scripts/mutants.sh run`). Before the
-proof, row 61 was also run against the top-level tests `hit_latency`, `axi_bursts`,
-`random_mixed`, `random_partitions` and `a1_stream`, which all pass with it. Every unit
-has at least four rows, and the split port table has seven (rows 5, 14 and 23 followed
-their lines into it, and rows 65 to 68 were drawn on its new files). The rows per unit
-are listed below.
+faults on copies of the tree, most drawn by `scripts/mutants.sh`) and runs its test. The
+table holds 77 rows. In the two-core `.ci/run` described under CI time, 72 were killed,
+rows 2 and 30 are waived, each with a reason in `dv/mutants/waived.txt` that holds for
+every input, and rows 58 and 61 were proved equivalent by eqy (`dv/mutants/m58.eqy` and
+`m61.eqy`, run in the same stage). Row 76 survived its test there. It now runs against
+`random_partitions`, which kills it (`MUTANT_IDS=76 scripts/mutants.sh run`).
+
+Rows 74 to 76 are written by hand, one for each outcome that the reference model used
+to accept and no longer does: a later full-line write that does not hide an earlier
+write of the same port (killed by `model_full_line_after_partial`), a write lost with a
+dropped line that shows on the line fetched again (killed by `model_dropped_write`), and
+an atomic that returns an older line instead of the value it read (killed by
+`random_partitions`). Rows 71 to 73 and 79 to 84 sit on the new logic of `dh_mshr`,
+`dh_port` and `dh_h2drx` (the snoop park record, the room flag and burst counts, the
+error backlog), and those of them that a draw did not place there are written by hand.
+Row 44 left the table with its line. Every unit has at least four rows, as listed
+below.
 
 | Unit | Rows |
 | --- | --- |
-| `dh_port` | 10 |
+| `dh_port` | 18 |
 | `dh_arb` | 4 |
 | `dh_tag` | 7 |
 | `dh_data` | 4 |
-| `dh_mshr` | 4 |
+| `dh_mshr` | 10 |
 | `dh_d2hreq` | 4 |
-| `dh_h2drx` | 4 |
+| `dh_h2drx` | 5 |
 | `dh_snp` | 4 |
 | `dh_evict` | 4 |
 | `dh_amo` | 6 |
 | `dh_csr` | 11 |
-
-Rows 2 and 30 are waived, each with a reason in `dv/mutants/waived.txt` that holds for
-every input. Row 58 is proved equivalent by eqy (`dv/mutants/m58.eqy`, run in the same
-stage).
 
 ### Models
 
@@ -286,36 +289,43 @@ Per-unit timing at the slow corner against the 1739 ps period was measured with
 the period as maximum input and output delay). Rows marked `NETLIST=1` were taken from
 the netlist of `make synth`, mapped with one round of the flow's speed recipe and its
 fanout buffering, and their cell counts are those of that netlist. The other rows used
-the flow's own synthesis. Each row was measured after the unit's last change.
+the flow's own synthesis. Each row was measured after the unit's last change to its
+logic. The Verible reformat of the RTL changed layout only (the files are equal with all
+white space removed), so it did not count as a change here.
 
 | Unit | Cells | Worst setup slack | Target |
 | --- | --- | --- | --- |
 | `dh_data` (24 macros) | 171,460 | +742 ps | `make unit-timing UNIT=dh_data` |
-| `dh_h2drx` (128 trackers) | 4,477 | +487 ps | `make unit-timing UNIT=dh_h2drx` |
+| `dh_h2drx` (128 trackers) | 4,739 | +624 ps | `make unit-timing UNIT=dh_h2drx` |
 | `dh_csr` | 23,976 | +468 ps | `make unit-timing UNIT=dh_csr` |
 | `dh_amo` | 11,213 | +457 ps | `make unit-timing UNIT=dh_amo` |
 | `dh_snp` | 20,795 | +323 ps | `make unit-timing UNIT=dh_snp` |
 | `dh_d2hreq` | 790 | +237 ps | `make unit-timing UNIT=dh_d2hreq` |
-| `dh_arb` | 152,140 | -6.8 ps, 1 endpoint (fails) | `make unit-timing UNIT=dh_arb NETLIST=1` |
 | `dh_evict` (36 macros) | 45,148 | +2 ps | `make unit-timing UNIT=dh_evict` |
 | `dh_tag` (24 macros) | 91,740 | +1 ps | `make unit-timing UNIT=dh_tag` |
-| `dh_mshr` (128 trackers, 20 macros) | 345,246 | -15.3 ps, 1 endpoint (fails) | `make unit-timing UNIT=dh_mshr NETLIST=1` |
-| `dh_port` (one of eight, 9 macros) | 107,619 | -31.9 ps, 2 endpoints (fails) | `make unit-timing UNIT=dh_port NETLIST=1` |
+| `dh_arb` | 152,140 | -6.8 ps, 1 endpoint (fails) | `make unit-timing UNIT=dh_arb NETLIST=1` |
+| `dh_mshr` (128 trackers, 20 macros) | 349,055 | -2.2 ps, 39 endpoints (fails) | `make unit-timing UNIT=dh_mshr NETLIST=1` |
+| `dh_port` (one of eight, 9 macros) | 106,198 | -15.3 ps, 2 endpoints (fails) | `make unit-timing UNIT=dh_port NETLIST=1` |
 
-The `dh_mshr` run was stopped during macro placement, after the floorplan's timing
-repair. Its figure is the repair's final result, reported with `syn/report.tcl` from
-that stage. Macro placement, tap cells and the power grid do not change the timing at
-floorplan. H2D Rsp and H2D Data are decoded from the input pins without a register
-stage, because `dh_h2drx` keeps its slack through its tracker-status multiplexer with the
-full input delay.
+The `dh_mshr` and `dh_port` runs were stopped after the floorplan's timing repair,
+before macro placement, and their figures were reported with `syn/report.tcl` from the
+repaired floorplan. Macro placement, tap cells and the power grid do not change timing at this
+stage. H2D Rsp and H2D Data are decoded from the input pins without a register stage,
+because `dh_h2drx` keeps its slack through its tracker-status multiplexer with the full
+input delay.
+
+No run has timed the paths between units yet. `make top-timing` is written for that
+(OpenSTA on the whole-design netlist at the slow corner, with no placement, no wire
+parasitics and an ideal clock), and the unit boundary rule and its same-cycle
+exceptions are given in the architecture's physical design section.
 
 ### Layout
 
 `make pnr UNIT=<unit>` takes one unit through detailed route with the same flow setup
 and constraints, and `syn/pnr_summary.py` reads its reports. The whole block is laid out
 unit by unit, because about 60,000 ASAP7 cells already take 18 GB of the machines'
-24 GB. `dh_port` (107,619 cells each), `dh_arb` (152,140), `dh_tag` (91,740),
-`dh_data` (171,460) and `dh_mshr` (345,246) are timed to floorplan only, for the same
+24 GB. `dh_port` (106,198 cells each), `dh_arb` (152,140), `dh_tag` (91,740),
+`dh_data` (171,460) and `dh_mshr` (349,055) are timed to floorplan only, for the same
 reason. The routed units are listed below.
 
 | Unit | Cell area | Die area | Utilization | Setup slack, slow corner | Hold slack, fast corner | DRC errors | Run time, peak memory |
@@ -323,21 +333,24 @@ reason. The routed units are listed below.
 | `dh_d2hreq` | 136.5 um² | 385.8 um² | 44.2% | +134.0 ps | +54.2 ps | 0 | 25 min 41 s, 2.1 GB |
 | `dh_h2drx` | 800.0 um² | 5,898.9 um² | 14.4% | +248.5 ps | +35.2 ps | 0 | 38 min 4 s, 4.4 GB |
 
-`dh_h2drx` is placed at 10% core utilization because its 2,080 pins do not fit the edge
-of a 35% core. Both runs shared the machine with other builds.
+The `dh_h2drx` route was made before its protocol error backlog was added and has not
+been run again. `dh_h2drx` is placed at 10% core utilization because its 2,080 pins do
+not fit the edge of a 35% core. Both runs shared the machine with other builds.
+`dh_snp`, `dh_amo`, `dh_csr` and `dh_evict` have not been routed.
 
 ### Synthesis
 
-`make synth` synthesizes each unit on its own at the default size. The rows below were
-synthesized after each unit's last change. The `dh_mshr` and `dh_port` rows come from the
-mapping with fanout buffering, the others from the earlier mapping without it.
+`make synth` synthesizes each unit on its own at the default size. The `dh_mshr` and
+`dh_port` rows come from the mapping with fanout buffering, synthesized after their last
+change. The others come from the earlier mapping without it, and the `dh_h2drx` row was
+synthesized before its error backlog was added.
 
 | Unit | Instances | Cells each | Flops each | Macros each |
 | --- | --- | --- | --- | --- |
-| `dh_mshr` | 1 | 345,246 | 26,611 | 20 |
+| `dh_mshr` | 1 | 349,055 | 26,651 | 20 |
 | `dh_data` | 1 | 143,466 | 24,256 | 24 |
 | `dh_arb` | 1 | 152,140 | 15,585 | 0 |
-| `dh_port` | 8 | 107,619 | 9,142 | 9 |
+| `dh_port` | 8 | 106,198 | 9,165 | 9 |
 | `dh_tag` | 1 | 73,742 | 11,792 | 24 |
 | `dh_evict` | 1 | 40,468 | 4,470 | 36 |
 | `dh_csr` | 1 | 19,952 | 4,432 | 0 |
@@ -347,76 +360,102 @@ mapping with fanout buffering, the others from the earlier mapping without it.
 
 `make synth SYNTH_UNITS=dh_top` keeps each unit instance as its own module and prints
 cells, flops and macros per instance, with `DH_SYNTH_PARAMS` for a reduced build. It
-has not been run to the end on the default or the reduced build. Elaboration of the
-reduced build with that hierarchy found all eleven unit instances (101 s, 750 MB), and a
-check of the default build with the units as black boxes found every unit output read
-at the top except `port_arb_idle`, which only the testbench uses.
+was run once at the default build and stopped by hand after 66 minutes, with a peak of
+5.5 GB, while ABC mapped `dh_mshr`, the fifth of the 22 kept modules (`dh_evict`,
+`dh_snp`, `dh_h2drx` and `dh_d2hreq` were mapped). It was stopped to free the flow's
+single slot for the unit timing runs, so it has no hierarchy report and no netlist, and
+the reduced build has not been synthesized whole. Elaboration of the reduced build with
+that hierarchy found all eleven unit instances (101 s, 750 MB).
 
 ### CI time
 
-`.ci/run` was run once on the final design in a fresh clone with an empty HOME and six
-job slots (`env -i HOME=<empty folder> PATH=$PATH JOBS=6 .ci/run`), while a unit timing
-run and a coverage run shared the eight-core machine. It took about 34 minutes: 1,295 s
-for `make test` (164 passed), 37 s for lint, 164 s for elab and 150 s for the proofs
-beside it, and 511 s for the mutants. It has not been timed on two cores since an
-earlier commit, when lint, test and elab took 29 min 23 s there.
+`.ci/run` was timed once on two cores, in a fresh clone with an empty HOME
+(`taskset -c 0,1 env -i HOME=<empty folder> PATH=$PATH CI=true JOBS=2 bash .ci/run`),
+while other builds and a unit timing run were held to the machine's other six cores. It
+took 72 min 9 s, with a peak of 3.6 GB: 2,400 s for `make test` with lint (51 s), elab
+(270 s) and the proofs (246 s) beside it, then 1,929 s for the mutants. That run was
+made on the design of this release with two test faults that were corrected afterwards,
+and it closed with `176 passed, 2 failed`. `random_partitions` seed 1 stopped on a
+testbench error (an atomic issued on bytes whose value the reference model held open),
+and mutant row 76 survived the test it was then run against. The corrections added about
+a minute of work: seed 7 of `a2_snoop_latency`, and `random_partitions` for row 76,
+which stops at its first error. Every stage stays in CI, within the 100 minutes that a
+two-core CI machine allows.
 
 ## Known issues
 
 The items below are open. Failing tests among them are listed in
-`dv/tests/known_fail.txt`, which lists none at present.
+`dv/tests/known_fail.txt`.
 
-- `dh_port` misses 575 MHz by 31.9 ps on 2 endpoints after floorplan timing repair
-  (`make unit-timing UNIT=dh_port NETLIST=1`, 107,619 cells). Both paths run from the AR
-  input through the burst decode and the held line count into its adder. The request
-  table's split into allocation links, return slots and picks brought the unit from
-  -836 ps with 3,306 violating endpoints to this figure, and after that and an earlier
-  attempt this is the best figure reached.
-- `dh_mshr` misses 575 MHz by 15.3 ps on 1 endpoint (`make unit-timing UNIT=dh_mshr
-  NETLIST=1`), the `mshr_tag_lookup_t2` output. The path runs from the `tag_outcome_t3`
-  input through a chain of 18 buffers that the mapping built for its fanout of about 180
-  loads, then the snoop-park compare of the merge view. Matching a GO once against the
-  tracker found removed the earlier -85.6 ps on the GO state and GO-seen bits.
-- `dh_arb` misses 575 MHz by 6.8 ps on 1 endpoint after the credit permit change
-  (`make unit-timing UNIT=dh_arb NETLIST=1`, 152,140 cells). The path runs from the
-  `snp_arb_op` input through the snoop slot's same-line compare to the `arb_snp_ready`
-  output, which the change does not touch. With the flow's own synthesis the unit met by
-  23 ps before the change; it has not been timed that way since.
-- The whole design has not been synthesized in one run, at the default or the
-  reduced size, and `dh_snp`, `dh_amo`, `dh_csr` and `dh_evict` have not been routed
-  with `make pnr`. The flow's one-run-at-a-time slot was taken by the `dh_mshr` and
-  `dh_port` timing runs.
-- The synthesis rows of the units other than `dh_mshr` and `dh_port` come from the
-  mapping without fanout buffering, so their cell counts are not comparable with those
-  two rows.
-- Write-backs reach 0.100 per cycle (`writeback_rate`) against the
-  specification's stated limit of 0.11. An entry is reused about 9.9 cycles after its
-  pull data, most of it queued for the eviction table's single request register.
+- The paths between units have not been timed. The whole-design synthesis of the
+  default build was stopped in its ABC mapping (see Synthesis), so `make top-timing` has
+  not run on a real netlist, and the same-cycle exceptions to the unit boundary rule in
+  the architecture have unmeasured budgets. A reading of the RTL found the deepest
+  same-cycle chain to be the tracker search of `dh_mshr`, the T2 decision of `dh_tag` and
+  the eviction and pull offers of `dh_evict` in one cycle.
+- `dh_port` misses 575 MHz by 15.3 ps on 2 endpoints (`make unit-timing UNIT=dh_port
+  NETLIST=1`, 106,198 cells). The held line count no longer has an input path, the
+  address channels register their raw fields and the burst counts are derived a cycle
+  later, so the paths left run from the AR address through the burst decode's own sum
+  of the line offset and the length into the registered line count of the burst. This
+  is the best figure after two attempts (from -31.9 ps). A register stage on AR would
+  add a cycle to the idle read hit, which is at its bound of 10 cycles.
+- `dh_mshr` misses 575 MHz by 2.2 ps on 39 endpoints (`make unit-timing UNIT=dh_mshr
+  NETLIST=1`, 349,055 cells). The worst paths run from the `port_mshr_back` input
+  (merged requests that go back to their ports) through the port select and a buffer
+  tree of fanout ten into the tracker table's state flops. The former worst path, from
+  `tag_outcome_t3` to `mshr_tag_lookup_t2` (-15.3 ps), is gone: the snoop park is now
+  recorded from the unit's own T2 result. This is the best figure after two attempts.
+- `dh_arb` misses 575 MHz by 6.8 ps on 1 endpoint (`make unit-timing UNIT=dh_arb
+  NETLIST=1`). The path runs from the `snp_arb_op` input through the snoop slot's
+  same-line compare to the `arb_snp_ready` output. A two-entry snoop stage with a
+  registered ready removed the path but raised the worst A2 snoop answer from 28 to 52
+  cycles and was not kept. A form that registers the ready from a compare made a cycle
+  ahead against the snoop queue's next line keeps every A2 figure, but it changes
+  `dh_snp` as well and has not been timed, so the design does not use it yet. The
+  `arb_snp_ready` path is one of the same-cycle exceptions of the boundary rule.
+- `a2_snoop_latency` with seed 7 measured 62 cycles against the 40-cycle bound of A2,
+  while seeds 1 to 6, 8 and 9 measured 26 to 33 (on the design before the last changes
+  to `dh_port` and `dh_h2drx`; seed 7 is listed in `make test`). A SnpInv for
+  a line reaches H2D Req in the cycle in which the GO-S of that line's RdShared arrives,
+  after its data, and is answered I after 62 cycles. Its tracker waits 48 cycles in its
+  bank's fill queue behind older fills, completions and read-modify-write reservations,
+  and nothing bounds that wait for a tracker with a parked snoop. Seeds 10 to 20 measure
+  26 to 38 cycles. A fill path ahead of the queue for a tracker with a parked snoop is
+  the fix, and it is not built.
 - `dh_tag` meets 575 MHz by 1 ps and `dh_evict` by 2 ps, so neither has margin for a
   later change or for the whole-design flow.
+- `dh_snp`, `dh_amo`, `dh_csr` and `dh_evict` have not been routed with `make pnr`, and
+  the route of `dh_h2drx` predates its error backlog.
+- Write-backs reach 0.100 per cycle (`writeback_rate`) against the specification's
+  stated limit of 0.11. An entry is reused about 9.9 cycles after its pull data, most of
+  it queued for the eviction table's single request register.
 - The return-slot grants of the split port table count a slot for the pick whenever an
   eligible entry needs one, so `port_mshr_cpl_ready` is low, and a merged read goes back
-  to its port, somewhat more often than before the split. A `dh_mshr` completion now
-  starts R one cycle after it writes its slot, so a miss returns one cycle later.
-- The property that the tracker pool as a whole stays within the trackers less every
-  reserve has no proof, and the free-list proof runs at four trackers only.
-- One error path of `dh_h2drx` (a WritePull naming a read tracker) was reached by
-  `proto_more` but the error was counted under another kind, which has not been
-  explained.
-- The host model returns its initial D2H credits in the two cycles after `rst_n` rises,
-  while the block's reset synchronizer still holds it in reset, so the block runs with
-  30 of the 32 credits the host configures, and a host configured with one credit per
-  channel never gets a D2H Req. The checker now counts credits as the block does.
-- The reference model still lets the bytes of a write be read after a later full-line
-  write of the same port completes, counts a write lost with a dropped line as a member
-  of the next request for that line, and would expect the host's value for an atomic
-  performed before a dropped line whose B comes after the line is fetched again. No test
-  has shown the last case.
-- The pipeline model's counterexamples P7 and P10 have no directed test, and P1 to P6
-  were shown only on the earlier form of the model.
-- `.ci/run` has not been timed on two cores since the proofs, 24 mutant rows and ten
-  top-level runs were added. The six-slot run above used about 34 minutes of a shared
-  machine, so the two-core time may come near the 100-minute limit.
-- The carry of a 48-bit counter into its high half has no top-level test. The counters
-  are read-only and the fastest moves once per cycle, so a carry takes 2^32 cycles;
-  `counter_latch` checks the latch and the count without a carry.
+  to its port, somewhat more often than before the split.
+- The pool-wide credit proof runs at two ports, and a six-port form was undecided after
+  ten minutes. The free-list proof runs at four trackers only.
+- The reference model still settles a write whose outcome is free byte by byte rather
+  than per write, and enters an atomic's result into its history only at the B, so it
+  would reject a read that sees the result before the atomic's B.
+- Mutant row 76 (an atomic's old value kept out of its return slot) is not killed by the
+  directed test of its case, `model_atomic_dropped_line`, because the atomics of that
+  test follow a read of the same line. `random_partitions` kills it.
+- `p7_replay_swap` and `p10_merge_credit` set up their cases through the ports only. No
+  cover point shows that the request stage's swap or the fill grant with a merged
+  request was reached inside the block.
+- The host checker does not check D2H credit returns while `rst_n` is low, and the
+  specification does not say what a credit returned during reset does.
+- `arready` and `awready` can drop one cycle early after an AR and an AW burst are
+  accepted in the same cycle (as the specification states). No test measures that case
+  directly; two checker assertions bound it.
+- The park rule of a snoop is written twice, in the T2 decision of `dh_tag` and in the
+  park record of `dh_mshr`. A checker assertion compares the record with the outcome in
+  every cycle.
+- The saturation of the `dh_h2drx` error backlog is not reached in simulation; it needs
+  more than four billion errors.
+- The Verible flags remove the column alignment of `localparam` lines in packages and
+  classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
+  strings that Verible does not break.
+- The carry of a 48-bit counter is tested in the `dh_csr` unit test only, by a deposit
+  below the wrap. A carry takes 2^32 cycles at the top level.
