@@ -309,8 +309,8 @@ white space removed), so it did not count as a change here.
 
 The `dh_mshr` and `dh_port` runs were stopped after the floorplan's timing repair,
 before macro placement, and their figures were reported with `syn/report.tcl` from the
-repaired floorplan. Macro placement, tap cells and the power grid do not change timing at this
-stage. H2D Rsp and H2D Data are decoded from the input pins without a register stage,
+repaired floorplan. Macro placement, tap cells and the power grid do not change timing
+at this stage. H2D Rsp and H2D Data are decoded from the input pins without a register stage,
 because `dh_h2drx` keeps its slack through its tracker-status multiplexer with the full
 input delay.
 
