@@ -437,7 +437,9 @@ The items below are open. Failing tests among them are listed in
   ten minutes. The free-list proof runs at four trackers only.
 - The reference model still settles a write whose outcome is free byte by byte rather
   than per write, and enters an atomic's result into its history only at the B, so it
-  would reject a read that sees the result before the atomic's B.
+  would reject a read that sees the result before the atomic's B. The random generator
+  skips an atomic whose own bytes the model still holds open after a line dropped on
+  GO-Err, so those bytes see fewer atomics until a later drop settles them.
 - Mutant row 76 (an atomic's old value kept out of its return slot) is not killed by the
   directed test of its case, `model_atomic_dropped_line`, because the atomics of that
   test follow a read of the same line. `random_partitions` kills it.
