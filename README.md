@@ -374,7 +374,7 @@ that hierarchy found all eleven unit instances (101 s, 750 MB).
 while other builds and a unit timing run were held to the machine's other six cores. It
 took 72 min 9 s, with a peak of 3.6 GB: 2,400 s for `make test` with lint (51 s), elab
 (270 s) and the proofs (246 s) beside it, then 1,929 s for the mutants. That run was
-made on the design of this release with two test faults that were corrected afterwards,
+made on this design with two test faults that were corrected afterwards,
 and it closed with `176 passed, 2 failed`. `random_partitions` seed 1 stopped on a
 testbench error (an atomic issued on bytes whose value the reference model held open),
 and mutant row 76 survived the test it was then run against. The corrections added about
