@@ -374,13 +374,13 @@ that hierarchy found all eleven unit instances (101 s, 750 MB).
 while other builds and a unit timing run were held to the machine's other six cores. It
 took 72 min 9 s, with a peak of 3.6 GB: 2,400 s for `make test` with lint (51 s), elab
 (270 s) and the proofs (246 s) beside it, then 1,929 s for the mutants. That run was
-made on this design with two test faults that were corrected afterwards,
-and it closed with `176 passed, 2 failed`. `random_partitions` seed 1 stopped on a
-testbench error (an atomic issued on bytes whose value the reference model held open),
-and mutant row 76 survived the test it was then run against. The corrections added about
-a minute of work: seed 7 of `a2_snoop_latency`, and `random_partitions` for row 76,
-which stops at its first error. Every stage stays in CI, within the 100 minutes that a
-two-core CI machine allows.
+made on this design with two test faults that were corrected afterwards, and it closed
+with `176 passed, 2 failed`. `random_partitions` seed 1 stopped on a testbench error (an
+atomic issued on bytes whose value the reference model held open), and mutant row 76
+survived the test it was then run against. Since that run, `a2_snoop_latency` runs with
+seed 7 as well (about 20 s), and row 76 runs `random_partitions` in place of the directed
+atomic test, in the same testbench build, where it stops at its first error. Every stage
+stays in CI, within the 100 minutes that a two-core CI machine allows.
 
 ## Known issues
 
