@@ -1019,7 +1019,7 @@ Unit          Layout
 ============= ===============================
 ``dh_d2hreq`` detailed route
 ``dh_h2drx``  detailed route
-``dh_amo``    floorplan with timing repair
+``dh_amo``    detailed route
 ``dh_snp``    floorplan with timing repair
 ``dh_csr``    floorplan with timing repair
 ``dh_evict``  floorplan with timing repair
@@ -1032,9 +1032,8 @@ Unit          Layout
 
 The units of 45,000 cells and more (``dh_evict``, ``dh_tag``, ``dh_port``, ``dh_arb``,
 ``dh_data`` and ``dh_mshr``) are timed at floorplan only, because a route takes about an
-hour per 30,000 cells and a large share of the memory of a build machine. ``dh_amo``,
-``dh_snp`` and ``dh_csr`` have not been routed, and the route of ``dh_h2drx`` is set up
-but has not been run.
+hour per 30,000 cells and a large share of the memory of a build machine. ``dh_snp``
+and ``dh_csr`` have not been routed.
 
 ``dh_h2drx`` takes the H2D Rsp and H2D Data channels and the status of every tracker
 and eviction entry, 2,080 pins on about 560 um2 of cells. At 35% its edge holds about

@@ -332,11 +332,12 @@ reason. The routed units are listed below.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `dh_d2hreq` | 136.5 um² | 385.8 um² | 44.2% | +134.0 ps | +54.2 ps | 0 | 25 min 41 s, 2.1 GB |
 | `dh_h2drx` | 800.0 um² | 5,898.9 um² | 14.4% | +248.5 ps | +35.2 ps | 0 | 38 min 4 s, 4.4 GB |
+| `dh_amo` | 1,268.0 um² | 3,689.7 um² | 36.9% | +236.8 ps | +42.5 ps | 0 | 33 min 30 s, 5.5 GB |
 
 The `dh_h2drx` route was made before its protocol error backlog was added and has not
 been run again. `dh_h2drx` is placed at 10% core utilization because its 2,080 pins do
-not fit the edge of a 35% core. Both runs shared the machine with other builds.
-`dh_snp`, `dh_amo`, `dh_csr` and `dh_evict` have not been routed.
+not fit the edge of a 35% core. Every run shared the machine with other builds.
+`dh_snp`, `dh_csr` and `dh_evict` have not been routed.
 
 ### Synthesis
 
@@ -425,8 +426,8 @@ The items below are open. Failing tests among them are listed in
   the fix, and it is not built.
 - `dh_tag` meets 575 MHz by 1 ps and `dh_evict` by 2 ps, so neither has margin for a
   later change or for the whole-design flow.
-- `dh_snp`, `dh_amo`, `dh_csr` and `dh_evict` have not been routed with `make pnr`, and
-  the route of `dh_h2drx` predates its error backlog.
+- `dh_snp`, `dh_csr` and `dh_evict` have not been routed with `make pnr`, and the route
+  of `dh_h2drx` predates its error backlog.
 - Write-backs reach 0.100 per cycle (`writeback_rate`) against the specification's
   stated limit of 0.11. An entry is reused about 9.9 cycles after its pull data, most of
   it queued for the eviction table's single request register.
