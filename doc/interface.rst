@@ -185,7 +185,9 @@ Lock             Exclusive accesses (``lock`` = 1) are not supported. An
 Atomics          ``atop`` as in the table of section 4.4. Executed in the cache
                  on a line held E or M.
 Ordering         Responses with one ID on one channel return in request order.
-                 Different IDs, and reads against writes, are not ordered.
+                 Different IDs, and reads against writes, are not ordered,
+                 and the R beats of reads with different IDs can be
+                 interleaved.
 Outstanding      Up to 32 line requests per port. ``awready``, ``wready`` and
                  ``arready`` are deasserted when the port is full. When an AR and
                  an AW are accepted in the same cycle and either burst takes half
@@ -333,14 +335,16 @@ After a reset the link returns D2H credits only from the first cycle in which th
 raises any of ``h2d_req_credit_return``, ``h2d_rsp_credit_return`` and
 ``h2d_data_credit_return``, and it may return them in that cycle. The block raises them
 in the cycles after its synchronized release, as described above. A D2H credit returned
-before that cycle is a link protocol error. The block does not count it and does not
-log it, so the credit is lost.
+before that cycle, including every one returned while ``rst_n`` is low, is ignored. The
+block does not count it and does not log it, so the credit is lost, and the return is a
+link protocol error.
 
 Requests to the host
 --------------------
 
 Every device request names its tracker or eviction entry in ``cqid``, and every H2D Rsp
-and H2D Data names it back, so GO and data pair by index and may arrive in either order.
+and H2D Data names it back, so GO and data pair by index and may arrive in either order
+or in one cycle.
 The request is chosen from the engine access and the line state as in the table below.
 
 ====================================== =========== ======================================
@@ -368,6 +372,12 @@ end of flush-all                                   CacheFlushed
 A "line" in this table is the part of one burst that falls in one line. The D2H
 requests of one bank leave in allocation order. Requests of different banks, and
 evictions against tracker requests, are not ordered.
+
+A line has at most one live tracker request, CLFlush included, and at most one eviction
+entry. No tracker request other than CLFlush is sent for a line while it has an eviction
+entry. A tracker or eviction entry is named by a new request only after its previous
+request has finished, that is, after its GO (none for RdCurr) and every H2D Data and
+pulled D2H Data message that its outcome in section "GO outcomes" calls for.
 
 GO outcomes
 -----------
@@ -409,14 +419,15 @@ CleanEvict, DirtyEvict           Err               no data sent, entry freed; a 
 CLFlush, CacheFlushed            I or Err          flush command ends
 ================================ ================= =========================================
 
-A write re-issued after GO-I is not cached, and its second GO is a normal GO for a
-WrInv or ItoMWr. On GO-I or GO-Err the primary gets its single result and requests
-merged into the tracker go back to their ports as new requests (section "Secondary
-merges"). A GO state that the request does not allow is a host protocol error (see Host protocol errors). A read tracker with a
-disallowed GO state completes as if it had GO-I, so RdShared with GO-E returns its data
-once and does not cache it. A read that finds no return slot when non-cacheable data
-arrives has the data discarded, its tracker freed, and goes back to its port as a new
-request, which sends a new D2H request.
+A write re-issued after GO-I is not cached, and its second GO is a normal GO for a WrInv
+or ItoMWr. On GO-I or GO-Err the primary gets its single result and requests merged into
+the tracker go back to their ports as new requests (section "Secondary merges"). A GO
+state that the request does not allow is a host protocol error (see Host protocol
+errors). A read tracker with a disallowed GO state completes as if it had GO-I, so
+RdShared with GO-E returns its data once and does not cache it. For any other request
+the GO is dropped, and the request waits for a GO that it allows. A read that finds no
+return slot when non-cacheable data arrives has the data discarded, its tracker freed,
+and goes back to its port as a new request, which sends a new D2H request.
 
 After the fill of a cacheable read the read is re-presented and served as a hit. A snoop
 that was waiting for the same line is served first, so the re-presented read can find
@@ -512,6 +523,11 @@ the way I.
 When the snoop forwards data, D2H Rsp and D2H Data are sent independently, in either
 order. Snoop data has priority over pull data on D2H Data.
 
+An eviction entry can be snooped before its CleanEvict or DirtyEvict has been sent, so
+the snoop's D2H Rsp and data can reach the host ahead of the eviction request. The
+request keeps the opcode given by the victim's state, and its pull data is stale as
+described in section "Write pulls and the stale flag".
+
 Write pulls and the stale flag
 ------------------------------
 
@@ -546,8 +562,10 @@ The messages in the table below are host protocol errors. Each is logged in
 ``ProtoDataTwice``    7    a second H2D Data for one tracker
 ===================== ==== ===================================================================
 
-The offending message is dropped, except that a disallowed GO state for a live read
-tracker completes it as GO-I so that nothing waits forever.
+The offending message is dropped and its H2D credit is returned, except that a
+disallowed GO state for a live read tracker completes it as GO-I (section "GO outcomes")
+so that nothing waits forever. Errors on H2D Rsp and H2D Data in one cycle are both
+counted, and either of them can be the one logged.
 
 Host obligations
 ----------------
@@ -581,7 +599,8 @@ Signal            Dir   Description
 ``apb_pwdata``    in    write data
 ``apb_pstrb``     in    byte strobes; a register byte is written only with its strobe
 ``apb_pprot``     in    ignored
-``apb_pready``    out   transfer done; 1 in the access phase (no wait states)
+``apb_pready``    out   transfer done; 0 until the synchronized release of reset,
+                        then 1 in the access phase (no wait states)
 ``apb_prdata``    out   read data
 ``apb_pslverr``   out   1 for an address at or above 0x800
 ``irq``           out   level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
@@ -643,16 +662,18 @@ Partition settings
 Each port belongs to the partition in PORT_PART. A partition allocates lines only in the
 ways of its PART_WAYMASK (a mask of 0 makes all its accesses non-allocating). Hits are
 served in any way. A partition may hold its reserved trackers plus trackers from the
-shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. Eviction
-entries and write-pull slots are handed out the same way from their reserves and the
-unreserved rest. An eviction entry is charged to the partition that owns the victim
-line, which is not the requester when partitions share ways. A cacheable miss with an
-E or M victim therefore waits until that owner can take an entry, whatever the
-requester holds. A write-pull slot is charged to the requesting partition. A request
-with no tracker credit waits in the arbiter and counts one tracker-full cycle per cycle.
-Weights take effect for the next arbitration round, and a weight of 0 is treated as 1.
-Settings must be changed only while the affected ports are idle, and the result of
-changing them under traffic is not specified.
+shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. A
+reserve is never lent to another partition, so requests within it do not wait while
+other partitions hold the whole pool. Eviction entries and write-pull slots are handed
+out the same way from their reserves and the unreserved rest. An eviction entry is
+charged to the partition that owns the victim line, which is not the requester when
+partitions share ways. A cacheable miss with an E or M victim therefore waits until that
+owner can take an entry, whatever the requester holds. A write-pull slot is charged to
+the requesting partition. A request with no tracker credit waits in the arbiter and
+counts one tracker-full cycle per cycle. A weight of 0 is treated as 1. Weights can be
+written under traffic and take effect for the next arbitration round. The other settings
+must be changed only while the affected ports are idle and no flush is busy, and the
+result of changing them at another time is not specified.
 
 Counters count per partition of the requester for hits and misses, of the line's owner
 (the partition that allocated it) for snoops and evictions, and per partition for
@@ -705,6 +726,24 @@ Fairness (A4)     Eight ports at weight 1, then ports 0 to 3 at 4:2:1:1, each on
                   lines of one bank. Each port's
                   completions over 200,000 cycles must be within 5% of its weighted
                   share of the total.
+Credit shares     Ports 2 to 5 at 4:2:1:1 in one partition capped at 8 trackers stream
+                  distinct-line misses (host answering in 144 cycles), so the partition
+                  runs short of credits. Each port's completions over 60,000 cycles must
+                  be within the A4 bound of its weighted share.
+Flush beside      The A3 setup, with partition A holding 64 lines and sending nothing. B
+hits              is measured alone, then while A is flushed with FlushPartition back to
+                  back. B's p99 read latency must stay within the A3 bound of the figure
+                  measured alone.
+Interlock beside  Ports 0 and 1 at weight 4 and way mask 0x0F write parts of the same two
+a flood           lines of one bank, so each waits on the other's read-modify-write. Ports
+                  2 to 7 at weight 1 and way mask 0xF0 read 16 resident lines of the same
+                  bank. The writes completed by ports 0 and 1 per cycle over 20,000 cycles
+                  must stay within the A3 bound of the figure without the reads.
+Tag writes        Ports 0 to 6 at weight 1 read resident lines of one bank in way group
+                  0. Port 7 at weight 8 then streams misses into way group 1 of the same
+                  bank, each of which writes a tag and takes two lookups. The bank's
+                  lookups per cycle over 20,000 cycles must not fall by more than 0.02
+                  against the figure without the misses.
 ================= ========================================================================
 
 Interrupt
@@ -719,8 +758,9 @@ Maintenance
 
 A flush is started by writing FLUSH_CMD while FLUSH_STATUS.busy is 0. Busy reads 1 from
 the cycle after the write until the flush ends, when ``last flush done`` and IRQ bit 3
-are set. ``last flush done`` is cleared by the next command. The three commands are
-given in the table below.
+are set. ``last flush done`` is cleared by the next command. FLUSH_ADDR must be written
+only while busy is 0, and the result of writing it during a flush is not specified. The
+three commands are given in the table below.
 
 ================== ========================================================================
 Command            Behaviour
@@ -730,10 +770,12 @@ FlushAddr (1)      The line at FLUSH_ADDR is evicted if present (E and M through
                    line's eviction entry is released. The flush ends at the CLFlush GO.
 FlushPartition (2) The partition enters no-allocate mode. When the trackers that were live
                    at the start have released, every set and way is visited and each line
-                   owned by the partition is evicted. The flush ends when the walk is done
-                   and its evictions have finished. No CacheFlushed is sent.
+                   owned by the partition is evicted as for FlushAddr. The flush ends when
+                   the walk is done and its evictions have finished. No CacheFlushed is
+                   sent.
 FlushAll (3)       As FlushPartition for every partition at once. When the eviction buffer
-                   is empty, CacheFlushed is sent, and the flush ends at its GO.
+                   is empty and no line is held E or M, CacheFlushed is sent, and the
+                   flush ends at its GO.
 ================== ========================================================================
 
 In no-allocate mode the partition's read misses are sent as RdCurr, its write misses as
@@ -767,6 +809,10 @@ Exclusive access                   OKAY, exclusive write not         none
                                    performed
 APB address at or above 0x800      PSLVERR                           none
 ================================== ================================= =======================
+
+The R data of an unsupported request answered SLVERR (FIXED burst, unsupported atomic,
+``size`` above 5 or WRAP of another length) is not defined. Every other SLVERR beat
+carries the data given above.
 
 Lines dropped on GO-Err
 -----------------------
@@ -857,6 +903,9 @@ two ports write one line                             performed one at a time in 
                                                      bytes order free
 two atomics from two ports on one line               performed one after the other; each sees the
                                                      other's result or the line before it; no update lost
+an atomic and a read or write from two ports on one  performed one at a time in the bank; the atomic's
+line                                                 old value and the read each see all bytes of the
+                                                     other's line or none of them; order free
 a read and a write from two ports on one line        the read sees all bytes of the write's line or none
                                                      of them; order free
 two requests of one port on one line                 one at a time, in the order the port formed them
@@ -864,15 +913,15 @@ an engine access and a snoop on one line             order free, except that a s
                                                      after the GO of the access's RdOwn sees the write
 GO and snoop to one line in one cycle                GO first
 a miss to a line in the eviction buffer              waits until the entry is released (after its GO and
-                                                     pull), then sends a new request
+                                                     any pull), then sends a new request
 a request to a line with a live tracker              merged into the tracker or waits for its release
                                                      (section "Secondary merges")
 a read merged into an RdOwnNoData tracker            returns the line with the primary's full-line
                                                      write, never the data before it
 a snoop to a line with a tracker holding a           waits for the release (fill and primary write done)
 cacheable GO
-a snoop to a line in the eviction buffer before its  answered from the entry; later pull data stale
-GO
+a snoop to a line in the eviction buffer before its  answered from the entry, also before the eviction
+GO                                                   request is sent; later pull data stale
 a fill and an engine access to one line              the access waits until the fill is written
 a cacheable read re-presented after its fill and a   the snoop first; the read may become a new request
 snoop waiting on the same tracker
