@@ -157,6 +157,13 @@ class host_agent;
     burst_gap_max  = 1200;
     burst_hold     = 300;
     burst_snoops   = 24;
+    // quiet from the first clock edge, which comes before the first reset cycle
+    vif.d2h_req_credit_return  = 1'b0;
+    vif.d2h_rsp_credit_return  = 1'b0;
+    vif.d2h_data_credit_return = 1'b0;
+    vif.h2d_req_valid  = 1'b0;
+    vif.h2d_rsp_valid  = 1'b0;
+    vif.h2d_data_valid = 1'b0;
   endfunction
 
   function void trace_pins();
@@ -502,10 +509,12 @@ class host_agent;
 
   // D2H credits count only from the first cycle in which the block returns an
   // H2D credit after a reset, so the host starts in that cycle and not before.
+  // The block ignores a credit returned while rst_n is low, so none is sent then.
   function void return_credits();
     logic pulse[3];
-    if (vif.h2d_req_credit_return === 1'b1 || vif.h2d_rsp_credit_return === 1'b1 ||
-        vif.h2d_data_credit_return === 1'b1)
+    if (vif.rst_n !== 1'b1) credits_open = 0;
+    else if (vif.h2d_req_credit_return === 1'b1 || vif.h2d_rsp_credit_return === 1'b1 ||
+             vif.h2d_data_credit_return === 1'b1)
       credits_open = 1;
     for (int c = 0; c < 3; c++) begin
       pulse[c] = 1'b0;

@@ -30,8 +30,9 @@ module tb_host_chk
   // Start of D2H credit returns
   // ===========================================================================
   // After a reset the link may return D2H credits from the first cycle in which
-  // the block returns any H2D credit. A D2H credit returned before that cycle is
-  // lost to the block, so it is a host protocol error and is not counted.
+  // the block returns any H2D credit. A D2H credit returned before that cycle,
+  // or while rst_n is low, is lost to the block, so it is a host protocol error
+  // and is not counted.
   logic h2d_credit_any;
   logic d2h_credit_any;
   logic credits_seen;
@@ -147,6 +148,10 @@ module tb_host_chk
   // ===========================================================================
   // Reset
   // ===========================================================================
+  a_d2h_credit_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !d2h_credit_any)
+  else $error("host protocol error: D2H credit returned while rst_n is low");
+
   a_reset_quiet :
   assert property (@(posedge clk)
     !rst_n |-> !d2h_req_valid && !d2h_rsp_valid && !d2h_data_valid && !h2d_req_credit_return &&
