@@ -320,7 +320,7 @@ Each D2H channel has a credit counter in the block. It is zero after reset, coun
 by one in every cycle in which the channel's ``*_credit_return`` is high (up to 64), and
 counts down by one for every message sent. A D2H message is sent only when the counter
 is above zero. A message and a credit return in the same cycle leave the counter
-unchanged.
+unchanged. The link must not return a credit that would take a counter above 64.
 
 Each H2D channel has a buffer in the block: 16 entries for H2D Req, 4 for H2D Rsp and 4
 for H2D Data. After reset the block raises ``*_credit_return`` for one cycle at a time,
