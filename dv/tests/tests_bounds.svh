@@ -209,8 +209,8 @@
   // The host hands out one credit on each D2H channel and returns it as each
   // message arrives, so the block always holds one credit or none. A write
   // miss and the eviction it causes must each leave on that credit. A credit
-  // returned before the block's synchronized release is lost, so the credits
-  // are held back until start-up is over.
+  // returned before the block's first H2D credit return is lost, so the
+  // credits are held back until start-up is over.
   static task automatic t_bound_evict_one_credit(tb_env env);
     line_addr_t first = line_at(env, 1, 44, 2300);
     line_addr_t second = line_at(env, 1, 44, 2301);
