@@ -297,8 +297,9 @@ package dh_pkg;
     OpClFlush    = 4'd7
   } op_kind_e;
 
-  // Engine line request, presented by a port and held until accepted.
-  // replay marks an operation performed for tracker trk (no credit taken).
+  // Engine line request, presented by a port and held until accepted or
+  // withdrawn for a replay. replay marks an operation performed for tracker
+  // trk (no credit taken).
   typedef struct packed {
     op_kind_e   kind;
     line_addr_t addr;

@@ -546,7 +546,7 @@ module dh_port_table
           nxt.state = EntIdle;
         end
 
-        // A line started from a completion this cycle frees the slot it just took
+        // Return slot of a read that parks or is owned, or of a sent line
         if (drop_slot && nxt.has_slot) begin
           nxt.has_slot = 1'b0;
           slot_release[nxt.slot] = 1'b1;
