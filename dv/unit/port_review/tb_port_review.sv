@@ -1,10 +1,6 @@
 // -----------------------------------------------------------------------------
 // tb_port_review.sv : engine port corner cases from the RTL reading
 // -----------------------------------------------------------------------------
-// Each case runs from its own reset against a pipeline model that answers
-// every line request with OutDone and a data completion. The expected
-// results come from the interface specification. The bench prints one line
-// per case and passes only when every case passes.
 module tb_port_review;
   import dh_pkg::*;
   import dh_port_pkg::*;
@@ -301,6 +297,8 @@ module tb_port_review;
   // ===========================================================================
   // Cases
   // ===========================================================================
+  // Each case starts from its own reset, and the test passes only when every
+  // case does
   int failures;
 
   function automatic void report(string name, bit pass, string detail);
