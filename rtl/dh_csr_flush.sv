@@ -151,7 +151,7 @@ module dh_csr_flush
 
   logic outcome_retry;
 
-  assign outcome_retry = outcome_kind inside {OutParkTrk, OutParkEvict, OutParkCredit, OutParkSlot,
+  assign outcome_retry = outcome_kind inside {OutParkTrk, OutParkEvict, OutParkFlush,
                                               OutParkSet, OutRetry};
 
   // ===========================================================================

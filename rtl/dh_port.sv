@@ -43,8 +43,7 @@ module dh_port
     output merge_back_t    port_mshr_back,
     input  trk_release_t   mshr_rel_trk       [NumBanks],
     input  evict_release_t evict_rel,
-    input  logic           csr_port_flush_done,
-    output logic           port_arb_idle
+    input  logic           csr_port_flush_done
 );
 
   localparam port_idx_t PortId = port_idx_t'(PortIndex);
@@ -207,8 +206,7 @@ module dh_port
       .slot_data_we       (slot_data_we),
       .slot_data_idx      (slot_data_idx),
       .slot_mshr_we       (slot_mshr_we),
-      .slot_mshr_idx      (slot_mshr_idx),
-      .port_arb_idle      (port_arb_idle)
+      .slot_mshr_idx      (slot_mshr_idx)
   );
 
   dh_port_rsp u_rsp (

@@ -32,6 +32,10 @@ module dh_port_chk
     input port_cpl_t                        data_port_cpl_d4   [       NumBanks],
     input port_cpl_t                        mshr_port_cpl,
     input logic                             port_mshr_cpl_ready,
+    input trk_wake_t                        mshr_port_wake,
+    input merge_wake_t                      mshr_port_merge_wake,
+    input trk_release_t                     mshr_rel_trk       [       NumBanks],
+    input logic                             csr_port_flush_done,
     // outstanding table
     input entry_t                           ent                [PortOutstanding],
     input entry_vec_t                       ent_older          [PortOutstanding],
@@ -328,6 +332,87 @@ module dh_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) !data_stray)
   else $error("data completion for a request not waiting for one");
 
+  // ===========================================================================
+  // Wakes
+  // ===========================================================================
+  // A wake is acted on only by an owned entry, so one that finds none is lost
+  logic                   wake_mine;
+  logic                   wake_owned_now;
+  logic                   merge_mine;
+  logic [MaxTrackers-1:0] back_trk_q;
+  logic [MaxTrackers-1:0] back_trk_now;
+
+  always_comb begin
+    wake_mine      = mshr_port_wake.valid && (mshr_port_wake.port == PortId);
+    wake_owned_now = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      wake_owned_now |= tag_outcome_t3[b].valid && (tag_outcome_t3[b].src == SrcPort) &&
+                        (tag_outcome_t3[b].port == PortId) &&
+                        (tag_outcome_t3[b].slot == mshr_port_wake.slot) &&
+                        (tag_outcome_t3[b].outcome == OutOwned);
+    end
+    merge_mine   = mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortId];
+    back_trk_now = '0;
+    for (int unsigned e = 0; e < PortOutstanding; e++) begin
+      logic [BankWidth-1:0] bank;
+      bank = ent[e].addr[BankWidth-1:0];
+      if ((ent[e].state == EntOwned) && mshr_rel_trk[bank].valid &&
+          (mshr_rel_trk[bank].trk == ent[e].park_trk) &&
+          (mshr_rel_trk[bank].addr == ent[e].addr)) begin
+        back_trk_now[ent[e].park_trk] = 1'b1;
+      end
+    end
+  end
+
+  // Trackers whose owned entries went back at the release of their line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_trk_q <= '0;
+    end else begin
+      back_trk_q <= back_trk_q | back_trk_now;
+      if (merge_mine) begin
+        back_trk_q[mshr_port_merge_wake.trk] <= back_trk_now[mshr_port_merge_wake.trk];
+      end
+    end
+  end
+
+  a_wake_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wake_mine |-> (ent[mshr_port_wake.slot].state == EntOwned) || wake_owned_now)
+  else $error("wake for an entry that is not owned");
+
+  // An atomic parked on a flush after the done pulse would wait for the next
+  // flush, and none can start within two cycles of the pulse
+  logic [1:0] flush_done_q;
+  logic       park_flush_now;
+
+  always_comb begin
+    park_flush_now = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      park_flush_now |= tag_outcome_t3[b].valid && (tag_outcome_t3[b].src == SrcPort) &&
+                        (tag_outcome_t3[b].port == PortId) &&
+                        (tag_outcome_t3[b].outcome == OutParkFlush);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_done_q <= '0;
+    end else begin
+      flush_done_q <= {flush_done_q[0], csr_port_flush_done};
+    end
+  end
+
+  a_park_flush_woken :
+  assert property (@(posedge clk) disable iff (!rst_n) park_flush_now |-> (flush_done_q == '0))
+  else $error("atomic parked on a flush that has ended");
+
+  a_merge_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_mine |-> (|merge_hit) || back_trk_q[mshr_port_merge_wake.trk] ||
+      back_trk_now[mshr_port_merge_wake.trk])
+  else $error("merge wake finds no owned entry");
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
@@ -356,12 +441,16 @@ bind dh_port dh_port_chk #(
     .data_port_cpl_d4   (data_port_cpl_d4),
     .mshr_port_cpl      (mshr_port_cpl),
     .port_mshr_cpl_ready(port_mshr_cpl_ready),
+    .mshr_port_wake     (mshr_port_wake),
+    .mshr_port_merge_wake(mshr_port_merge_wake),
+    .mshr_rel_trk       (mshr_rel_trk),
+    .csr_port_flush_done(csr_port_flush_done),
     .ent                (u_table.ent_q),
     .ent_older          (u_table.older_q),
     .line_busy_vec      (u_table.line_busy_vec),
     .r_live_vec         (u_table.r_live_vec),
     .b_live_vec         (u_table.b_live_vec),
-    .slot_free          (u_table.slot_free_q),
+    .slot_free          (u_table.u_slot.slot_free_q),
     .slot_pool          (u_table.u_slot.pool_q),
     .head_vec           (u_table.head_vec),
     .head_wait          (u_table.u_slot.head_wait),

@@ -21,11 +21,12 @@ module dh_port_link
     output logic         table_wr_ok,
     output port_slot_t   table_wr_idx,
     input  logic         rd_alloc_valid,
-    // Only the line, ID and channel fields of a new entry are compared
+    // Only the line, ID and channel fields of a new or finished entry are compared
     /* verilator lint_off UNUSEDSIGNAL */
     input  ent_alloc_t   rd_alloc,
     input  logic         wr_alloc_valid,
     input  ent_alloc_t   wr_alloc,
+    input  wr_finish_t   wr_finish,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         wr_alloc_want,
     input  logic         rd_burst_new,
@@ -43,6 +44,9 @@ module dh_port_link
     // links
     output link_t        rd_link,
     output link_t        wr_link,
+    output port_slot_t   fin_line_pred,
+    output logic         fin_line_wait,
+    output logic         fin_line_tail,
     output entry_vec_t   line_tail_clear,
     output entry_vec_t   r_tail_clear,
     output entry_vec_t   b_tail_clear,
@@ -117,7 +121,7 @@ module dh_port_link
   // Matches against the table
   // ===========================================================================
   entry_vec_t rd_line_match;
-  entry_vec_t wr_line_match;
+  entry_vec_t fin_line_match;
   entry_vec_t rd_r_match;
   entry_vec_t wr_r_match;
   entry_vec_t wr_b_match;
@@ -128,8 +132,8 @@ module dh_port_link
     for (int unsigned e = 0; e < Entries; e++) begin
       rd_line_match[e] = rd_alloc.line_req && line_busy_vec[e] && ent_q[e].line_tail &&
                          (ent_q[e].addr == rd_alloc.addr);
-      wr_line_match[e] = wr_alloc.line_req && line_busy_vec[e] && ent_q[e].line_tail &&
-                         (ent_q[e].addr == wr_alloc.addr);
+      fin_line_match[e] = wr_finish.line_req && line_busy_vec[e] && ent_q[e].line_tail &&
+                          (ent_q[e].addr == wr_finish.addr);
       rd_r_match[e] = r_live_vec[e] && ent_q[e].r_tail && (ent_q[e].seg.id == rd_alloc.seg.id);
       wr_r_match[e] = wr_alloc.uses_r && r_live_vec[e] && ent_q[e].r_tail &&
                       (ent_q[e].seg.id == wr_alloc.seg.id);
@@ -138,21 +142,24 @@ module dh_port_link
     end
   end
 
-  assign same_line = rd_alloc_valid && wr_alloc_valid && rd_alloc.line_req && wr_alloc.line_req &&
-                     (rd_alloc.addr == wr_alloc.addr);
+  assign same_line = rd_alloc_valid && wr_finish.valid && rd_alloc.line_req && wr_finish.line_req &&
+                     (rd_alloc.addr == wr_finish.addr);
   assign same_read_id = rd_alloc_valid && wr_alloc_valid && wr_alloc.uses_r &&
                         (rd_alloc.seg.id == wr_alloc.seg.id);
   assign new_hold = |(rd_line_match & ~outcome_done_vec);
 
   assign line_tail_clear = (rd_alloc_valid ? rd_line_match : '0) |
-                           (wr_alloc_valid ? wr_line_match : '0);
+                           (wr_finish.valid ? fin_line_match : '0);
   assign r_tail_clear    = (rd_alloc_valid ? rd_r_match : '0) | (wr_alloc_valid ? wr_r_match : '0);
   assign b_tail_clear    = wr_alloc_valid ? wr_b_match : '0;
 
   // ===========================================================================
   // Links of new entries
   // ===========================================================================
-  // A write beside a read of the same line or ID in one cycle follows the read
+  // A write beside a read of the same line or ID in one cycle follows the read.
+  // A write joins the order of its line only when its last beat is in, because
+  // a read that waited on an entry still taking beats would hold entries the
+  // engine's later W beats need.
   always_comb begin
     rd_link           = '0;
     rd_link.line_pred = entry_encode(rd_line_match);
@@ -163,9 +170,6 @@ module dh_port_link
     rd_link.r_tail    = !same_read_id;
 
     wr_link           = '0;
-    wr_link.line_pred = same_line ? rd_idx : entry_encode(wr_line_match);
-    wr_link.line_wait = same_line || (|(wr_line_match & ~line_done_vec));
-    wr_link.line_tail = wr_alloc.line_req;
     wr_link.r_pred    = same_read_id ? rd_idx : entry_encode(wr_r_match);
     wr_link.r_wait    = same_read_id || (|(wr_r_match & ~r_leave_vec));
     wr_link.r_tail    = wr_alloc.uses_r;
@@ -173,6 +177,10 @@ module dh_port_link
     wr_link.b_wait    = |(wr_b_match & ~b_leave_vec);
     wr_link.b_tail    = wr_alloc.uses_b;
   end
+
+  assign fin_line_pred = same_line ? rd_idx : entry_encode(fin_line_match);
+  assign fin_line_wait = same_line || (|(fin_line_match & ~line_done_vec));
+  assign fin_line_tail = wr_finish.line_req;
 
   // ===========================================================================
   // Age order

@@ -37,7 +37,7 @@ package dh_port_pkg;
     EntParkTrk    = 4'd5,
     EntParkEvict  = 4'd6,
     EntParkSet    = 4'd7,
-    EntParkCredit = 4'd8,
+    EntParkFlush = 4'd8,
     EntOwned      = 4'd9,
     EntDone       = 4'd10,
     EntComplete   = 4'd11
@@ -137,6 +137,8 @@ package dh_port_pkg;
     logic       valid;
     port_slot_t idx;
     port_slot_t head_idx;
+    logic       line_req;
+    line_addr_t addr;
     logic       full;
     logic       burst_last;
   } wr_finish_t;
@@ -163,6 +165,8 @@ package dh_port_pkg;
     axi_resp_e resp;
   } b_start_t;
 
+  // The port answers only OKAY and SLVERR, so an OR of the codes is SLVERR
+  // when either is. Another pair of codes would need a real merge.
   function automatic axi_resp_e resp_merge(axi_resp_e first, axi_resp_e second);
     logic [1:0] merged;
     merged = first | second;

@@ -47,8 +47,7 @@ module dh_port_slot
     output ret_slot_t   slot_data_idx,
     output logic        slot_mshr_we,
     output ret_slot_t   slot_mshr_idx,
-    input  slot_vec_t   slot_release,
-    output slot_vec_t   slot_free_q
+    input  slot_vec_t   slot_release
 );
 
   localparam int unsigned Entries = PortOutstanding;
@@ -214,6 +213,7 @@ module dh_port_slot
   // ===========================================================================
   // Free slots
   // ===========================================================================
+  slot_vec_t slot_free_q;
   slot_vec_t slot_free_d;
 
   always_comb begin

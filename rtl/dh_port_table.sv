@@ -36,8 +36,6 @@ module dh_port_table
     // pipeline
     input  outcome_t       tag_outcome_t3     [NumBanks],
     input  logic           data_cpl_valid,
-    // Completions are matched by slot, and any eviction release wakes
-    /* verilator lint_off UNUSEDSIGNAL */
     input  port_cpl_t      data_cpl,
     input  port_cpl_t      mshr_port_cpl,
     output logic           port_mshr_cpl_ready,
@@ -45,6 +43,8 @@ module dh_port_table
     input  merge_wake_t    mshr_port_merge_wake,
     output merge_back_t    port_mshr_back,
     input  trk_release_t   mshr_rel_trk       [NumBanks],
+    // Any eviction release wakes, whatever its entry
+    /* verilator lint_off UNUSEDSIGNAL */
     input  evict_release_t evict_rel,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           csr_port_flush_done,
@@ -58,8 +58,7 @@ module dh_port_table
     output logic           slot_data_we,
     output ret_slot_t      slot_data_idx,
     output logic           slot_mshr_we,
-    output ret_slot_t      slot_mshr_idx,
-    output logic           port_arb_idle
+    output ret_slot_t      slot_mshr_idx
 );
 
   localparam int unsigned Entries = PortOutstanding;
@@ -72,7 +71,6 @@ module dh_port_table
   entry_t           ent_d           [Entries];
   entry_vec_t       older_q         [Entries];
   logic       [2:0] tick_q;
-  logic             idle_q;
 
   // ===========================================================================
   // Entry summaries
@@ -90,8 +88,8 @@ module dh_port_table
     slot_give_vec   = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       valid_vec[e] = (ent_q[e].state != EntIdle);
-      line_busy_vec[e] = ent_q[e].line_req && (ent_q[e].state inside {EntFill, EntWait,
-          EntPresent, EntIssued, EntParkTrk, EntParkEvict, EntParkSet, EntParkCredit, EntOwned});
+      line_busy_vec[e] = ent_q[e].line_req && (ent_q[e].state inside {EntWait, EntPresent,
+          EntIssued, EntParkTrk, EntParkEvict, EntParkSet, EntParkFlush, EntOwned});
       r_live_vec[e] = valid_vec[e] && ent_q[e].uses_r && !ent_q[e].r_sent;
       b_live_vec[e] = valid_vec[e] && ent_q[e].uses_b && !ent_q[e].b_sent;
       if (valid_vec[e] && ent_q[e].follower) begin
@@ -157,6 +155,9 @@ module dh_port_table
   entry_vec_t wr_new_vec;
   link_t      rd_link;
   link_t      wr_link;
+  port_slot_t fin_line_pred;
+  logic       fin_line_wait;
+  logic       fin_line_tail;
   entry_vec_t line_tail_clear;
   entry_vec_t r_tail_clear;
   entry_vec_t b_tail_clear;
@@ -189,7 +190,6 @@ module dh_port_table
   logic       merge_back;
   ret_slot_t  merge_slot;
   slot_vec_t  slot_release;
-  slot_vec_t  slot_free_q;
 
   assign table_rd_idx = rd_idx;
 
@@ -212,6 +212,7 @@ module dh_port_table
       .wr_alloc_valid  (wr_alloc_valid),
       .wr_alloc        (wr_alloc),
       .wr_alloc_want   (wr_alloc_want),
+      .wr_finish       (wr_finish),
       .rd_burst_new    (rd_burst_new),
       .wr_burst_new    (wr_burst_new),
       .rd_lines_new    (rd_lines_new),
@@ -225,6 +226,9 @@ module dh_port_table
       .free_vec        (free_vec),
       .rd_link         (rd_link),
       .wr_link         (wr_link),
+      .fin_line_pred   (fin_line_pred),
+      .fin_line_wait   (fin_line_wait),
+      .fin_line_tail   (fin_line_tail),
       .line_tail_clear (line_tail_clear),
       .r_tail_clear    (r_tail_clear),
       .b_tail_clear    (b_tail_clear),
@@ -268,8 +272,7 @@ module dh_port_table
       .slot_data_idx       (slot_data_idx),
       .slot_mshr_we        (slot_mshr_we),
       .slot_mshr_idx       (slot_mshr_idx),
-      .slot_release        (slot_release),
-      .slot_free_q         (slot_free_q)
+      .slot_release        (slot_release)
   );
 
   dh_port_pick u_pick (
@@ -321,7 +324,7 @@ module dh_port_table
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       outcome_done_vec[e] = outcome_hit[e] && !(outcome_kind[e] inside {OutOwned, OutParkTrk,
-          OutParkEvict, OutParkSet, OutParkCredit, OutParkSlot, OutRetry});
+          OutParkEvict, OutParkSet, OutParkFlush, OutRetry});
       line_done_vec[e] = outcome_done_vec[e] ||
                          (mshr_accept && (mshr_port_cpl.slot == port_slot_t'(e)));
       free_vec[e] = (ent_q[e].state == EntComplete) && (!ent_q[e].uses_r || ent_q[e].r_sent) &&
@@ -424,25 +427,19 @@ module dh_port_table
               nxt.park_tick = 1'b0;
               drop_slot     = (cur.kind == OpRead);
             end
-            OutParkCredit: begin
-              nxt.state = csr_port_flush_done ? EntWait : EntParkCredit;
-              drop_slot = (cur.kind == OpRead);
-            end
-            OutParkSlot: begin
-              nxt.state = EntWait;
+            OutParkFlush: begin
+              nxt.state = csr_port_flush_done ? EntWait : EntParkFlush;
               drop_slot = (cur.kind == OpRead);
             end
             OutRetry: begin
               nxt.state       = EntWait;
               nxt.both_groups = cur.both_groups || outcome_both[e];
             end
-            OutError, OutSnoopDone: begin
-              nxt.state = EntComplete;
-              nxt.resp  = AxiRespSlvErr;
-            end
             default: begin
+              // No data follows an error, so the slot goes back and R sends zeros
               nxt.state = EntComplete;
               nxt.resp  = AxiRespSlvErr;
+              drop_slot = !cur.keep_slot;
             end
           endcase
           // A read replay that is not served goes back as a new request and
@@ -472,7 +469,7 @@ module dh_port_table
               nxt.park_tick = 1'b1;
             end
           end
-          EntParkCredit: begin
+          EntParkFlush: begin
             if (csr_port_flush_done) begin
               nxt.state = EntWait;
             end
@@ -555,8 +552,11 @@ module dh_port_table
 
       // Write assembly
       if (wr_finish.valid && (wr_finish.idx == port_slot_t'(e))) begin
-        nxt.state = nxt.line_req ? EntWait : EntComplete;
-        nxt.full  = wr_finish.full;
+        nxt.state     = nxt.line_req ? EntWait : EntComplete;
+        nxt.full      = wr_finish.full;
+        nxt.line_pred = fin_line_pred;
+        nxt.line_wait = fin_line_wait;
+        nxt.line_tail = fin_line_tail;
       end
       if (wr_finish.valid && wr_finish.burst_last && (wr_finish.head_idx == port_slot_t'(e))) begin
         nxt.split_done = 1'b1;
@@ -575,16 +575,12 @@ module dh_port_table
         ent_q[e] <= '0;
       end
       tick_q <= '0;
-      idle_q <= 1'b1;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         ent_q[e] <= ent_d[e];
       end
       tick_q <= tick_q + 3'd1;
-      idle_q <= !(|valid_vec);
     end
   end
-
-  assign port_arb_idle = idle_q;
 
 endmodule

@@ -115,7 +115,7 @@ module dh_port_wr
       amo_aligned = (align_offset(aw_offset, eng_aw.size) == aw_offset);
     end
     amo_ok = amo_encoding_ok && amo_size_ok && amo_aligned && (eng_aw.len == '0) &&
-             ((eng_aw.burst == AxiBurstIncr) || (eng_aw.burst == AxiBurstWrap)) && !eng_aw.lock;
+             (eng_aw.burst == AxiBurstIncr) && !eng_aw.lock;
 
     // Mode
     if (aw_atomic) begin
@@ -282,6 +282,8 @@ module dh_port_wr
     wr_finish.valid      = w_handshake && seg_end && !seg_hold;
     wr_finish.idx        = seg_idx;
     wr_finish.head_idx   = head_idx;
+    wr_finish.line_req   = (cur_q.mode != WrDiscard);
+    wr_finish.addr       = cur_q.line;
     wr_finish.full       = (cur_q.mode == WrLine) && (&strb_acc);
     wr_finish.burst_last = burst_end;
   end

@@ -284,7 +284,7 @@ module dh_tag_decide
               rmw_busy = (op.kind == OpAtomic) || ((op.kind == OpWrite) && !op.full);
             end
           end else if ((op.kind == OpAtomic) && cfg.no_alloc) begin
-            outcome.outcome = OutParkCredit;
+            outcome.outcome = OutParkFlush;
           end else if ((|line_vec) && allocating) begin
             // upgrade from S
             if (trk_ok) begin

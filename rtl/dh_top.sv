@@ -100,10 +100,6 @@ module dh_top
   line_strb_t     port_arb_req_wstrb     [NumPorts];
   logic           arb_port_req_ready     [NumPorts];
   logic           port_mshr_cpl_ready    [NumPorts];
-  // Port idle flags are read by the testbench only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic           port_arb_idle          [NumPorts];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // lookup lane
   pipe_op_t       arb_tag_op_i           [NumBanks];
@@ -227,8 +223,7 @@ module dh_top
         .port_mshr_back     (port_mshr_back[p]),
         .mshr_rel_trk       (mshr_rel_trk),
         .evict_rel          (evict_rel),
-        .csr_port_flush_done(csr_port_flush_done),
-        .port_arb_idle      (port_arb_idle[p])
+        .csr_port_flush_done(csr_port_flush_done)
     );
   end
 

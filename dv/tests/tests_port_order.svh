@@ -12,6 +12,10 @@
   localparam int OrderLaterId = 'h6b;
   localparam mask_t OrderHeldMask = 64'h00ff_ff00_ff00_0ff0;
   localparam mask_t OrderFetchMask = 64'h0000_0000_0000_00ff;
+  localparam int WrapReadGaps[3] = '{30, 200, 600};
+  localparam int WrapReadPageLines = 64;
+  localparam int WrapReadWriteId = 'h71;
+  localparam int WrapReadReadId = 'h72;
 
   // ===========================================================================
   // Shared steps
@@ -172,12 +176,69 @@
   endtask
 
   // ===========================================================================
+  // Read of a line whose WRAP write is still taking beats
+  // ===========================================================================
+  // Port 0 sends a WRAP write of four 32-byte beats from 0x20 of a page's
+  // first line, so its first line waits for the wrapped beat, and then reads
+  // the whole page. The rest of the write's beats follow only after a gap.
+  // The read is formed first and must not wait on the write's first line,
+  // whose later W beats need table entries of their own.
+  static task automatic t_port_wrap_read(tb_env env);
+    int saved_gap = env.cfg.valid_gap_max;
+    start_up(env);
+    env.cfg.valid_gap_max = 0;
+
+    foreach (WrapReadGaps[round]) begin
+      eng_agent   agent = env.port_agent(0);
+      line_addr_t page_mask = line_addr_t'(WrapReadPageLines) - line_addr_t'(1);
+      line_addr_t base = line_at(env, 0, 0, 3500 + round) & ~page_mask;
+      axi_id_t    write_id = axi_id_t'(WrapReadWriteId);
+      axi_id_t    read_id = axi_id_t'(WrapReadReadId);
+      eng_op      write;
+      eng_op      read;
+      eng_op      held;
+      longint     start;
+
+      // WRAP write, first beat only
+      write = agent.make(1, paddr_of(base) + 'h20, 3, 5, AxiBurstWrap, 4'b1111, write_id);
+      agent.push(write);
+      start = env.cycle;
+      while (write.beats_sent == 0) begin
+        env.wait_cycles(1);
+        if (env.cycle - start > 2000)
+          $fatal(
+              1, "[%0d] %s: first W beat of %s not taken", env.cycle, env.test_name, write.name()
+          );
+      end
+
+      // Later beats held by taking the burst off the agent's W queue
+      held = agent.w_q.pop_front();
+
+      // Read of the whole page, 64 lines
+      read = agent.make(0, paddr_of(base), 127, 5, AxiBurstIncr, 4'b1111, read_id);
+      agent.push(read);
+      while (read.t_addr == 0) env.wait_cycles(1);
+      env.wait_cycles(WrapReadGaps[round]);
+      agent.w_q.push_front(held);
+
+      env.wait_op(write, 5000);
+      env.wait_op(read, 5000);
+      expect_resp(env, write, AxiRespOkay, "WRAP write beside a read of its lines");
+      expect_resp(env, read, AxiRespOkay, "read formed while a WRAP write took its beats");
+      env.wait_quiet();
+    end
+    env.cfg.valid_gap_max = saved_gap;
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
   static task automatic run_port_order_test(string name, tb_env env, output bit found);
     found = 1;
     case (name)
       "port_order": t_port_order(env);
+      "port_wrap_read": t_port_wrap_read(env);
       default:      found = 0;
     endcase
   endtask

@@ -595,7 +595,7 @@ module tb_pipe;
             ref_plru[b][set] = plru_touch(ref_plru[b][set], hw);
           end
         end else if (op.kind == OpAtomic && cfg.no_alloc) begin
-          x.outcome = OutParkCredit;
+          x.outcome = OutParkFlush;
         end else if (line_vec != 0 && alloc_mode) begin
           if (trk_ok) begin
             x.outcome = OutOwned;
@@ -1265,7 +1265,7 @@ module tb_pipe;
         port_phase[p] = PortParkEvict;
         port_park_until[p] = cycle + 64;
       end
-      OutParkSet, OutParkCredit: begin
+      OutParkSet, OutParkFlush: begin
         port_phase[p] = PortParkTimed;
         port_park_until[p] = cycle + 16;
       end

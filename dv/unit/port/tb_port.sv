@@ -68,7 +68,6 @@ module tb_port;
   trk_release_t   mshr_rel_trk        [NumBanks];
   evict_release_t evict_rel;
   logic           csr_port_flush_done;
-  logic           port_arb_idle;
 
   dh_port #(
       .PortIndex(PortIndex)
@@ -106,8 +105,7 @@ module tb_port;
       .port_mshr_back     (port_mshr_back),
       .mshr_rel_trk       (mshr_rel_trk),
       .evict_rel          (evict_rel),
-      .csr_port_flush_done(csr_port_flush_done),
-      .port_arb_idle      (port_arb_idle)
+      .csr_port_flush_done(csr_port_flush_done)
   );
 
   // ===========================================================================
@@ -503,7 +501,8 @@ module tb_port;
             dut.u_table.ent_q[e].split_done);
       end
     end
-    $display("  slots free %b pres %0d", dut.u_table.slot_free_q, dut.u_table.u_pick.pres_valid_q);
+    $display("  slots free %b pres %0d", dut.u_table.u_slot.slot_free_q,
+             dut.u_table.u_pick.pres_valid_q);
   endfunction
 
   always @(posedge clk) begin
@@ -826,8 +825,7 @@ module tb_port;
     if (pick < 72) return OutParkTrk;
     if (pick < 77) return OutParkEvict;
     if (pick < 83) return OutParkSet;
-    if (pick < 86) return OutParkCredit;
-    if (pick < 88) return OutParkSlot;
+    if (pick < 86) return OutParkFlush;
     if (pick < 96) return OutRetry;
     return err_line(op.req.addr) ? OutError : OutDone;
   endfunction
@@ -878,6 +876,7 @@ module tb_port;
   merge_wake_t    merge_next;
   evict_release_t evict_next;
   logic           flush_next;
+  longint         flush_last = -10;
 
   function automatic void emit_outcome(model_ev ev, longint cycle);
     pipe_op   op;
@@ -893,6 +892,11 @@ module tb_port;
     kind = choose_outcome(op, action, delay);
     if ((kind == OutError) && !err_line(op.req.addr)) begin
       kind = OutDone;
+    end
+    // A flush outcome just after the done pulse would belong to a flush that
+    // has already ended
+    if ((kind == OutParkFlush) && (cycle - flush_last inside {[1 : 2]})) begin
+      kind = OutRetry;
     end
     trk = '0;
     if (outcomes_seen.exists(kind)) begin
@@ -960,7 +964,7 @@ module tb_port;
         parked[slot] = rec;
         post_release(trk, bank, cycle + longint'($urandom_range(40)));
       end
-      OutParkEvict, OutParkSet, OutParkCredit: begin
+      OutParkEvict, OutParkSet, OutParkFlush: begin
         park_rec rec;
         model_ev rel;
         rec          = new();
@@ -972,8 +976,8 @@ module tb_port;
           rec.kind = ParkByEvict;
           rel.kind = EvEvict;
           post(free_cycle(evict_busy, cycle + longint'($urandom_range(40))), rel);
-        end else if (kind == OutParkCredit) begin
-          rec.kind = ParkByCredit;
+        end else if (kind == OutParkFlush) begin
+          rec.kind = ParkByFlush;
           rel.kind = EvFlush;
           post(cycle + longint'($urandom_range(40)), rel);
         end else begin
@@ -1042,8 +1046,9 @@ module tb_port;
       end
       EvFlush: begin
         flush_next = 1'b1;
+        flush_last = cycle;
         foreach (parked[slot]) begin
-          if (parked[slot].kind == ParkByCredit) begin
+          if (parked[slot].kind == ParkByFlush) begin
             parked[slot].released = 1'b1;
           end
         end
@@ -1745,8 +1750,10 @@ module tb_port;
     if (merge_woken == 0 || merge_sent_back == 0 || merge_backs == 0 || owned_released == 0) begin
       $fatal(1, "merge wake paths not all exercised");
     end
-    if (!port_arb_idle) begin
-      $fatal(1, "port not idle at the end");
+    for (int e = 0; e < int'(PortOutstanding); e++) begin
+      if (dut.u_table.ent_q[e].state != dh_port_pkg::EntIdle) begin
+        $fatal(1, "port not idle at the end, entry %0d busy", e);
+      end
     end
     $display("TEST PASSED port");
     $finish;

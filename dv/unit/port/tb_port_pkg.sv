@@ -278,7 +278,7 @@ package tb_port_pkg;
     ParkByTrk,
     ParkByEvict,
     ParkBySet,
-    ParkByCredit
+    ParkByFlush
   } park_kind_e;
 
   class park_rec;
