@@ -63,6 +63,8 @@ module dh_port_table
 
   localparam int unsigned Entries = PortOutstanding;
   localparam port_idx_t PortId = port_idx_t'(PortIndex);
+  localparam int unsigned ParkSetPeriod = 8;
+  localparam int unsigned TickWidth = $clog2(ParkSetPeriod);
 
   // ===========================================================================
   // State
@@ -70,7 +72,7 @@ module dh_port_table
   entry_t           ent_q           [Entries];
   entry_t           ent_d           [Entries];
   entry_vec_t       older_q         [Entries];
-  logic       [2:0] tick_q;
+  logic [TickWidth-1:0] tick_q;
 
   // ===========================================================================
   // Entry summaries
@@ -579,7 +581,7 @@ module dh_port_table
       for (int unsigned e = 0; e < Entries; e++) begin
         ent_q[e] <= ent_d[e];
       end
-      tick_q <= tick_q + 3'd1;
+      tick_q <= tick_q + TickWidth'(1);
     end
   end
 
