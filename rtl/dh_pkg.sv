@@ -18,19 +18,19 @@ package dh_pkg;
   localparam int unsigned EccWidth = 64;
   localparam int unsigned CodedLineWidth = LineWidth + EccWidth;
   localparam int unsigned NumWays = 8;
-  localparam int unsigned WayWidth = 3;
+  localparam int unsigned WayWidth = $clog2(NumWays);
   localparam int unsigned NumWayGroups = 2;
   localparam int unsigned WaysPerGroup = NumWays / NumWayGroups;
   localparam int unsigned NumBanks = 4;
-  localparam int unsigned BankWidth = 2;
+  localparam int unsigned BankWidth = $clog2(NumBanks);
   localparam int unsigned NumEvictEntries = 16;
-  localparam int unsigned EvictIdxWidth = 4;
+  localparam int unsigned EvictIdxWidth = $clog2(NumEvictEntries);
   localparam int unsigned NumPullSlots = 32;
-  localparam int unsigned PullIdxWidth = 5;
+  localparam int unsigned PullIdxWidth = $clog2(NumPullSlots);
   localparam int unsigned SnoopQueueDepth = 16;
-  localparam int unsigned SnoopIdxWidth = 4;
+  localparam int unsigned SnoopIdxWidth = $clog2(SnoopQueueDepth);
   localparam int unsigned PortOutstanding = 32;
-  localparam int unsigned PortSlotWidth = 5;
+  localparam int unsigned PortSlotWidth = $clog2(PortOutstanding);
   localparam int unsigned PortReturnSlots = 4;
   localparam int unsigned AxiIdWidth = 8;
   localparam int unsigned AxiDataWidth = 256;
@@ -46,14 +46,14 @@ package dh_pkg;
   // ===========================================================================
   localparam int unsigned MaxPorts = 8;
   localparam int unsigned MinPorts = 2;
-  localparam int unsigned PortIdxWidth = 3;
+  localparam int unsigned PortIdxWidth = $clog2(MaxPorts);
   localparam int unsigned MaxTrackers = 128;
   localparam int unsigned MinTrackers = 32;
-  localparam int unsigned TrkIdxWidth = 7;
+  localparam int unsigned TrkIdxWidth = $clog2(MaxTrackers);
   localparam int unsigned MaxCapacityKib = 256;
   localparam int unsigned MinCapacityKib = 32;
   localparam int unsigned MaxPartitions = 8;
-  localparam int unsigned PartIdxWidth = 3;
+  localparam int unsigned PartIdxWidth = $clog2(MaxPartitions);
   localparam int unsigned MaxSetWidth = 7;
 
   localparam int unsigned DefaultPorts = 8;
@@ -297,8 +297,9 @@ package dh_pkg;
     OpClFlush    = 4'd7
   } op_kind_e;
 
-  // Engine line request, presented by a port and held until accepted.
-  // replay marks an operation performed for tracker trk (no credit taken).
+  // Engine line request, presented by a port and held until accepted or
+  // withdrawn for a replay. replay marks an operation performed for tracker
+  // trk (no credit taken).
   typedef struct packed {
     op_kind_e   kind;
     line_addr_t addr;
@@ -340,8 +341,7 @@ package dh_pkg;
     OutOwned     = 4'd1,
     OutParkTrk   = 4'd2,
     OutParkEvict = 4'd3,
-    OutParkCredit = 4'd4,
-    OutParkSlot  = 4'd5,
+    OutParkFlush = 4'd4,
     OutParkSet   = 4'd6,
     OutRetry     = 4'd7,
     OutSnoopDone = 4'd8,
