@@ -75,8 +75,10 @@ Engine ports
 the 32-entry outstanding table until its line request is done and its responses are
 sent. A read segment is formed from AR, the first in the AR cycle and one more per
 cycle for the following lines. A write segment is assembled from W beats into the
-entry's line buffer and is presented only when its last beat is in. An entry is
-presented to ``dh_arb`` when no older entry of the port holds its line.
+entry's line buffer and is presented only when its last beat is in. A write segment
+joins the order of its line when its last beat is in, so a read never waits on a segment
+that is still taking beats. An entry is presented to ``dh_arb`` when no entry formed
+before it holds its line.
 
 The outstanding table is divided into the parts given in the table below. Each part
 works from the registered entries and from its own registers.
@@ -261,9 +263,8 @@ OutParkEvict      line in the eviction buffer, or no eviction credit; wait for
                   any ``evict_rel``
 OutParkSet        every allowed way pending or RMW-busy; wait for a tracker release
                   in the bank or 8 cycles after a D5
-OutParkCredit     atomic in a partition in no-allocate mode; wait for
+OutParkFlush      atomic in a partition in no-allocate mode; wait for
                   ``csr_port_flush_done``
-OutParkSlot       no return slot at a replay; the port handles it
 OutRetry          re-present at once, with both groups when flagged; also a read
                   replay that finds its line gone, which is re-presented as new
 OutSnoopDone      snoop answer for ``dh_snp``

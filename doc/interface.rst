@@ -109,16 +109,17 @@ A reset in the middle of traffic abandons every transfer in flight on every port
 transactions in flight get no response, and host messages in flight are lost, so the
 engines, the link layer and the host side must be reset together with the block. After
 the release the block behaves exactly as after a power-on reset: it returns its H2D
-credits (section 5.2), starts every D2H credit counter at zero, and can accept an AXI
-address or an APB transfer in the first cycle after the synchronized release.
+credits (section 5.2), starts every D2H credit counter at zero, and can accept an APB
+transfer in the first cycle after the synchronized release and an AXI address from the
+second cycle.
 
 The link cannot observe the synchronized release, so it must not return D2H credits
 as soon as ``rst_n`` rises. Section 5.2 gives the first cycle in which a returned D2H
 credit counts, and a credit returned before it is lost.
 
 The reset tests are: reset alone with no traffic, reset asserted in the middle of mixed
-traffic on every port and channel, an AXI read, an AXI write and an APB access each in
-the first cycle after the release, the H2D credit returns that follow it, and a host
+traffic on every port and channel, an AXI read, an AXI write and an APB access each
+presented in the first cycle after the release, the H2D credit returns that follow it, and a host
 holding one credit, and one holding 64 credits, on every D2H channel that returns them
 from the first cycle in which they count, both after power-on and after a reset in the
 middle of traffic.
