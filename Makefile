@@ -16,7 +16,7 @@ SOURCES       := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 CLASS_BODIES  := $(filter dv/tests/tests_%.svh,$(SOURCES))
 
 .PHONY: all lint format test elab formal $(PROOF_TARGETS) model unit top coverage synth $(SYNTH_TARGETS) pnr \
-        unit-timing top-timing mutants clean
+        unit-timing top-timing mutants clean synth-dh_top
 
 all: lint test elab
 
@@ -95,10 +95,15 @@ model:
 synth: $(SYNTH_TARGETS)
 	set -o pipefail; python3 syn/synth_summary.py $(BUILD)/synth $(SYNTH_UNITS) | tee $(BUILD)/synth/summary.txt
 
-$(SYNTH_TARGETS): synth-%:
+$(filter-out synth-dh_top,$(SYNTH_TARGETS)): synth-%:
 	mkdir -p $(BUILD)/synth/$*
-	DH_SYNTH_TOP=$* DH_SYNTH_PARAMS="$(DH_SYNTH_PARAMS)" BUILD=$(BUILD) TMPDIR=/tmp \
+	DH_SYNTH_TOP=$* BUILD=$(BUILD) TMPDIR=/tmp \
 	  yosys -q -l $(BUILD)/synth/$*/yosys.log -s syn/synth.ys
+
+# the whole design in one yosys process per kept unit instance, SYNTH_JOBS at once
+SYNTH_JOBS ?= 3
+synth-dh_top:
+	DH_SYNTH_PARAMS="$(DH_SYNTH_PARAMS)" BUILD=$(BUILD) SYNTH_JOBS=$(SYNTH_JOBS) syn/synth_top.sh
 
 # one unit through the OpenROAD flow, e.g. UNIT=dh_mshr PARAMS="NumTrackers 32";
 # NETLIST=1 hands the flow the netlist of make synth-<unit> (default size only)
