@@ -100,10 +100,12 @@ $(filter-out synth-dh_top,$(SYNTH_TARGETS)): synth-%:
 	DH_SYNTH_TOP=$* BUILD=$(BUILD) TMPDIR=/tmp \
 	  yosys -q -l $(BUILD)/synth/$*/yosys.log -s syn/synth.ys
 
-# the whole design in one yosys process per kept unit instance, SYNTH_JOBS at once
+# the whole design in one yosys process per kept unit instance, SYNTH_JOBS at once;
+# SYNTH_FROM=map or join takes up a stopped run
 SYNTH_JOBS ?= 3
 synth-dh_top:
-	DH_SYNTH_PARAMS="$(DH_SYNTH_PARAMS)" BUILD=$(BUILD) SYNTH_JOBS=$(SYNTH_JOBS) syn/synth_top.sh
+	DH_SYNTH_PARAMS="$(DH_SYNTH_PARAMS)" BUILD=$(BUILD) SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_FROM=$(SYNTH_FROM) \
+	  syn/synth_top.sh
 
 # one unit through the OpenROAD flow, e.g. UNIT=dh_mshr PARAMS="NumTrackers 32";
 # NETLIST=1 hands the flow the netlist of make synth-<unit> (default size only)

@@ -9,6 +9,7 @@ build=${BUILD:-build}
 out=$build/synth/dh_top
 parts=$out/parts
 jobs=${SYNTH_JOBS:-3}
+from=${SYNTH_FROM:-split}
 export DH_SYNTH_TOP=dh_top BUILD=$build TMPDIR=${TMPDIR:-/tmp}
 
 cd "$root"
@@ -25,9 +26,16 @@ run_stage() {
 # =============================================================================
 # Split, map the parts largest first, join
 # =============================================================================
+# SYNTH_FROM=map or join takes up a stopped run from the parts already written.
+case $from in
+  split | map | join) ;;
+  *) echo "synth_top: unknown stage $from"; exit 1 ;;
+esac
 start=$SECONDS
-run_stage split "$out/split.log"
-echo "synth_top: split into $(wc -l < "$parts/manifest.txt") parts ($((SECONDS - start)) s)"
+if [[ $from == split ]]; then
+  run_stage split "$out/split.log"
+  echo "synth_top: split into $(wc -l < "$parts/manifest.txt") parts ($((SECONDS - start)) s)"
+fi
 
 # The longest mappings start first, so the tracker table does not come last.
 mapfile -t order < <(awk '
@@ -35,9 +43,12 @@ mapfile -t order < <(awk '
           for (i = 1; i <= n; i++) rank[units[i]] = i }
   { print ($3 in rank ? rank[$3] : n + 1), $1 }' "$parts/manifest.txt" | sort -n -s -k1,1 | cut -d" " -f2)
 failed=0
-printf '%s\n' "${order[@]}" |
-  xargs -P "$jobs" -I{} env DH_SYNTH_STAGE=map DH_SYNTH_PART={} \
-    yosys -q -l "$parts/{}.log" -c syn/synth.tcl || failed=1
+if [[ $from != join ]]; then
+  rm -f "$parts"/*.v
+  printf '%s\n' "${order[@]}" |
+    xargs -P "$jobs" -I{} env DH_SYNTH_STAGE=map DH_SYNTH_PART={} \
+      yosys -q -l "$parts/{}.log" -c syn/synth.tcl || failed=1
+fi
 for part in "${order[@]}"; do
   if [[ ! -s $parts/$part.v ]]; then
     echo "synth_top: part $part has no netlist, see $parts/$part.log"
