@@ -16,7 +16,7 @@ SOURCES       := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 CLASS_BODIES  := $(filter dv/tests/tests_%.svh,$(SOURCES))
 
 .PHONY: all lint format test elab formal $(PROOF_TARGETS) model unit top coverage synth $(SYNTH_TARGETS) pnr \
-        unit-timing top-timing mutants clean synth-dh_top
+        unit-timing unit-netlist top-timing mutants clean synth-dh_top
 
 all: lint test elab
 
@@ -108,12 +108,20 @@ synth-dh_top:
 	  syn/synth_top.sh
 
 # one unit through the OpenROAD flow, e.g. UNIT=dh_mshr PARAMS="NumTrackers 32";
-# NETLIST=1 hands the flow the netlist of make synth-<unit> (default size only)
+# NETLIST=1 hands the flow the netlist of make synth-<unit> (default size only), and
+# NETLIST=top the unit's first instance in the whole-design synthesis
+UNIT_NETLIST = $(abspath $(BUILD))/synth/$(if $(filter top,$(NETLIST)),dh_top/units/$(UNIT).v,$(UNIT)/netlist.v)
+UNIT_SOURCE  = $(if $(filter top,$(NETLIST)),unit-netlist,$(if $(NETLIST),synth-$(UNIT)))
 UNIT_FLOW = TMPDIR=/tmp $(MAKE) -C $(BUILD)/$(1)/$(UNIT) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/unit.mk DH_UNIT=$(UNIT) DH_PARAMS="$(PARAMS)" \
-	  NUM_CORES=$(JOBS) $(if $(NETLIST),SYNTH_NETLIST_FILES=$(abspath $(BUILD))/synth/$(UNIT)/netlist.v)
+	  NUM_CORES=$(JOBS) $(if $(NETLIST),SYNTH_NETLIST_FILES=$(UNIT_NETLIST))
 
-unit-timing: $(if $(NETLIST),synth-$(UNIT))
+unit-netlist:
+	test -n "$(UNIT)"
+	mkdir -p $(BUILD)/synth/dh_top/units
+	python3 syn/unit_netlist.py $(BUILD)/synth/dh_top $(UNIT) $(UNIT_NETLIST)
+
+unit-timing: $(UNIT_SOURCE)
 	test -n "$(UNIT)"
 	mkdir -p $(BUILD)/timing/$(UNIT)
 	$(call UNIT_FLOW,timing) floorplan
@@ -132,7 +140,7 @@ top-timing:
 	  $(STA) -no_init -no_splash -exit syn/top_timing.tcl 2>&1 | tee $(BUILD)/top_timing/report.txt
 
 # through detailed route and the flow's final report, ending on the summary
-pnr: $(if $(NETLIST),synth-$(UNIT))
+pnr: $(UNIT_SOURCE)
 	test -n "$(UNIT)"
 	mkdir -p $(BUILD)/pnr/$(UNIT)
 	$(call UNIT_FLOW,pnr) finish
