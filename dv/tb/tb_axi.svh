@@ -2,6 +2,10 @@
 // tb_axi.svh : AXI5 engine agent, driver and monitor in one
 // -----------------------------------------------------------------------------
 
+localparam logic [5:0] AtopSwap = 6'b110000;
+localparam logic [5:0] AtopCompare = 6'b110001;
+localparam int PortLineRequests = 32;
+
 // =============================================================================
 // One AXI transaction
 // =============================================================================
@@ -38,6 +42,9 @@ class eng_op;
   line_t       amo_old;
   bit          amo_known;
   bit          amo_free;
+  // old value taken from R, and the model's write of the result
+  bit          amo_from_r;
+  int          amo_wid;
 
   function int unsigned beats();
     return int'(aw.len) + 1;
@@ -55,13 +62,36 @@ class eng_op;
     return beats() * nbytes - offset;
   endfunction
 
-  // Line bytes an atomic reads and writes
-  function mask_t amo_bytes();
+  function bit is_compare();
+    return aw.atop == AtopCompare;
+  endfunction
+
+  // Line offset and size of the value an atomic reads and writes. A compare
+  // carries its operand and its swap value, each half the data size.
+  function void amo_span(output int unsigned offset, output int unsigned vbytes);
     int unsigned nbytes = 1 << aw.size;
-    int unsigned vbytes = (aw.atop == 6'b110001) ? nbytes / 2 : nbytes;
+    offset = int'(aw.addr[5:0]);
+    vbytes = is_compare() ? nbytes / 2 : nbytes;
+  endfunction
+
+  function mask_t amo_bytes();
+    int unsigned offset;
+    int unsigned vbytes;
     mask_t       mask = '0;
-    for (int unsigned k = 0; k < vbytes; k++) mask[int'(aw.addr[5:0])+k] = 1'b1;
+    amo_span(offset, vbytes);
+    for (int unsigned k = 0; k < vbytes; k++) mask[offset+k] = 1'b1;
     return mask;
+  endfunction
+
+  // Line with the value of the atomic's bytes taken from R
+  function line_t amo_returned();
+    int unsigned offset;
+    int unsigned vbytes;
+    line_t       value = '0;
+    amo_span(offset, vbytes);
+    for (int unsigned k = 0; k < vbytes; k++)
+    value[(offset+k)*8+:8] = rdata[0][(int'(aw.addr[4:0])+k)*8+:8];
+    return value;
   endfunction
 
   function string name();
@@ -118,8 +148,8 @@ function automatic logic [63:0] amo_apply(logic [5:0] atop, logic [63:0] old_val
   sign   = 64'd1 << (nbytes * 8 - 1);
   old_lt = (old_value & mask) < (operand & mask);
   old_lt_signed = ((old_value ^ sign) & mask) < ((operand ^ sign) & mask);
-  if (atop == 6'b110000) return operand & mask;
-  if (atop == 6'b110001)
+  if (atop == AtopSwap) return operand & mask;
+  if (atop == AtopCompare)
     return ((old_value & mask) == (operand & mask)) ? (swap_value & mask) : (old_value & mask);
   case (atop[2:0])
     3'd0:    result = old_value + operand;
@@ -144,6 +174,55 @@ function automatic logic [63:0] byte_swap(logic [63:0] value, int unsigned nbyte
   logic [63:0] swapped = '0;
   for (int unsigned k = 0; k < nbytes; k++) swapped[k*8+:8] = value[(nbytes-1-k)*8+:8];
   return swapped;
+endfunction
+
+// Value of vbytes line bytes from offset, byte 0 lowest
+function automatic logic [127:0] value_at(line_t line, int unsigned offset, int unsigned vbytes);
+  logic [127:0] value = '0;
+  for (int unsigned k = 0; k < vbytes; k++) value[k*8+:8] = line[(offset+k)*8+:8];
+  return value;
+endfunction
+
+// Line bytes an atomic leaves, from the old value of its bytes. Big-endian
+// operands are byte-reversed around the arithmetic.
+function automatic line_t amo_result(eng_op op, line_t old_line);
+  int unsigned  offset;
+  int unsigned  vbytes;
+  int unsigned  lane = int'(op.aw.addr[4:0]);
+  bit           big = (op.aw.atop[5:4] != 2'b11) && op.aw.atop[3];
+  logic [127:0] old_value = '0;
+  logic [127:0] operand = '0;
+  logic [127:0] swap_value = '0;
+  logic [127:0] result;
+  line_t        new_line = '0;
+  op.amo_span(offset, vbytes);
+  for (int unsigned k = 0; k < vbytes; k++) begin
+    old_value[k*8+:8] = old_line[(offset+k)*8+:8];
+    operand[k*8+:8]   = op.wdata[0][(lane+k)*8+:8];
+    if (op.is_compare()) swap_value[k*8+:8] = op.wdata[0][(lane+vbytes+k)*8+:8];
+  end
+  if (op.is_compare()) begin
+    result = (old_value == operand) ? swap_value : old_value;
+  end else if (big) begin
+    result = 128'(byte_swap(
+        amo_apply(
+            op.aw.atop,
+            byte_swap(
+                old_value[63:0], vbytes
+            ),
+            byte_swap(
+                operand[63:0], vbytes
+            ),
+            '0,
+            vbytes
+        ),
+        vbytes
+    ));
+  end else begin
+    result = 128'(amo_apply(op.aw.atop, old_value[63:0], operand[63:0], '0, vbytes));
+  end
+  for (int unsigned k = 0; k < vbytes; k++) new_line[(offset+k)*8+:8] = result[k*8+:8];
+  return new_line;
 endfunction
 
 // =============================================================================
@@ -172,8 +251,19 @@ class eng_agent;
   axi_r_t         r_seen;
 
   bit             trace;
-  // B channel held by the engine
+  // B and R channels held by the engine
   bit             hold_b;
+  bit             hold_r;
+
+  // AR and AW accepted in one cycle: lines each takes, the lines the port
+  // held before as counted at the pins, and ready in the two cycles after
+  longint         pair_cycle;
+  int             pair_ar_lines;
+  int             pair_aw_lines;
+  int             pair_held;
+  bit [1:0]       pair_arready;
+  bit [1:0]       pair_awready;
+  int             pairs;
 
   // statistics
   longint         reads_done;
@@ -205,6 +295,7 @@ class eng_agent;
     this.model = model;
     gen_pct    = 50;
     id_base    = port * 16;
+    pair_cycle = -10;
   endfunction
 
   function int outstanding();
@@ -289,7 +380,7 @@ class eng_agent;
     op.is_atomic = 1;
     op.aw.atop   = atop;
     op.need_r    = (atop[5:4] != 2'b01);
-    if (atop == 6'b110001) begin
+    if (op.is_compare()) begin
       for (int unsigned k = 0; k < nbytes / 2; k++) begin
         data[(lane+k)*8+:8]            = operand[k*8+:8];
         data[(lane+nbytes/2+k)*8+:8]   = swap_value[k*8+:8];
@@ -340,6 +431,8 @@ class eng_agent;
   // Sample, before the clock edge
   // ===========================================================================
   function void sample ();
+    eng_op pair_aw;
+    eng_op pair_ar;
     aw_shake = vif.awvalid && vif.awready;
     w_shake  = vif.wvalid && vif.wready;
     ar_shake = vif.arvalid && vif.arready;
@@ -347,6 +440,10 @@ class eng_agent;
     r_shake  = vif.rvalid && vif.rready;
     b_seen   = vif.b;
     r_seen   = vif.r;
+    pair_aw  = aw_cur;
+    pair_ar  = ar_cur;
+    sample_pair();
+    if (aw_shake && ar_shake) pair_held = entries_held();
 
     if (trace) begin
       if (aw_shake) $display("[%0d] AW %s", model.now, aw_cur.name());
@@ -402,6 +499,44 @@ class eng_agent;
     end
     if (b_shake) take_b();
     if (r_shake) take_r();
+    if (aw_shake && ar_shake) begin
+      pair_cycle    = model.now;
+      pair_ar_lines = entries(pair_ar);
+      pair_aw_lines = entries(pair_aw);
+      pairs++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Ready after an AR and an AW in one cycle
+  // ===========================================================================
+  // Line requests a burst takes: one per line, and one more for the wrapped
+  // beats of a WRAP read that does not start at its wrap boundary
+  function int entries(eng_op op);
+    int unsigned window = int'(op.beats()) << op.aw.size;
+    bit          wraps = op.aw.burst == AxiBurstWrap && (int'(op.aw.addr) % window) != 0;
+    return op.lines.size() + ((!op.is_write && wraps) ? 1 : 0);
+  endfunction
+
+  // Upper bound of the line requests the port holds, from the bursts it has
+  // not answered
+  function int entries_held();
+    int held = 0;
+    foreach (rd_out[i]) held += entries(rd_out[i]);
+    foreach (wr_out[i]) held += entries(wr_out[i]);
+    return held;
+  endfunction
+
+  function void sample_pair();
+    int k = int'(model.now - pair_cycle) - 1;
+    if (k < 0 || k > 1) return;
+    pair_arready[k] = vif.arready;
+    pair_awready[k] = vif.awready;
+    if (k == 1)
+      functional_cover.ready_pair(
+          2 * (pair_ar_lines > pair_aw_lines ? pair_ar_lines : pair_aw_lines) >=
+          PortLineRequests - pair_held,
+          !pair_arready[0] || !pair_awready[0], pair_arready[1] && pair_awready[1]);
   endfunction
 
   function void open_lines(eng_op op);
@@ -418,19 +553,38 @@ class eng_agent;
     functional_cover.eng_open(op);
   endfunction
 
+  // An atomic whose old value is one the line holds alone has its result
+  // entered at once. Otherwise R gives the old value, and reads of the line
+  // wait for it.
   function void write_started(eng_op op);
-    line_t data[line_addr_t];
-    mask_t mask[line_addr_t];
-    if (op.is_atomic) begin
-      line_t value;
-      line_addr_t line = line_of(op.aw.addr);
-      if (op.amo_free) return;
-      op.amo_known = model.current(line, value, op.amo_bytes());
-      op.amo_old   = value;
-      if (!op.amo_known && !op.check_off)
-        model.tb_error($sformatf("%s: atomic issued to a line with a write in flight", op.name()));
-      return;
+    line_t      value;
+    line_addr_t line = line_of(op.aw.addr);
+    if (!op.is_atomic) return;
+    if (!op.amo_free) op.amo_known = model.current(line, value, op.amo_bytes());
+    op.amo_old = value;
+    if (op.amo_known) begin
+      op.amo_wid = model.amo_begin(line, amo_result(op, value), op.amo_bytes(), op.t_start, port);
+    end else if (op.need_r && !op.check_off) begin
+      op.amo_from_r = 1;
+      model.amo_hold(line, op.t_start);
+    end else if (!op.amo_free && !op.check_off) begin
+      model.tb_error($sformatf("%s: atomic issued to a line with a write in flight", op.name()));
     end
+  endfunction
+
+  function void atomic_returned(eng_op op);
+    line_addr_t line = line_of(op.aw.addr);
+    if (!op.amo_from_r) return;
+    if (op.rresp[0] == AxiRespOkay) begin
+      op.amo_old   = op.amo_returned();
+      op.amo_known = model.check_bytes(
+          line, op.amo_old, op.amo_bytes(), op.t_start, model.now, 1, op.name());
+      if (op.amo_known)
+        op.amo_wid = model.amo_begin(
+            line, amo_result(op, op.amo_old), op.amo_bytes(), op.t_start, port
+        );
+    end
+    model.amo_release(line, op.t_start);
   endfunction
 
   function void write_lines_ready(eng_op op, int beat);
@@ -498,6 +652,7 @@ class eng_agent;
     if (op.is_atomic) begin
       if (!r_seen.last) model.error($sformatf("%s: atomic R without RLAST", op.name()));
       op.got_r = 1;
+      atomic_returned(op);
       if (op.got_b) finish_write(op, index);
       return;
     end
@@ -517,6 +672,8 @@ class eng_agent;
     mask_t       mask[line_addr_t];
     line_t       seen[line_addr_t];
     mask_t       seen_mask[line_addr_t];
+    line_t       wrapped[line_addr_t];
+    mask_t       wrapped_mask[line_addr_t];
     bit          error_beat = 0;
     int unsigned compared = 0;
     int unsigned skipped = 0;
@@ -547,15 +704,24 @@ class eng_agent;
       for (int unsigned k = 0; k < nbytes; k++) begin
         logic [PaddrWidth-1:0] byte_addr = base + PaddrWidth'(k);
         line_addr_t            line = line_of(byte_addr);
+        int unsigned           off = int'(byte_addr[5:0]);
         if (byte_addr < addr) continue;
         if (!seen.exists(line)) begin
-          seen[line]      = '0;
-          seen_mask[line] = '0;
+          seen[line]         = '0;
+          seen_mask[line]    = '0;
+          wrapped[line]      = '0;
+          wrapped_mask[line] = '0;
         end
-        if (seen_mask[line][int'(byte_addr[5:0])])
+        if (seen_mask[line][off] || wrapped_mask[line][off])
           model.tb_error($sformatf("%s: byte 0x%0h returned by two beats", op.name(), byte_addr));
-        seen[line][int'(byte_addr[5:0])*8+:8] = op.rdata[n][int'(byte_addr[4:0])*8+:8];
-        seen_mask[line][int'(byte_addr[5:0])] = 1'b1;
+        // the wrapped beats of the first line are read by a line request of their own
+        if (op.aw.burst == AxiBurstWrap && byte_addr < op.aw.addr) begin
+          wrapped[line][off*8+:8] = op.rdata[n][int'(byte_addr[4:0])*8+:8];
+          wrapped_mask[line][off] = 1'b1;
+        end else begin
+          seen[line][off*8+:8] = op.rdata[n][int'(byte_addr[4:0])*8+:8];
+          seen_mask[line][off] = 1'b1;
+        end
         compared++;
       end
     end
@@ -570,18 +736,14 @@ class eng_agent;
                      op.burst_bytes()
                      ));
     if (!op.check_off)
-      foreach (seen[line])
-      void'(model.check_bytes(
-          line,
-          model.ecc_unflip(
-              line, seen[line]
-          ),
-          seen_mask[line],
-          op.t_addr,
-          op.t_end,
-          1,
-          op.name()
-      ));
+      foreach (seen[line]) begin
+        if (seen_mask[line] != '0)
+          model.judge_read(line, model.ecc_unflip(line, seen[line]), seen_mask[line], op.t_addr,
+                           op.t_end, op.name());
+        if (wrapped_mask[line] != '0)
+          model.judge_read(line, model.ecc_unflip(line, wrapped[line]), wrapped_mask[line],
+                           op.t_addr, op.t_end, op.name());
+      end
     model.read_close(op.read_token);
     close_lines(op, !error_beat);
     reads_done++;
@@ -619,92 +781,48 @@ class eng_agent;
   endfunction
 
   function void finish_atomic(eng_op op);
-    int unsigned  nbytes = 1 << op.aw.size;
-    bit           compare = (op.aw.atop == 6'b110001);
-    bit           big = (op.aw.atop[5:4] != 2'b11) && op.aw.atop[3];
-    int unsigned  vbytes = compare ? nbytes / 2 : nbytes;
-    int unsigned  off = int'(op.aw.addr[5:0]);
-    int unsigned  lane = int'(op.aw.addr[4:0]);
-    line_addr_t   line = line_of(op.aw.addr);
-    logic [127:0] old_value = '0;
-    logic [127:0] operand = '0;
-    logic [127:0] swap_value = '0;
-    logic [127:0] result;
-    line_t        new_line = '0;
-    mask_t        new_mask = '0;
-    if (op.amo_known && op.bresp == AxiRespOkay) begin
-      line_t returned = '0;
-      mask_t returned_mask = '0;
-      bit    has_r = op.need_r && op.rresp.size() > 0 && op.rresp[0] == AxiRespOkay;
-      for (int unsigned k = 0; k < vbytes && has_r; k++) begin
-        returned[(off+k)*8+:8] = op.rdata[0][(lane+k)*8+:8];
-        returned_mask[off+k]   = 1'b1;
-      end
-      op.amo_old = model.atomic_base(line, op.t_start, op.amo_old, has_r, op.t_first, returned,
-                                     returned_mask, op.amo_bytes());
-    end
-    for (int unsigned k = 0; k < vbytes; k++) begin
-      old_value[k*8+:8] = op.amo_old[(off+k)*8+:8];
-      operand[k*8+:8]   = op.wdata[0][(lane+k)*8+:8];
-      if (compare) swap_value[k*8+:8] = op.wdata[0][(lane+vbytes+k)*8+:8];
+    int unsigned offset;
+    int unsigned vbytes;
+    line_addr_t  line = line_of(op.aw.addr);
+    line_t       returned = op.need_r && op.rresp.size() > 0 ? op.amo_returned() : '0;
+    op.amo_span(offset, vbytes);
+    if (op.amo_known && !op.amo_from_r && op.bresp == AxiRespOkay) begin
+      bit has_r = op.need_r && op.rresp.size() > 0 && op.rresp[0] == AxiRespOkay;
+      op.amo_old = model.atomic_base(
+          line,
+          op.t_start,
+          op.amo_old,
+          has_r,
+          op.t_first,
+          returned,
+          has_r ? op.amo_bytes() : '0,
+          op.amo_bytes()
+      );
     end
     if (op.bresp != AxiRespOkay) begin
       if (op.bresp != AxiRespSlvErr)
         model.error($sformatf("%s: B response %s", op.name(), op.bresp.name()));
+      if (op.amo_wid != 0) model.amo_end(op.amo_wid, '0, 0, 0);
       close_lines(op, 0);
       return;
     end
-    // Other writes to the line may be in flight, so the old value is taken
-    // from R once it is found to be one the line could hold
-    if (op.amo_free && !op.amo_known && op.need_r && op.rresp[0] == AxiRespOkay) begin
-      line_t seen = '0;
-      mask_t seen_mask = '0;
-      for (int unsigned k = 0; k < vbytes; k++) begin
-        seen[(off+k)*8+:8] = op.rdata[0][(lane+k)*8+:8];
-        seen_mask[off+k]   = 1'b1;
-        old_value[k*8+:8]  = op.rdata[0][(lane+k)*8+:8];
-      end
-      op.amo_known = model.check_bytes(line, seen, seen_mask, op.t_start, model.now, 1, op.name());
-    end
     if (op.need_r && !op.check_off) begin
-      logic [127:0] returned = '0;
-      for (int unsigned k = 0; k < vbytes; k++) returned[k*8+:8] = op.rdata[0][(lane+k)*8+:8];
       if (op.rresp[0] != AxiRespOkay)
         model.error($sformatf("%s: R response %s with B OKAY", op.name(), op.rresp[0].name()));
-      else if (op.amo_known && returned !== old_value)
+      else if (op.amo_known && !model.bytes_equal(returned, op.amo_old, op.amo_bytes()))
         model.error($sformatf(
-                    "%s: returned 0x%0h, expected original 0x%0h", op.name(), returned, old_value));
+                    "%s: returned 0x%0h, expected original 0x%0h",
+                    op.name(),
+                    value_at(
+                        returned, offset, vbytes
+                    ),
+                    value_at(
+                        op.amo_old, offset, vbytes
+                    )
+                    ));
     end
-
-    // big-endian operands are byte-reversed around the arithmetic
-    if (compare) begin
-      result = (old_value == operand) ? swap_value : old_value;
-    end else if (big) begin
-      result = 128'(byte_swap(
-          amo_apply(
-              op.aw.atop,
-              byte_swap(
-                  old_value[63:0], vbytes
-              ),
-              byte_swap(
-                  operand[63:0], vbytes
-              ),
-              '0,
-              vbytes
-          ),
-          vbytes
-      ));
-    end else begin
-      result = 128'(amo_apply(op.aw.atop, old_value[63:0], operand[63:0], '0, vbytes));
-    end
-    for (int unsigned k = 0; k < vbytes; k++) begin
-      new_line[(off+k)*8+:8] = result[k*8+:8];
-      new_mask[off+k]        = 1'b1;
-    end
-    if (op.amo_known) begin
-      int wid = model.write_begin(line, new_line, new_mask, op.t_start, port);
-      model.write_end(wid, 0, model.now);
-    end
+    // an old value from R came before any drop that holds the result
+    if (op.amo_wid != 0) model.amo_end(op.amo_wid, amo_result(op, op.amo_old), 1, op.amo_from_r);
     close_lines(op, 1);
   endfunction
 
@@ -762,7 +880,7 @@ class eng_agent;
 
     // B and R ready
     vif.bready = tb_rand::chance(cfg.ready_pct) && !hold_b;
-    vif.rready = tb_rand::chance(cfg.ready_pct);
+    vif.rready = tb_rand::chance(cfg.ready_pct) && !hold_r;
   endfunction
 
   // ===========================================================================
@@ -852,8 +970,9 @@ class eng_agent;
             aid
         );
         line_t value;
-        // skip bytes that a GO-Err drop left with two values, as their old value is open
-        if (!model.current(aline, value, op.amo_bytes())) return;
+        // A store on bytes that a GO-Err drop left with two values is skipped.
+        // It returns no R, so the pins never show which value it combined with.
+        if (!op.need_r && !model.current(aline, value, op.amo_bytes())) return;
         // the line counts as busy from now, so no other atomic joins it
         void'(model.eng_open(aline, port, 0, 1, 1, 0));
         model.inflight[aline][model.inflight[aline].size()-1].t_begin = -1;

@@ -222,6 +222,13 @@ class tb_cover;
     partition_kind: cross partition, kind;
   endgroup
 
+  // AR and AW accepted in one cycle on a port
+  covergroup cg_ready_pair with function sample (bit half, bit early, bit back);
+    half_room: coverpoint half {bins below = {0}; bins half_or_more = {1};}
+    early_drop: coverpoint early {bins seen = {1};}
+    ready_back: coverpoint back {bins seen = {1};}
+  endgroup
+
   covergroup cg_corner with function sample (bit [CornerCases-1:0] hit);
     snoop_after_go_e: coverpoint hit[CornerSnoopAfterGoE] {bins hit = {1};}
     snoop_evict_before_pull: coverpoint hit[CornerSnoopEvictBeforePull] {bins hit = {1};}
@@ -269,6 +276,7 @@ class tb_cover;
     cg_ecc        = new();
     cg_flush      = new();
     cg_counter    = new();
+    cg_ready_pair = new();
     cg_corner     = new();
     cg_review     = new();
   endfunction
@@ -460,6 +468,12 @@ class tb_cover;
         if (live.req.opcode == D2hRdOwnNoData) review(Dr18);
       end
     end
+  endfunction
+
+  // A burst of half the room or more, ready low in the next cycle, and ready
+  // back in the cycle after
+  function void ready_pair(bit half, bit low, bit back);
+    cg_ready_pair.sample(half, half && low, back);
   endfunction
 
   function void eng_close(eng_op op, bit performed);

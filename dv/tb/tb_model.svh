@@ -7,13 +7,16 @@
 // =============================================================================
 // Every byte keeps the values a reader may still see. A value stays legal for
 // a read window [ts, te] when it was written no later than te and was not yet
-// superseded at ts.
+// superseded at ts. A write that was open when its line was dropped on GO-Err
+// names the host value it lies over if it was performed on the line fetched
+// again (alt).
 typedef struct packed {
   logic [7:0] val;
   longint     start;
   longint     fin;
   longint     dropped;
   int         wid;
+  int         alt;
   byte        port;
   bit         performed;
 } cand_t;
@@ -32,6 +35,19 @@ class write_rec;
   bit         seen;
   bit         open_at_drop;
   bit         before_drop;
+  bit         atomic;
+  bit         held;
+endclass
+
+// Engine read judged once the atomics it overlaps are known
+class held_read;
+  line_addr_t line;
+  line_t      data;
+  mask_t      mask;
+  longint     ts;
+  longint     te;
+  string      who;
+  int         token;
 endclass
 
 typedef class pin_req;
@@ -159,6 +175,14 @@ class dh_ref_model;
   // the one that may be lost or performed on the line fetched again
   longint    amo_lost_from[line_addr_t];
   longint    amo_either_from[line_addr_t];
+  // host value written at the last drop of each line
+  int        drop_host[line_addr_t];
+  // atomics whose result is not known yet, by the cycle each began
+  longint    amo_open[line_addr_t][$];
+  held_read  held_reads[$];
+  // a test offers values the design never sent; rejections are counted only
+  bit        probing;
+  int        probe_rejects;
   eng_access write_access[int];
   // merge groups: accesses of other ports that meet a live tracker request
   pin_req    live_req[line_addr_t];
@@ -184,6 +208,10 @@ class dh_ref_model;
   // Errors
   // ===========================================================================
   function void error(string msg);
+    if (probing) begin
+      probe_rejects++;
+      return;
+    end
     errors++;
     $display("[%0d] ERROR %s", now, msg);
     if (errors >= int'(cfg.max_errors))
@@ -215,6 +243,7 @@ class dh_ref_model;
       c.fin     = 0;
       c.dropped   = Never;
       c.wid       = 0;
+      c.alt       = 0;
       c.port      = -1;
       c.performed = 1;
       h.byte_hist[b].push_back(c);
@@ -321,6 +350,7 @@ class dh_ref_model;
         c.fin       = Never;
         c.dropped   = Never;
         c.wid       = w.wid;
+        c.alt       = 0;
         c.port      = byte'(port);
         c.performed = 0;
         h.byte_hist[b].push_back(c);
@@ -399,6 +429,7 @@ class dh_ref_model;
     end
     writes.delete(wid);
     if (write_access.exists(wid)) write_access.delete(wid);
+    if (w.held) amo_release(w.line, w.start);
   endfunction
 
   // Two writes of one port to one line are performed in the order the port
@@ -456,6 +487,39 @@ class dh_ref_model;
             h.byte_hist[b][i].start < sent)
         h.byte_hist[b][i].dropped = now;
     end
+
+    // An open write lies over the host value if it is performed on the line
+    // fetched again. An open atomic may have been performed on either line,
+    // so its result is known again only at its B and reads of the line wait.
+    drop_host[line] = host_wid(h, sent);
+    foreach (writes[wid]) begin
+      write_rec w = writes[wid];
+      if (w.line != line) continue;
+      for (int b = 0; b < LineBytesTb; b++)
+      foreach (h.byte_hist[b][i]) begin
+        if (h.byte_hist[b][i].wid != wid) continue;
+        if (!w.before_drop) h.byte_hist[b][i].alt = drop_host[line];
+        if (w.atomic && h.byte_hist[b][i].dropped > now) h.byte_hist[b][i].dropped = now;
+      end
+      if (w.atomic && !w.held) begin
+        w.held = 1;
+        amo_hold(line, w.start);
+      end
+    end
+  endfunction
+
+  // The full-line value the host wrote when it decided the GO-Err
+  function int host_wid(line_hist h, longint sent);
+    int     wid = 0;
+    longint latest = -1;
+    foreach (h.byte_hist[0][i]) begin
+      cand_t c = h.byte_hist[0][i];
+      if (c.port != -1 || c.wid == 0 || c.start < sent || c.start != c.fin) continue;
+      if (c.dropped != Never || c.start <= latest) continue;
+      wid    = c.wid;
+      latest = c.start;
+    end
+    return wid;
   endfunction
 
   // A younger write of the same port that was seen or had its B before the
@@ -530,6 +594,110 @@ class dh_ref_model;
     return host_known ? host : issued;
   endfunction
 
+  // ===========================================================================
+  // Atomic results
+  // ===========================================================================
+  // An atomic may be performed once its data is complete, so its result is
+  // legal from then on. A result entered after the line was dropped keeps
+  // both fates open.
+  function int amo_begin(line_addr_t line, line_t data, mask_t mask, longint start, int port,
+                         eng_access access = null);
+    int       wid = write_begin(line, data, mask, start, port, access);
+    write_rec w = writes[wid];
+    w.atomic = 1;
+    if (drop_time.exists(line) && drop_time[line] > start) begin
+      line_hist h = get_hist(line);
+      w.open_at_drop = 1;
+      for (int b = 0; b < LineBytesTb; b++)
+      foreach (h.byte_hist[b][i])
+      if (h.byte_hist[b][i].wid == wid) h.byte_hist[b][i].alt = drop_host[line];
+    end
+    return wid;
+  endfunction
+
+  // An atomic held over a drop was lost with the line or performed on the
+  // line fetched again with the result given, legal from the drop on
+  function void amo_end(int wid, line_t data, bit performed, bit lost);
+    write_rec w;
+    line_hist h;
+    if (!writes.exists(wid)) begin
+      tb_error($sformatf("atomic write %0d ended twice", wid));
+      return;
+    end
+    w = writes[wid];
+    h = get_hist(w.line);
+    if (amo_lost_from.exists(w.line) && amo_lost_from[w.line] == w.start) lost = 1;
+    if (performed && w.held && lost) amo_lost_from[w.line] = w.start;
+    if (performed && w.held && !lost) begin
+      w.data = data;
+      for (int b = 0; b < LineBytesTb; b++) begin
+        if (!w.mask[b]) continue;
+        foreach (h.byte_hist[b][i]) begin
+          if (h.byte_hist[b][i].wid != wid) continue;
+          h.byte_hist[b][i].val     = data[b*8+:8];
+          h.byte_hist[b][i].start   = drop_time[w.line];
+          h.byte_hist[b][i].dropped = Never;
+        end
+      end
+    end
+    write_end(wid, performed ? 0 : 1, now);
+  endfunction
+
+  // Reads of a line wait while an atomic begun no later than their end has
+  // no known result
+  function void amo_hold(line_addr_t line, longint start);
+    amo_open[line].push_back(start);
+  endfunction
+
+  function void amo_release(line_addr_t line, longint start);
+    if (!amo_open.exists(line)) return;
+    foreach (amo_open[line][i]) begin
+      if (amo_open[line][i] != start) continue;
+      amo_open[line].delete(i);
+      break;
+    end
+    if (amo_open[line].size() == 0) amo_open.delete(line);
+    judge_held();
+  endfunction
+
+  function bit amo_pending(line_addr_t line, longint te);
+    if (!amo_open.exists(line)) return 0;
+    foreach (amo_open[line][i]) if (amo_open[line][i] <= te) return 1;
+    return 0;
+  endfunction
+
+  function void judge_read(line_addr_t line, line_t data, mask_t mask, longint ts, longint te,
+                           string who);
+    held_read r;
+    if (!amo_pending(line, te)) begin
+      void'(check_bytes(line, data, mask, ts, te, 1, who));
+      return;
+    end
+    r       = new();
+    r.line  = line;
+    r.data  = data;
+    r.mask  = mask;
+    r.ts    = ts;
+    r.te    = te;
+    r.who   = who;
+    r.token = read_open(ts);
+    held_reads.push_back(r);
+  endfunction
+
+  function void judge_held();
+    int i = 0;
+    while (i < held_reads.size()) begin
+      held_read r = held_reads[i];
+      if (amo_pending(r.line, r.te)) begin
+        i++;
+        continue;
+      end
+      held_reads.delete(i);
+      void'(check_bytes(r.line, r.data, r.mask, r.ts, r.te, 1, r.who));
+      read_close(r.token);
+    end
+  endfunction
+
   function bit bytes_equal(line_t a, line_t b, mask_t mask);
     for (int k = 0; k < LineBytesTb; k++) if (mask[k] && a[k*8+:8] !== b[k*8+:8]) return 0;
     return 1;
@@ -558,12 +726,14 @@ class dh_ref_model;
                            bit narrow, string who);
     line_hist h = get_hist(line);
     bit       ok = 1;
+    int       only[LineBytesTb];
     checks++;
     for (int b = 0; b < LineBytesTb; b++) begin
       bit   legal;
       int   match;
       int   wid;
       logic [7:0] v;
+      only[b] = -1;
       if (!mask[b]) continue;
       v     = data[b*8+:8];
       legal = 0;
@@ -575,9 +745,11 @@ class dh_ref_model;
         legal = 1;
         match++;
         wid = h.byte_hist[b][i].wid;
+        only[b] = i;
       end
+      if (match != 1) only[b] = -1;
       // a value only an open write explains shows that write performed
-      if (match == 1 && writes.exists(wid)) writes[wid].seen = 1;
+      if (match == 1 && writes.exists(wid) && !probing) writes[wid].seen = 1;
       if (!legal) begin
         string allowed = "";
         foreach (h.byte_hist[b][i])
@@ -606,14 +778,138 @@ class dh_ref_model;
         ok = 0;
         break;
       end
-      if (narrow) begin
-        foreach (h.byte_hist[b][i])
-        if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
-              h.byte_hist[b][i].fin <= ts && h.byte_hist[b][i].val !== v)
-          h.byte_hist[b][i].dropped = te;
-      end
+    end
+    if (ok) ok = whole_writes(h, line, data, mask, ts, te, only, who);
+    if (!ok || !narrow || probing) return ok;
+    narrow_writes(h, data, mask, ts, te, only);
+    for (int b = 0; b < LineBytesTb; b++) begin
+      if (!mask[b]) continue;
+      foreach (h.byte_hist[b][i])
+      if (h.byte_hist[b][i].dropped == Never && h.byte_hist[b][i].fin != Never &&
+            h.byte_hist[b][i].fin <= ts && h.byte_hist[b][i].val !== data[b*8+:8])
+        h.byte_hist[b][i].dropped = te;
     end
     return ok;
+  endfunction
+
+  // ===========================================================================
+  // Whole writes
+  // ===========================================================================
+  // A line is written and read whole, so a read sees all bytes of one write
+  // to the line or none of them. A byte the write did not win since may show
+  // a later value.
+
+  // Value c is superseded wherever write w is in place: c ended before w
+  // began, c is an older write of w's port, or c is the host value that w
+  // lies over after a drop
+  function bit before_write(cand_t c, cand_t w);
+    if (c.wid == w.wid) return 0;
+    if (w.alt != 0 && c.wid == w.alt) return 1;
+    // host writes of one cycle follow each other in the order they were made
+    if (c.fin != Never && (c.fin < w.start || c.fin == w.start && c.wid < w.wid)) return 1;
+    return c.port >= 0 && c.port == w.port && c.start < w.start;
+  endfunction
+
+  function void show_candidates(line_hist h, int b);
+    foreach (h.byte_hist[b][i])
+    $display(
+        "  byte %0d candidate %02h write %0d port %0d start %0d end %0d superseded %0d over %0d",
+        b,
+        h.byte_hist[b][i].val,
+        h.byte_hist[b][i].wid,
+        h.byte_hist[b][i].port,
+        h.byte_hist[b][i].start,
+        h.byte_hist[b][i].fin,
+        h.byte_hist[b][i].dropped,
+        h.byte_hist[b][i].alt
+    );
+  endfunction
+
+  function bit wrote(line_hist h, int b, int wid);
+    foreach (h.byte_hist[b][i]) if (h.byte_hist[b][i].wid == wid) return 1;
+    return 0;
+  endfunction
+
+  // Byte b shows v in the window, and only values from before write w explain it
+  function bit shows_before(line_hist h, int b, logic [7:0] v, longint ts, longint te, cand_t w);
+    bit any = 0;
+    foreach (h.byte_hist[b][i]) begin
+      cand_t c = h.byte_hist[b][i];
+      if (c.val !== v || c.start > te || c.dropped <= ts) continue;
+      if (!before_write(c, w)) return 0;
+      any = 1;
+    end
+    return any;
+  endfunction
+
+  function bit whole_writes(line_hist h, line_addr_t line, line_t data, mask_t mask, longint ts,
+                            longint te, int only[LineBytesTb], string who);
+    bit done[int];
+    for (int b = 0; b < LineBytesTb; b++) begin
+      cand_t w;
+      if (only[b] < 0) continue;
+      w = h.byte_hist[b][only[b]];
+      if (w.wid == 0 || done.exists(w.wid)) continue;
+      done[w.wid] = 1;
+      for (int k = 0; k < LineBytesTb; k++) begin
+        if (!mask[k] || k == b || !wrote(h, k, w.wid)) continue;
+        if (!shows_before(h, k, data[k*8+:8], ts, te, w)) continue;
+        show_candidates(h, b);
+        show_candidates(h, k);
+        error($sformatf(
+              "%s line 0x%0h: byte %0d shows write %0d and byte %0d the %02h it replaced (window %0d..%0d)",
+              who,
+              line,
+              b,
+              w.wid,
+              k,
+              data[k*8+:8],
+              ts,
+              te
+              ));
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // A write the read shows is in place at all its bytes from te on. A write
+  // that had ended before the window and whose older value the read shows
+  // was lost with a dropped line, at all its bytes.
+  function void narrow_writes(line_hist h, line_t data, mask_t mask, longint ts, longint te,
+                              int only[LineBytesTb]);
+    cand_t shown[int];
+    bit    lost[int];
+    mask_t written[int];
+    for (int b = 0; b < LineBytesTb; b++) begin
+      if (only[b] >= 0 && h.byte_hist[b][only[b]].wid != 0)
+        shown[h.byte_hist[b][only[b]].wid] = h.byte_hist[b][only[b]];
+      if (!mask[b]) continue;
+      foreach (h.byte_hist[b][i]) begin
+        cand_t x = h.byte_hist[b][i];
+        if (x.wid == 0 || x.val === data[b*8+:8] || x.fin == Never || x.fin > ts) continue;
+        if (x.start > te || x.dropped <= ts) continue;
+        if (shows_before(h, b, data[b*8+:8], ts, te, x)) lost[x.wid] = 1;
+      end
+    end
+    if (shown.size() == 0 && lost.size() == 0) return;
+    foreach (shown[wid]) begin
+      written[wid] = '0;
+      for (int b = 0; b < LineBytesTb; b++) written[wid][b] = wrote(h, b, wid);
+    end
+    for (int b = 0; b < LineBytesTb; b++) begin
+      foreach (h.byte_hist[b][i]) begin
+        cand_t c = h.byte_hist[b][i];
+        if (c.dropped <= te) continue;
+        if (lost.exists(c.wid)) h.byte_hist[b][i].dropped = te;
+        foreach (shown[wid]) begin
+          if (!written[wid][b] || !before_write(c, shown[wid])) continue;
+          // the host value is known to lie under the write only once it was written
+          if (c.wid == shown[wid].alt && c.start > ts) continue;
+          h.byte_hist[b][i].dropped = te;
+        end
+      end
+    end
   endfunction
 
   // The single value of the bytes in mask of a quiet line, for atomics. A
@@ -647,7 +943,7 @@ class dh_ref_model;
       for (int b = 0; b < LineBytesTb; b++) begin
         h.byte_hist[b].delete();
         h.byte_hist[b].push_back('{val: host_value[line][b*8+:8], start: 0, fin: 0,
-                                 dropped: Never, wid: 0, port: -1, performed: 1});
+                                 dropped: Never, wid: 0, alt: 0, port: -1, performed: 1});
       end
     end
     inflight.delete();
@@ -656,6 +952,9 @@ class dh_ref_model;
     drop_time.delete();
     amo_lost_from.delete();
     amo_either_from.delete();
+    drop_host.delete();
+    amo_open.delete();
+    held_reads.delete();
     write_access.delete();
     reqs.delete();
     live_req.delete();
@@ -1282,6 +1581,12 @@ class dh_ref_model;
   // End of test
   // ===========================================================================
   function void final_checks();
+    foreach (held_reads[i])
+    tb_error($sformatf(
+             "%s line 0x%0h: never judged, an atomic's result stayed unknown",
+             held_reads[i].who,
+             held_reads[i].line
+             ));
     foreach (snoops[u]) begin
       if (!snoops[u].rsp_seen)
         error($sformatf("snoop uqid 0x%0h line 0x%0h never answered", u, snoops[u].req.addr));

@@ -16,6 +16,11 @@
   localparam mask_t ModelHeldMask = 64'h00ff_ff00_ff00_0ff0;
   localparam mask_t ModelFetchMask = 64'h0000_0000_0000_000f;
   localparam int ModelAtomicByte = 16;
+  localparam int ModelWholeId = 'h6a;
+  localparam int ModelEarlyId = 'ha4;
+  localparam int ModelDecideByte = 4;
+  localparam int ModelDecideSize = 2;
+  localparam int ModelSettleCycles = 60;
 
   // ===========================================================================
   // Shared steps
@@ -87,6 +92,50 @@
       env.model.error($sformatf(
                       "round %0d: line 0x%0h not fetched again after the drop", round, line));
   endtask
+
+  // Offer the model bytes the design never sent, in the window given; it
+  // must reject them, or accept them when legal is set
+  static function automatic void model_probe(tb_env env, line_addr_t line, line_t value,
+                                             mask_t mask, longint ts, longint te, bit legal,
+                                             string why);
+    int rejects = env.model.probe_rejects;
+    env.model.probing = 1;
+    void'(env.model.check_bytes(line, value, mask, ts, te, 0, "probe"));
+    env.model.probing = 0;
+    if (legal && env.model.probe_rejects != rejects)
+      env.model.error($sformatf("%s: the model rejects it", why));
+    if (!legal && env.model.probe_rejects == rejects)
+      env.model.error($sformatf("%s: the model accepts it", why));
+  endfunction
+
+  // A response offered on a held channel shows the operation performed
+  static task automatic model_wait_offer(tb_env env, int port, bit on_r, string why);
+    eng_agent agent = env.port_agent(port);
+    longint   start = env.cycle;
+    while (!agent.vif.bvalid && !(on_r && agent.vif.rvalid)) begin
+      env.wait_cycles(1);
+      if (env.cycle - start > longint'(ModelRWaitCycles)) begin
+        env.report_outstanding();
+        $fatal(1, "[%0d] %s: %s never answered", env.cycle, env.test_name, why);
+      end
+    end
+  endtask
+
+  // Byte of the value the host wrote when it decided the GO-Err of evict
+  static function automatic logic [7:0] model_host_byte(tb_env env, line_addr_t line, int b,
+                                                        pin_req evict);
+    line_hist h = env.model.get_hist(line);
+    logic [7:0] value = 'x;
+    longint latest = -1;
+    foreach (h.byte_hist[b][i]) begin
+      cand_t c = h.byte_hist[b][i];
+      if (c.port != -1 || c.wid == 0 || c.start != c.fin || c.start < evict.time_sent) continue;
+      if (c.start <= latest) continue;
+      value  = c.val;
+      latest = c.start;
+    end
+    return value;
+  endfunction
 
   static task automatic model_setup(tb_env env);
     int part = part_of(env, 1);
@@ -265,6 +314,207 @@
   endtask
 
   // ===========================================================================
+  // Whole writes
+  // ===========================================================================
+  // Port 0 writes part of line A, held M, and holds its B channel, so the
+  // write is performed while the model still holds it open. Port 1 then reads
+  // A and must see the write at every byte it wrote. A line that shows the
+  // write at one byte and the value it replaced at another never left the
+  // bank, so the model must reject it, while the line from before the write
+  // stays legal in the same window.
+  static task automatic t_model_whole_write(tb_env env);
+    mask_t masks[ModelRounds] = '{
+        64'h0000_0000_0000_ff0f,
+        64'hff00_0000_0000_00ff,
+        ModelHeldMask,
+        64'h0000_00ff_ff00_0000
+    };
+    start_up(env);
+    for (int round = 0; round < ModelRounds; round++) begin
+      line_addr_t line = line_at(env, round, 36 + round, 3530);
+      eng_agent   agent = env.port_agent(0);
+      line_t      data = tb_rand::line();
+      line_t      earlier;
+      line_t      seen;
+      line_t      mixed;
+      eng_op      write;
+      eng_op      op;
+      int         first = -1;
+      int         last = -1;
+
+      env.write_bytes(1, line, tb_rand::line(), '1, 1, op);
+      env.wait_quiet();
+      void'(env.model.current(line, earlier));
+      for (int b = 0; b < LineBytesTb; b++)
+      if (masks[round][b]) begin
+        if (first < 0) first = b;
+        last = b;
+      end
+      data[first*8+:8] = earlier[first*8+:8] ^ 8'ha5;
+      data[last*8+:8]  = earlier[last*8+:8] ^ 8'h5a;
+
+      agent.hold_b = 1;
+      write = agent.write_bytes(line, data, masks[round], 1, axi_id_t'(ModelWholeId + round));
+      agent.push(write);
+      model_wait_offer(env, 0, 0, write.name());
+      env.read_line(1, line, 1, op);
+      seen = {op.rdata[1], op.rdata[0]};
+      if (!bytes_match(seen, data, masks[round]))
+        env.model.error($sformatf(
+                        "round %0d: port 1 did not read the write whose B was offered", round));
+
+      mixed = seen;
+      mixed[last*8+:8] = earlier[last*8+:8];
+      model_probe(env, line, mixed, '1, op.t_addr, op.t_end, 0, $sformatf(
+                  "round %0d: line with the write at byte %0d and the value it replaced at byte %0d",
+                  round,
+                  first,
+                  last
+                  ));
+      model_probe(env, line, earlier, '1, op.t_addr, op.t_end, 1, $sformatf(
+                  "round %0d: line from before the write", round));
+
+      agent.hold_b = 0;
+      env.wait_op(write);
+      expect_resp(env, write, AxiRespOkay, "write with its B held");
+      model_single_value(env, line, $sformatf("round %0d", round));
+    end
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Atomic result read before the B
+  // ===========================================================================
+  // Port 0 runs an atomic on line A, held M, and holds its B channel, and in
+  // odd rounds its R channel too, with the old value left to R. Once a
+  // response is offered the atomic was performed, so a read of port 1 sees
+  // its result before the B, and in odd rounds before the R.
+  static task automatic t_model_atomic_early(tb_env env);
+    logic [5:0] atops[ModelRounds] = '{6'b010000, 6'b100010, AtopSwap, AtopCompare};
+    int         sizes[ModelRounds] = '{3, 2, 3, 4};
+    start_up(env);
+    for (int round = 0; round < ModelRounds; round++) begin
+      line_addr_t line = line_at(env, round, 44 + round, 3540);
+      eng_agent   agent = env.port_agent(0);
+      logic [PaddrWidth-1:0] addr = paddr_of(line) + PaddrWidth'(ModelAtomicByte);
+      logic [127:0] operand = {tb_rand::next(), tb_rand::next()};
+      line_t      earlier;
+      line_t      seen;
+      eng_op      atomic;
+      eng_op      op;
+
+      env.write_bytes(1, line, tb_rand::line(), '1, 1, op);
+      env.wait_quiet();
+      void'(env.model.current(line, earlier));
+      // compare equal, so the swap is written
+      if (atops[round] == AtopCompare)
+        for (int k = 0; k < (1 << sizes[round]) / 2; k++)
+        operand[k*8+:8] = earlier[(ModelAtomicByte+k)*8+:8];
+
+      agent.hold_b = 1;
+      agent.hold_r = (round % 2 == 1);
+      atomic = agent.atomic(addr, atops[round], sizes[round], operand,
+                            {tb_rand::next(), tb_rand::next()}, axi_id_t'(ModelEarlyId + round));
+      atomic.amo_free = agent.hold_r;
+      agent.push(atomic);
+      model_wait_offer(env, 0, atomic.need_r, atomic.name());
+      env.read_line(1, line, 1, op);
+      seen = {op.rdata[1], op.rdata[0]};
+      if (!bytes_match(seen, amo_result(atomic, earlier), atomic.amo_bytes()))
+        env.model.error($sformatf(
+                        "round %0d: port 1 did not read the result of %s", round, atomic.name()));
+
+      agent.hold_r = 0;
+      agent.hold_b = 0;
+      env.wait_op(atomic);
+      expect_resp(env, atomic, AxiRespOkay, "atomic with its responses held");
+      model_single_value(env, line, $sformatf("round %0d", round));
+    end
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Write left open by a dropped line
+  // ===========================================================================
+  // As in the lost write above, port 0 writes line A while an older write of
+  // its ID waits, but nothing reads it before the DirtyEvict of A is answered
+  // GO-Err, so after its B the write may have left with the dropped data or
+  // have been performed on the line fetched again. One byte of the write then
+  // decides, read alone or as the old value of an atomic with R, and the
+  // decision holds for every other byte of the write.
+  static task automatic t_model_open_write_decided(tb_env env);
+    model_setup(env);
+    for (int round = 0; round < ModelRounds; round++) begin
+      line_addr_t line      = line_at(env, round, 52 + round, 3550);
+      line_addr_t neighbour = line_at(env, round, 52 + round, 3551);
+      line_addr_t slow      = line_at(env, (round + 1) % 4, 52 + round, 3552);
+      logic [PaddrWidth-1:0] addr = paddr_of(line) + PaddrWidth'(ModelDecideByte);
+      bit         by_atomic = (round == 1 || round == 2);
+      line_t      held_data = tb_rand::line();
+      axi_id_t    held_id   = axi_id_t'(ModelHeldId + 2 * round);
+      line_t      value;
+      line_t      offered = '0;
+      logic [7:0] shown;
+      bit         kept;
+      int         other = -1;
+      eng_op      first;
+      eng_op      held;
+      eng_op      op;
+      pin_req     evict;
+
+      env.write_bytes(1, line, tb_rand::line(), '1, 1, op);
+      env.wait_quiet();
+      model_hold_id(env, slow, held_id, first);
+      held = env.port_agent(0).write_bytes(line, held_data, ModelHeldMask, 1, held_id);
+      env.port_agent(0).push(held);
+      while (held.beats_sent < int'(held.beats())) env.wait_cycles(1);
+      env.wait_cycles(ModelSettleCycles);
+
+      model_drop_line(env, round, line, neighbour, env.cycle, evict);
+      model_fetch_again(env, round, line, evict);
+      env.wait_op(first);
+      env.wait_op(held);
+      expect_resp(env, held, AxiRespOkay, "write open at the drop");
+      if (env.model.current(line, value, ModelHeldMask))
+        env.model.error($sformatf("round %0d: the write was decided before any read", round));
+
+      // One byte decides
+      if (by_atomic) begin
+        op = env.port_agent(1).atomic(addr, 6'b100000, ModelDecideSize, 128'd1, '0,
+                                      axi_id_t'(ModelEarlyId + 8 + round));
+        run_op(env, 1, op);
+      end else begin
+        op = env.port_agent(1).make(0, addr, 0, 0, AxiBurstIncr, 4'b1111, axi_id_t'(16));
+        run_op(env, 1, op);
+      end
+      expect_resp(env, op, AxiRespOkay, "access that decides the write");
+      shown = op.rdata[0][ModelDecideByte*8+:8];
+      kept  = (shown === held_data[ModelDecideByte*8+:8]);
+
+      // The other value must now be refused at every other byte of the write
+      for (int b = ModelDecideByte + (1 << ModelDecideSize); b < LineBytesTb && other < 0; b++)
+      if (ModelHeldMask[b] && model_host_byte(env, line, b, evict) !== held_data[b*8+:8]) other = b;
+      if (other < 0) begin
+        env.model.error($sformatf("round %0d: no byte where the write and the host differ", round));
+      end else begin
+        offered[other*8+:8] = kept ? model_host_byte(env, line, other, evict) :
+            held_data[other*8+:8];
+        model_probe(env, line, offered, mask_t'(1) << other, env.cycle, env.cycle, 0, $sformatf(
+                    "round %0d: byte %0d of the write %s after byte %0d showed it %s",
+                    round,
+                    other,
+                    kept ? "missing" : "present",
+                    ModelDecideByte,
+                    kept ? "present" : "missing"
+                    ));
+      end
+      model_single_value(env, line, $sformatf("round %0d", round));
+    end
+    env.set_way_mask(part_of(env, 1), 8'hff);
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
   static task automatic run_model_test(string name, tb_env env, output bit found);
@@ -273,6 +523,9 @@
       "model_full_line_after_partial": t_model_full_line_after_partial(env);
       "model_dropped_write":           t_model_dropped_write(env);
       "model_atomic_dropped_line":     t_model_atomic_dropped_line(env);
+      "model_whole_write":             t_model_whole_write(env);
+      "model_atomic_early":            t_model_atomic_early(env);
+      "model_open_write_decided":      t_model_open_write_decided(env);
       default:                         found = 0;
     endcase
   endtask
