@@ -89,6 +89,7 @@ module dh_mshr
   logic           [NumTrackers-1:0] table_snoop;
   logic           [   NumPorts-1:0] table_merged     [NumTrackers];
   logic           [NumTrackers-1:0] table_has_merged;
+  logic           [NumTrackers-1:0] table_parked_fill;
   trk_settle_t                      table_settle     [  NumSettle];
   trk_free_t                        fill_free_f2;
   credit_return_t                   fill_credit_s0;
@@ -123,6 +124,7 @@ module dh_mshr
       .table_snoop           (table_snoop),
       .table_merged          (table_merged),
       .table_has_merged      (table_has_merged),
+      .table_parked_fill     (table_parked_fill),
       .table_settle          (table_settle),
       .mshr_port_merge_wake  (mshr_port_merge_wake)
   );
@@ -365,6 +367,8 @@ module dh_mshr
       .table_done            (table_done),
       .table_settle          (settle_t4_q),
       .table_has_merged      (table_has_merged),
+      .table_parked_fill     (table_parked_fill),
+      .table_entry           (table_entry),
       .mshr_arb_fill_req     (mshr_arb_fill_req),
       .mshr_arb_fill_group   (mshr_arb_fill_group),
       .arb_mshr_fill_grant   (arb_mshr_fill_grant),

@@ -17,6 +17,8 @@ module dh_mshr_fill
     input  trk_done_t                          table_done            [       3],
     input  trk_settle_t                        table_settle          [NumSettle],
     input  logic           [  NumTrackers-1:0] table_has_merged,
+    input  logic           [  NumTrackers-1:0] table_parked_fill,
+    input  trk_entry_t                         table_entry           [NumTrackers],
     output logic                               mshr_arb_fill_req     [NumBanks],
     output logic                               mshr_arb_fill_group   [NumBanks],
     input  logic                               arb_mshr_fill_grant   [NumBanks],
@@ -61,6 +63,13 @@ module dh_mshr_fill
     logic [BankWidth-1:0] bank;
     logic                 settle;
   } misc_entry_t;
+
+  typedef struct packed {
+    logic                 valid;
+    trk_idx_t             trk;
+    logic [BankWidth-1:0] bank;
+    logic                 group;
+  } urgent_entry_t;
 
   typedef struct packed {
     logic                 valid;
@@ -239,8 +248,13 @@ module dh_mshr_fill
   logic        [BankWidth-1:0] fill_bank_d;
   stage_t                      s1_q;
   stage_t                      f1_q;
+  urgent_entry_t               urgent_q;
+  logic                        urgent_request_q;
+  logic                        urgent_take;
 
-  assign fill_take    = fill_req_valid_q && arb_mshr_fill_grant[fill_bank_q];
+  // The urgent entry takes the request slot, so the queue pick is not presented
+  assign fill_take    = fill_req_valid_q && !urgent_request_q && arb_mshr_fill_grant[fill_bank_q];
+  assign urgent_take  = urgent_request_q && arb_mshr_fill_grant[urgent_q.bank];
   assign misc_starved = misc_wait_q == 2'd3;
 
   always_comb begin
@@ -303,18 +317,23 @@ module dh_mshr_fill
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      mshr_arb_fill_req[b]   = fill_req_valid_q && fill_bank_q == BankWidth'(b);
-      mshr_arb_fill_group[b] = fill_group_q;
+      mshr_arb_fill_req[b]   = urgent_request_q ? urgent_q.bank == BankWidth'(b) :
+                                                  fill_req_valid_q && fill_bank_q == BankWidth'(b);
+      mshr_arb_fill_group[b] = urgent_request_q ? urgent_q.group : fill_group_q;
     end
   end
 
   // ===========================================================================
   // S0 pick, S1 fill buffer read, F1 decode
   // ===========================================================================
-  stage_t s0;
-  line_data_t f1_line;
+  stage_t                         s0;
+  line_data_t                     f1_line;
+  logic       [  NumTrackers-1:0] skip_q;
+  logic       [    BankWidth-1:0] skip_bank_q[NumTrackers];
+  logic                           head_skip;
 
-  assign misc_take = !fill_take && !misc_empty && release_count[misc_head.bank] <= ReleaseLimit;
+  assign misc_take = !fill_take && !urgent_take && !misc_empty &&
+                     release_count[misc_head.bank] <= ReleaseLimit;
   assign misc_pop  = misc_take;
 
   // The head's way group went out with the request
@@ -324,15 +343,20 @@ module dh_mshr_fill
 
   assign fill_head = fill_entry_t'(fill_head_raw[fill_bank_q]);
 
+  // A queue entry whose tracker went ahead through the urgent entry is popped
+  // at its grant and goes no further
+  assign head_skip = skip_q[fill_head.trk[RamAddrWidth-1:0]] &&
+                     skip_bank_q[fill_head.trk[RamAddrWidth-1:0]] == fill_bank_q;
+
   always_comb begin
-    s0.valid             = fill_take || misc_take;
-    s0.trk               = fill_take ? fill_head.trk : misc_head.trk;
-    s0.bank              = fill_take ? fill_bank_q : misc_head.bank;
+    s0.valid             = (fill_take && !head_skip) || urgent_take || misc_take;
+    s0.trk               = urgent_take ? urgent_q.trk : fill_take ? fill_head.trk : misc_head.trk;
+    s0.bank              = urgent_take ? urgent_q.bank : fill_take ? fill_bank_q : misc_head.bank;
     // A read primary with merged requests keeps its tracker past F2
-    s0.early_credit      = fill_take && fill_head.early_credit &&
+    s0.early_credit      = fill_take && !head_skip && fill_head.early_credit &&
                            !table_has_merged[fill_head.trk[RamAddrWidth-1:0]];
     s0.late_credit       = !fill_take;
-    s0.settle            = !fill_take && misc_head.settle;
+    s0.settle            = !fill_take && !urgent_take && misc_head.settle;
 
     fill_credit_s0.valid = s0.early_credit;
     fill_credit_s0.part  = fill_head.part;
@@ -573,6 +597,106 @@ module dh_mshr_fill
       mshr_port_wake.trk   <= f2_q.trk;
       mshr_port_wake.retry <= !f2_q.wake_fill;
       mshr_csr_flush_done  <= f2_q.valid && f2_q.flush;
+    end
+  end
+
+  // ===========================================================================
+  // Urgent entry for a tracker with a parked snoop
+  // ===========================================================================
+  // A tracker in a fill queue with a snoop parked on it is copied into this
+  // entry, which requests the lane ahead of every queue. The choice is made
+  // from flops only. A tracker the queue pick presents in this cycle, or one
+  // already in the lane, is not chosen, so no tracker enters the lane twice.
+  localparam int unsigned TreeSize = 1 << RamAddrWidth;
+
+  logic [     NumTrackers-1:0] urgent_candidate;
+  logic                        urgent_found;
+  logic [    RamAddrWidth-1:0] urgent_row;
+  logic                        urgent_load;
+  urgent_entry_t               urgent_d;
+  logic                        urgent_request_d;
+
+  function automatic logic names(logic valid, trk_idx_t trk, trk_idx_t index);
+    return valid && trk == index;
+  endfunction
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      logic in_lane;
+      logic presented;
+      in_lane = names(s1_q.valid, s1_q.trk, TrkIdxWidth'(t)) ||
+                names(f1_q.valid, f1_q.trk, TrkIdxWidth'(t)) ||
+                names(f2_q.valid, f2_q.trk, TrkIdxWidth'(t));
+      presented = names(urgent_q.valid, urgent_q.trk, TrkIdxWidth'(t)) ||
+                  names(fill_req_valid_q && !urgent_request_q, fill_head.trk, TrkIdxWidth'(t));
+      urgent_candidate[t] = table_parked_fill[t] && !skip_q[t] && !in_lane && !presented;
+    end
+  end
+
+  // Lowest candidate first, by a tree of pairs
+  always_comb begin
+    logic                    found[TreeSize];
+    logic [RamAddrWidth-1:0] index[TreeSize];
+    for (int unsigned t = 0; t < TreeSize; t++) begin
+      found[t] = (t < NumTrackers) ? urgent_candidate[t] : 1'b0;
+      index[t] = RamAddrWidth'(t);
+    end
+    for (int unsigned level = 0; level < RamAddrWidth; level++) begin
+      for (int unsigned t = 0; t < TreeSize; t += 2 << level) begin
+        if (!found[t]) begin
+          found[t] = found[t+(1<<level)];
+          index[t] = index[t+(1<<level)];
+        end
+      end
+    end
+    urgent_found = found[0];
+    urgent_row   = index[0];
+  end
+
+  always_comb begin
+    urgent_load         = urgent_found && (!urgent_q.valid || urgent_take);
+    urgent_d.valid      = urgent_load || (urgent_q.valid && !urgent_take);
+    urgent_d.trk        = TrkIdxWidth'(urgent_row);
+    urgent_d.bank       = table_entry[urgent_row].addr[BankWidth-1:0];
+    urgent_d.group      = table_entry[urgent_row].group;
+    if (!urgent_load) begin
+      urgent_d.trk   = urgent_q.trk;
+      urgent_d.bank  = urgent_q.bank;
+      urgent_d.group = urgent_q.group;
+    end
+    urgent_request_d = urgent_d.valid && release_count[urgent_d.bank] <= ReleaseLimit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_q         <= '0;
+      urgent_request_q <= 1'b0;
+    end else begin
+      urgent_q         <= urgent_d;
+      urgent_request_q <= urgent_request_d;
+    end
+  end
+
+  // Skip bits, one per tracker, naming the bank queue that holds its entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTrackers; t++) begin
+        if (urgent_load && urgent_row == RamAddrWidth'(t)) begin
+          skip_q[t] <= 1'b1;
+        end else if (fill_take && head_skip && fill_head.trk == TrkIdxWidth'(t)) begin
+          skip_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      if (urgent_load && urgent_row == RamAddrWidth'(t)) begin
+        skip_bank_q[t] <= urgent_d.bank;
+      end
     end
   end
 

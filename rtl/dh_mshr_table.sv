@@ -35,6 +35,7 @@ module dh_mshr_table
     output logic           [NumTrackers-1:0] table_snoop,
     output logic           [   NumPorts-1:0] table_merged          [NumTrackers],
     output logic           [NumTrackers-1:0] table_has_merged,
+    output logic           [NumTrackers-1:0] table_parked_fill,
     output trk_settle_t                      table_settle          [NumSettle],
     output merge_wake_t                      mshr_port_merge_wake
 );
@@ -58,6 +59,7 @@ module dh_mshr_table
   logic [NumTrackers-1:0] served_q;
   logic [NumTrackers-1:0] snoop_q;
   logic [NumTrackers-1:0] hold_q;
+  logic [NumTrackers-1:0] filled_q;
 
   function automatic logic [MaxTrackers-1:0] index_mask();
     logic [MaxTrackers-1:0] mask;
@@ -529,6 +531,7 @@ module dh_mshr_table
       served_q <= '0;
       snoop_q  <= '0;
       hold_q   <= '0;
+      filled_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NumTrackers; t++) begin
         if (fresh[t]) begin
@@ -537,6 +540,7 @@ module dh_mshr_table
           served_q[t] <= 1'b0;
           snoop_q[t]  <= 1'b0;
           hold_q[t]   <= 1'b0;
+          filled_q[t] <= 1'b0;
         end else begin
           merged_q[t] <= (merged_q[t] | merge_add[t]) & ~merge_clear[t];
           if (names(
@@ -561,6 +565,9 @@ module dh_mshr_table
           end
           if (names(wake_pop, wake_head.trk, TrkIdxWidth'(t))) begin
             hold_q[t] <= 1'b0;
+          end
+          if (names(fill_table_f2.valid, fill_table_f2.trk, TrkIdxWidth'(t))) begin
+            filled_q[t] <= 1'b1;
           end
           if (push_hit[t]) begin
             hold_q[t] <= 1'b1;
@@ -635,6 +642,9 @@ module dh_mshr_table
       table_replay[t]     = state_q[t] == TrkReplay;
       table_merged[t]     = merged_q[t];
       table_has_merged[t] = merged_q[t] != '0;
+      // In a fill queue with a snoop parked on it
+      table_parked_fill[t] = snoop_q[t] && state_q[t] == TrkQueued && !filled_q[t] &&
+                             trk_fills_ram(entry_q[t].kind) && go_is_cacheable(go_state_q[t]);
     end
   end
 
