@@ -9,7 +9,8 @@ module dh_mshr_chk
     parameter int unsigned NumPorts      = DefaultPorts,
     parameter int unsigned NumPartitions = DefaultPartitions,
     parameter int unsigned RingWidth     = unsigned'($clog2(NumTrackers + 1)),
-    parameter int unsigned RelCountWidth = 4
+    parameter int unsigned RelCountWidth = 4,
+    parameter int unsigned ParkedBound   = 24
 ) (
     // Each property looks at a few fields of the buses it watches
     /* verilator lint_off UNUSEDSIGNAL */
@@ -53,7 +54,8 @@ module dh_mshr_chk
     input trk_idx_t                           wake_push_trk      [ NumBanks+2],
     input outcome_t                           tag_outcome_t3     [   NumBanks],
     input logic           [     NumBanks-1:0] park_valid_t3,
-    input trk_idx_t                           park_trk_t3        [   NumBanks]
+    input trk_idx_t                           park_trk_t3        [   NumBanks],
+    input logic           [  NumTrackers-1:0] parked_fill
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -326,6 +328,32 @@ module dh_mshr_chk
     else $error("dh_mshr: snoop park record differs from the T3 outcome");
   end
 
+  // ===========================================================================
+  // Fill of a tracker with a parked snoop
+  // ===========================================================================
+  // The count is the cycles since the tracker was first both queued and parked
+  localparam int unsigned WaitWidth = unsigned'($clog2(ParkedBound + 2));
+
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_parked
+    logic [WaitWidth-1:0] wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+      end else if (!parked_fill[t]) begin
+        wait_q <= '0;
+      end else if (int'(wait_q) <= int'(ParkedBound)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    a_parked_filled :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     parked_fill[t] |-> int'(wait_q) <= int'(ParkedBound))
+    else
+      $error("dh_mshr: tracker %0d with a parked snoop not filled in %0d cycles", t, ParkedBound);
+  end
+
   for (genvar k = 0; k <= NumBanks; k++) begin : g_credit
     a_credit_part :
     assert property (@(posedge clk) disable iff (!check_q)
@@ -381,5 +409,6 @@ bind dh_mshr dh_mshr_chk #(
     .wake_push_trk      (u_table.wake_push_trk),
     .tag_outcome_t3     (tag_outcome_t3),
     .park_valid_t3      (u_cam.park_valid_t3_q),
-    .park_trk_t3        (u_cam.park_trk_t3_q)
+    .park_trk_t3        (u_cam.park_trk_t3_q),
+    .parked_fill        (table_parked_fill)
 );
