@@ -549,6 +549,46 @@ package dh_tb_tests_pkg;
       env.finish(worst <= 40.0, $sformatf("a snoop took %0.0f cycles", worst));
     endtask
 
+    // SnpInv with the GO-S of an RdShared while the fill queues are long. Read
+    // data comes ahead of its GO and RdOwn data comes after its GO, so the two
+    // H2D channels complete trackers in the same cycles and the queues grow.
+    static task automatic t_snoop_parked_fill_queue(tb_env env);
+      line_addr_t base = line_at(env, 0, 0, 70);
+      int         sent = 0;
+      longint     start;
+      real        worst;
+      env.cfg.d2h_init_credits      = 64;
+      env.cfg.lat_min               = 40;
+      env.cfg.lat_max               = 48;
+      env.cfg.order_mode            = 2;
+      env.cfg.max_reads             = 32;
+      env.cfg.max_writes            = 16;
+      env.cfg.valid_gap_max         = 0;
+      env.cfg.ready_pct             = 100;
+      env.host.hold_go_cycles       = 24;
+      env.host.hold_own_data_cycles = 40;
+      start_up(env);
+      random_traffic(env, base, 48, 0);
+      foreach (env.ports[p]) env.ports[p].gen_pct = 100;
+      start = env.cycle;
+      while (sent < 40 && env.cycle - start < 20000) begin
+        env.host.snoop_after_go        = 1;
+        env.host.snoop_after_go_op     = SnpInv;
+        env.host.snoop_after_go_states = 5'b00010;
+        env.host.snoop_after_go_txn    = null;
+        while (env.host.snoop_after_go_txn == null && env.cycle - start < 20000) env.wait_cycles(1);
+        if (env.host.snoop_after_go_txn != null) sent++;
+        env.wait_cycles(int'(tb_rand::range(10, 100)));
+      end
+      env.host.snoop_after_go = 0;
+      env.stop_traffic();
+      env.wait_quiet();
+      if (sent < 40) env.model.error($sformatf("only %0d of 40 snoops went out with a GO-S", sent));
+      worst = real'(env.model.max_snoop_latency());
+      env.measure("snoop_parked_fill_queue", worst);
+      env.finish(worst <= 40.0, $sformatf("a snoop took %0.0f cycles", worst));
+    endtask
+
     localparam int CountHits = 0;
     localparam int CountMisses = 1;
     localparam int CountSnoops = 2;
@@ -1677,6 +1717,7 @@ package dh_tb_tests_pkg;
         "tracker_loop":            t_tracker_loop(env);
         "a1_stream":               t_a1_stream(env);
         "a2_snoop_latency":        t_a2_snoop_latency(env);
+        "snoop_parked_fill_queue": t_snoop_parked_fill_queue(env);
         "write_fill_victim":       t_write_fill_victim(env);
         "go_snoop_same_cycle":     t_go_snoop_same_cycle(env);
         "upgrade_snoop_race":      t_upgrade_snoop_race(env);
