@@ -399,9 +399,10 @@ The arrays are listed in the table below.
 Array               Size             Reads by tracker index
 =================== ================ =====================================================
 tracker entry       128 x 67 flops   three completion candidates, four T3 replays, a back,
-                                     the F2 wake, the wake queue head and the pull cancel,
-                                     all without the line address
-state and merge     128 x 21 flops   the same eleven ports
+                                     the F2 wake, the wake queue head, the pull cancel and
+                                     the urgent choice, all without the line address
+state and merge     128 x 22 flops   the same eleven ports
+fill skip           128 x 3 flops    fill lane at S0, the queue head granted
 fill fields         4 x 128 x 69 RAM fill lane at S1, one bank per cycle
 request queue       4 x 128 x 57 RAM one read per pop, the head is a register
 fill buffer         128 x 512 RAM    fill lane at S1
@@ -443,6 +444,45 @@ Total                                           154
 The idle read hit takes AR handshake (cycle 0), port to arbiter (1), R (2), I (3),
 T1 (4), T2 (5), D1 (6), D2 (7), D3 (8) and R valid (9), one cycle inside the 10-cycle
 target.
+
+Fill lane
+---------
+
+The fill lane takes one tracker per cycle at S0. Fills wait in four bank fill queues in
+completion order, and one bank is requested per cycle in rotation, because the fill
+buffer has one read port. Completions without a data RAM write and settles wait in the
+completion queue, which takes S0 in a cycle without a fill grant. A bank is not
+requested while its release queue holds more than three entries, and no fill is
+requested once the completion queue has waited three cycles.
+
+A snoop parked on a tracker is answered only after the tracker's F2, so a tracker with a
+parked snoop does not wait in its bank queue. The table sets a parked bit when the T3
+outcome parks a snoop on a tracker and a filled bit at the tracker's F2. In every cycle
+the lowest tracker that is parked, waits for its fill and is not yet filled is copied
+into the urgent entry, unless it is in the lane, already has the entry, or is the head
+that the queue pick presents in that cycle. The choice reads flops only. From the next
+cycle the urgent entry requests the lane for its bank and way group in place of the
+queue pick until it is granted, and its credit is returned at F2 rather than at the
+grant. The tracker's entry in its bank queue is marked by a skip bit and is popped
+without effect when it is granted.
+
+The F2 of a tracker with a parked snoop must follow within 24 cycles of the first cycle
+in which the tracker is both parked and waiting for its fill, which leaves the rest of
+the 40-cycle snoop answer to the snoop's own path. ``dh_mshr_chk`` asserts the bound in
+every simulation. The terms for a single parked tracker are given in the table below.
+The grant is also refused in a cycle in which the bank picks a snoop, and is not
+requested while replay releases hold the release queue of the bank over three entries.
+Further parked trackers are taken one per granted cycle, lowest index first. The bound
+is therefore a checked figure rather than a proved one.
+
+=================================================================== =========
+Term                                                                Cycles
+=================================================================== =========
+choice into the urgent entry                                        1
+grant refused by the read-modify-write reservations of its group    5
+grant (S0) to F2                                                    3
+Total for one tracker without snoop picks or replay releases        9
+=================================================================== =========
 
 Snoops
 ======

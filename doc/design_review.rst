@@ -359,9 +359,9 @@ without a fix is in the known issues of the README with its figure.
      - A snoop parks on a tracker whose GO and data have both arrived, and the tracker
        waits behind older fills, completions and read-modify-write reservations of its
        bank's fill lane, so the snoop is answered 62 cycles after its arrival.
-     - none yet; the fill of a tracker with a parked snoop needs a path ahead of the
-       bank's fill queue
-     - ``a2_snoop_latency`` seed 7 (fails)
+     - urgent entry of the fill lane, chosen from the parked bits, which requests the
+       lane ahead of the bank queues; F2 within 24 cycles, asserted by ``dh_mshr_chk``
+     - ``a2_snoop_latency`` seeds 1 and 7, ``snoop_parked_fill_queue``
 
 Cover points
 ============
