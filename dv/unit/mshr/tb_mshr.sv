@@ -229,6 +229,8 @@ module tb_mshr;
     CovSnoopAhead,
     CovSnoopSendBack,
     CovSettleClear,
+    CovUrgentFill,
+    CovUrgentSkip,
     NumCov
   } cov_e;
 
@@ -365,6 +367,9 @@ module tb_mshr;
   endfunction
   int     order_queue [     NumBanks] [$];
   int     fill_queue  [     NumBanks] [$];
+  // Entries whose tracker went ahead through the urgent entry stay in the
+  // queue until their grant, which has no F2
+  bit     fill_gone   [     NumBanks] [$];
   int     flush_queue [            $];
   longint credit_taken[NumPartitions];
   longint credit_back [NumPartitions];
@@ -1085,6 +1090,7 @@ module tb_mshr;
                           tm[t].kind == TrkRdOwn) && state_cacheable(tm[t].go);
     if (tm[t].fill_route) begin
       fill_queue[tm[t].bank].push_back(t);
+      fill_gone[tm[t].bank].push_back(1'b0);
     end else if (kind_flush(tm[t].kind)) begin
       flush_queue.push_back(t);
     end
@@ -1179,7 +1185,25 @@ module tb_mshr;
         if (fill_queue[b].size() == 0)
           fail($sformatf("fill request in bank %0d with nothing to fill", b));
       end
-      if (mshr_arb_fill_req[b] && arb_mshr_fill_grant[b]) begin
+      if (mshr_arb_fill_req[b] && arb_mshr_fill_grant[b] && u_mshr.u_fill.urgent_request_q) begin
+        int t;
+        int pick;
+        t    = int'(u_mshr.u_fill.urgent_q.trk);
+        pick = -1;
+        foreach (fill_queue[b][i]) begin
+          if (pick < 0 && fill_queue[b][i] == t && !fill_gone[b][i]) pick = i;
+        end
+        if (pick < 0) fail($sformatf("urgent fill of tracker %0d not queued in bank %0d", t, b));
+        else if (!tm[t].snoop)
+          fail($sformatf("urgent fill of tracker %0d without a parked snoop", t));
+        else if (tm[t].way[WayWidth-1] != mshr_arb_fill_group[b])
+          fail("urgent fill request names the wrong way group");
+        else begin
+          grant_exp.push_back('{cyc: cyc + 3, bank: b, trk: t});
+          fill_gone[b][pick] = 1'b1;
+          cov[CovUrgentFill]++;
+        end
+      end else if (mshr_arb_fill_req[b] && arb_mshr_fill_grant[b]) begin
         int     pick;
         longint first;
         first = tm[fill_queue[b][0]].complete_cyc;
@@ -1193,6 +1217,12 @@ module tb_mshr;
           end
         end
         if (pick < 0) fail("fill request names the wrong way group");
+        else if (fill_gone[b][pick]) begin
+          fill_queue[b].delete(pick);
+          fill_gone[b].delete(pick);
+          cov[CovUrgentSkip]++;
+          continue;
+        end
         grant_exp.push_back('{cyc: cyc + 3, bank: b, trk: fill_queue[b][pick]});
         // A read primary is sure to free at F2, so its credit comes back a cycle after the grant
         begin
@@ -1205,6 +1235,7 @@ module tb_mshr;
           end
         end
         fill_queue[b].delete(pick);
+        fill_gone[b].delete(pick);
       end
     end
   endtask
@@ -1233,7 +1264,7 @@ module tb_mshr;
           foreach (fill_queue[b][i]) begin
             int c;
             c = fill_queue[b][i];
-            if (pick < 0 && tm[c].complete_cyc == tm[t].complete_cyc &&
+            if (pick < 0 && !fill_gone[b][i] && tm[c].complete_cyc == tm[t].complete_cyc &&
                 tm[c].way == mshr_data_fill_f2[b].way && addr_set(
                     tm[c].addr
                 ) == mshr_data_fill_f2[b].set) begin
@@ -2237,6 +2268,7 @@ module tb_mshr;
     for (int b = 0; b < NumBanks; b++) begin
       order_queue[b].delete();
       fill_queue[b].delete();
+      fill_gone[b].delete();
     end
     for (int p = 0; p < NumPartitions; p++) begin
       credit_taken[p] = 0;
