@@ -7,7 +7,7 @@ module dh_mshr
 #(
     parameter int unsigned NumTrackers   = DefaultTrackers,
     parameter int unsigned NumPorts      = DefaultPorts,
-    // Partition indices arrive ready-made; the size is checked by the checker only
+    // Partition indices arrive ready-made, so only the range check uses this
     /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NumPartitions = DefaultPartitions,
     /* verilator lint_on UNUSEDPARAM */
@@ -139,7 +139,7 @@ module dh_mshr
   // Both are decided from the T3 outcome through a tracker-wide row select,
   // which leaves no time for the ring and completion queue lane packing, so
   // they take one more cycle. The replay credit and release follow the free
-  // so that a credit still never arrives ahead of its tracker.
+  // so that a credit never arrives ahead of its tracker.
   trk_free_t   replay_free_t4_q[NumBanks];
   trk_settle_t settle_t4_q     [NumSettle];
 

@@ -19,7 +19,8 @@ module dh_mshr_queue #(
     output logic [CountWidth-1:0] count
 );
 
-  // One spare bit so that pointer sums never wrap before the range check
+  // Three spare bits hold the push count and keep pointer sums from wrapping
+  // before the range check
   localparam int unsigned SumWidth = PtrWidth + 3;
 
   logic [Width-1:0] mem_q[Depth];
