@@ -115,8 +115,8 @@ module dh_mshr_cam
   // T2 result with bypass
   // ===========================================================================
   // Releases decided up to the previous cycle are removed by the live mask; a
-  // release decided in this cycle shows from the next one, together with its
-  // broadcast, so a park decided now is always followed by a wake.
+  // release decided in this cycle shows from the next one, and its broadcast
+  // leaves no earlier, so a park decided now is always followed by a wake.
   trk_lookup_t lookup_base[NumBanks];
   logic [NumTrackers-1:0] hit_vec_t2[NumBanks];
   logic [NumBanks-1:0] recent_hit_t2;
