@@ -383,6 +383,15 @@ GO-I. They are sent back through a merge wake with the retry flag. A tracker set
 a back or a retry wake is released through the completion queue of the fill lane, which
 carries its release broadcast and credit.
 
+A tracker is not freed while a wake naming it is decided or queued, because the wake
+would otherwise reach the next tracker given the same index. The re-issued write can be
+answered before the retry wake queued at the RdOwn's F2 has left. Its F2 then delivers
+the completion but keeps the tracker as served, in the same way as a non-cacheable read
+with merged requests, and the retry wake settles it when it leaves. A wake that leaves
+in the cycle of that F2 settles the tracker in the same cycle. A completion pushed back
+to the completion queue because the port had no slot is not held, and is decided again
+at its next F2.
+
 Merge wakes leave ``dh_mshr`` through one queue, one wake per cycle, as a broadcast
 naming the tracker and the ports. Each tracker has at most one wake queued, and every
 back of one cycle answers the same wake.

@@ -90,6 +90,7 @@ module dh_mshr
   logic           [   NumPorts-1:0] table_merged     [NumTrackers];
   logic           [NumTrackers-1:0] table_has_merged;
   logic           [NumTrackers-1:0] table_parked_fill;
+  logic           [NumTrackers-1:0] table_wake_pending;
   trk_settle_t                      table_settle     [  NumSettle];
   trk_free_t                        fill_free_f2;
   credit_return_t                   fill_credit_s0;
@@ -125,6 +126,7 @@ module dh_mshr
       .table_merged          (table_merged),
       .table_has_merged      (table_has_merged),
       .table_parked_fill     (table_parked_fill),
+      .table_wake_pending    (table_wake_pending),
       .table_settle          (table_settle),
       .mshr_port_merge_wake  (mshr_port_merge_wake)
   );
@@ -368,6 +370,7 @@ module dh_mshr
       .table_settle          (settle_t4_q),
       .table_has_merged      (table_has_merged),
       .table_parked_fill     (table_parked_fill),
+      .table_wake_pending    (table_wake_pending),
       .table_entry           (table_entry),
       .mshr_arb_fill_req     (mshr_arb_fill_req),
       .mshr_arb_fill_group   (mshr_arb_fill_group),

@@ -18,6 +18,7 @@ module dh_mshr_fill
     input  trk_settle_t                        table_settle          [NumSettle],
     input  logic           [  NumTrackers-1:0] table_has_merged,
     input  logic           [  NumTrackers-1:0] table_parked_fill,
+    input  logic           [  NumTrackers-1:0] table_wake_pending,
     input  trk_entry_t                         table_entry           [NumTrackers],
     output logic                               mshr_arb_fill_req     [NumBanks],
     output logic                               mshr_arb_fill_group   [NumBanks],
@@ -107,6 +108,7 @@ module dh_mshr_fill
     logic                 served;
     logic                 wake_merged;
     logic                 wake_primary;
+    logic                 wait_wake;
   } f2_info_t;
 
   // ===========================================================================
@@ -485,6 +487,7 @@ module dh_mshr_fill
     f2_d.served = members && (nc_read || own_failed);
     f2_d.wake_merged = members && (nc_read || own_failed || reissue);
     f2_d.wake_primary = held_read;
+    f2_d.wait_wake = is_write && table_wake_pending[f1_q.trk[RamAddrWidth-1:0]];
 
     // A settled tracker gives back its address and credit, and clears the
     // pending bit of a line it installed
@@ -501,6 +504,7 @@ module dh_mshr_fill
       f2_d.served         = 1'b0;
       f2_d.wake_merged    = 1'b0;
       f2_d.wake_primary   = 1'b0;
+      f2_d.wait_wake      = 1'b0;
     end
 
     // GO-Err data is replaced by all ones whatever the host sent
@@ -530,6 +534,7 @@ module dh_mshr_fill
   logic port_ready;
   logic nack;
   logic free;
+  logic wake_wait;
 
   always_comb begin
     port_ready = 1'b0;
@@ -542,7 +547,12 @@ module dh_mshr_fill
 
   assign nack = f2_q.valid && f2_q.cpl_valid && !port_ready;
   assign repush = nack && f2_q.repush_on_nack;
-  assign free = f2_q.valid && !f2_q.replay && !repush && !f2_q.hold;
+  assign free = f2_q.valid && !f2_q.replay && !repush && !f2_q.hold && !f2_q.wait_wake;
+
+  // A re-issued write answered before the retry wake of its sent-back reads
+  // has left keeps its tracker, so the wake never names a reused index. The
+  // tracker settles when the wake leaves. A repushed completion is not held.
+  assign wake_wait = f2_q.valid && f2_q.wait_wake && !repush;
 
   assign repush_entry.trk = f2_q.trk;
   assign repush_entry.bank = f2_q.bank;
@@ -552,8 +562,8 @@ module dh_mshr_fill
     fill_table_f2.valid    = f2_q.valid;
     fill_table_f2.trk      = f2_q.trk;
     fill_table_f2.free     = free;
-    fill_table_f2.replay   = f2_q.replay || f2_q.hold;
-    fill_table_f2.served   = f2_q.served;
+    fill_table_f2.replay   = f2_q.replay || f2_q.hold || wake_wait;
+    fill_table_f2.served   = f2_q.served || wake_wait;
     fill_table_f2.wake     = f2_q.wake_merged || f2_q.wake_primary;
     fill_table_f2.wake_primary = f2_q.wake_primary;
 

@@ -36,6 +36,7 @@ module dh_mshr_table
     output logic           [   NumPorts-1:0] table_merged          [NumTrackers],
     output logic           [NumTrackers-1:0] table_has_merged,
     output logic           [NumTrackers-1:0] table_parked_fill,
+    output logic           [NumTrackers-1:0] table_wake_pending,
     output trk_settle_t                      table_settle          [NumSettle],
     output merge_wake_t                      mshr_port_merge_wake
 );
@@ -360,8 +361,12 @@ module dh_mshr_table
   assign wake_head  = merge_wake_entry_t'(wake_head_raw);
   assign wake_row   = row(wake_head.trk);
   assign wake_pop   = !wake_empty;
-  assign pop_settle = wake_pop && wake_head.retry && served_q[wake_row] &&
-                      state_q[wake_row] == TrkReplay;
+
+  // A write held at F2 in the cycle its wake leaves is settled by that wake
+  assign pop_settle = wake_pop && wake_head.retry &&
+                      ((served_q[wake_row] && state_q[wake_row] == TrkReplay) ||
+                       names(fill_table_f2.valid && fill_table_f2.served, fill_table_f2.trk,
+                             wake_head.trk));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -645,6 +650,13 @@ module dh_mshr_table
       // In a fill queue with a snoop parked on it
       table_parked_fill[t] = snoop_q[t] && state_q[t] == TrkQueued && !filled_q[t] &&
                              trk_fills_ram(entry_q[t].kind) && go_is_cacheable(go_state_q[t]);
+    end
+  end
+
+  // A wake decided or queued and not leaving in this cycle
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      table_wake_pending[t] = hold_q[t] && !names(wake_pop, wake_head.trk, TrkIdxWidth'(t));
     end
   end
 

@@ -473,6 +473,12 @@ module tb_mshr_directed #(
       plan_pull[cyc+26] = '{valid: 1'b1, trk: reissued};
     end
     wait_until(cyc + 100);
+
+    // Held past its F2, the tracker settles and frees once the wake has left
+    if (u_mshr.u_table.state_q[reissued[6:0]] != dh_mshr_pkg::TrkIdle ||
+        u_mshr.u_table.hold_q[reissued[6:0]]) begin
+      fail($sformatf("tracker %0d not freed after its merge wake left", reissued));
+    end
   endtask
 
   // ===========================================================================
