@@ -464,6 +464,11 @@ completion queue, which takes S0 in a cycle without a fill grant. A bank is not
 requested while its release queue holds more than three entries, and no fill is
 requested once the completion queue has waited three cycles.
 
+The admission is decided four cycles before the F2 release is pushed, and each of those
+cycles can add a replay release of the same bank. A release queue admitted at three
+entries can therefore reach its full depth of eight (three, four replay releases and the
+fill's own), which ``dh_mshr_chk`` allows. It never overflows.
+
 A snoop parked on a tracker is answered only after the tracker's F2, so a tracker with a
 parked snoop does not wait in its bank queue. The table sets a parked bit when the T3
 outcome parks a snoop on a tracker and a filled bit at the tracker's F2. In every cycle

@@ -10,6 +10,7 @@ module dh_mshr_chk
     parameter int unsigned NumPartitions = DefaultPartitions,
     parameter int unsigned RingWidth     = unsigned'($clog2(NumTrackers + 1)),
     parameter int unsigned RelCountWidth = 4,
+    parameter int unsigned ReleaseDepth  = 8,
     parameter int unsigned ParkedBound   = 24
 ) (
     // Each property looks at a few fields of the buses it watches
@@ -173,8 +174,9 @@ module dh_mshr_chk
     else $error("dh_mshr: host request queue full");
 
     a_release_room :
-    assert property (@(posedge clk) disable iff (!check_q) int'(release_count[b]) < 8)
-    else $error("dh_mshr: release queue full");
+    assert property (@(posedge clk) disable iff (!check_q)
+                     int'(release_count[b]) <= int'(ReleaseDepth))
+    else $error("dh_mshr: release queue over its depth");
   end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_pair
@@ -367,7 +369,8 @@ bind dh_mshr dh_mshr_chk #(
     .NumTrackers  (NumTrackers),
     .NumPorts     (NumPorts),
     .NumPartitions(NumPartitions),
-    .RelCountWidth(RelCountWidth)
+    .RelCountWidth(RelCountWidth),
+    .ReleaseDepth (ReleaseDepth)
 ) u_mshr_chk (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -310,9 +310,9 @@ module tb_mshr_directed #(
   // Release queue depth
   // ===========================================================================
   // The fill lane admits a bank while its release queue holds three or fewer,
-  // and the checker requires the queue to stay below its depth. Eight write
-  // replays of bank 0 and eight read fills of bank 0 in the same cycles push
-  // two releases per cycle against one send.
+  // which lets the queue fill to its depth but no further. Eight write replays
+  // of bank 0 and eight read fills of bank 0 in the same cycles push two
+  // releases per cycle against one send.
   int release_max;
 
   always @(posedge clk) begin
@@ -368,9 +368,9 @@ module tb_mshr_directed #(
     wait_until(grant_at + 30);
     $display("tb_mshr_directed: bank 0 release queue peaked at %0d of %0d", release_max,
              ReleaseDepth);
-    if (release_max >= int'(ReleaseDepth)) begin
+    if (release_max > int'(ReleaseDepth)) begin
       fail($sformatf(
-           "release queue of bank 0 reached %0d, expected below %0d", release_max, ReleaseDepth));
+           "release queue of bank 0 reached %0d, expected at most %0d", release_max, ReleaseDepth));
     end
   endtask
 
