@@ -51,6 +51,7 @@ module dh_mshr_chk
     input merge_back_t                        port_mshr_back     [   NumPorts],
     input logic           [  NumTrackers-1:0] table_has_merged,
     input logic           [  NumTrackers-1:0] hold,
+    input logic           [  NumTrackers-1:0] replay,
     input logic           [NumBanks+1:0]      wake_push,
     input trk_idx_t                           wake_push_trk      [ NumBanks+2],
     input outcome_t                           tag_outcome_t3     [   NumBanks],
@@ -275,6 +276,16 @@ module dh_mshr_chk
     else $error("dh_mshr: second merge wake queued for one tracker");
   end
 
+  // A back comes for a replaying tracker whose merge wake has left
+  for (genvar p = 0; p < NumPorts; p++) begin : g_back_state
+    a_back_replay :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     port_mshr_back[p].valid |->
+                     !hold[port_mshr_back[p].trk[RowWidth-1:0]] &&
+                     replay[port_mshr_back[p].trk[RowWidth-1:0]])
+    else $error("dh_mshr: back for a tracker held or not replaying");
+  end
+
   for (genvar p = 1; p < NumPorts; p++) begin : g_back
     a_back_one_tracker :
     assert property (@(posedge clk) disable iff (!check_q)
@@ -408,6 +419,7 @@ bind dh_mshr dh_mshr_chk #(
     .port_mshr_back     (port_mshr_back),
     .table_has_merged   (table_has_merged),
     .hold               (u_table.hold_q),
+    .replay             (table_replay),
     .wake_push          (u_table.wake_push),
     .wake_push_trk      (u_table.wake_push_trk),
     .tag_outcome_t3     (tag_outcome_t3),

@@ -154,11 +154,9 @@ module dh_mshr_table
 
   always_comb begin
     back_trk = '0;
-    for (int p = int'(NumPorts) - 1; p >= 0; p--) begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
       back_ports[p] = port_mshr_back[p].valid;
-      if (port_mshr_back[p].valid) begin
-        back_trk = port_mshr_back[p].trk;
-      end
+      back_trk      = back_trk | (port_mshr_back[p].valid ? port_mshr_back[p].trk : '0);
     end
     back_row     = row(back_trk);
     back_primary = |(back_ports & port_bit(entry_q[back_row].port)) &&
@@ -289,7 +287,7 @@ module dh_mshr_table
       r             = row(tag_outcome_t3[b].trk);
       entry.trk     = tag_outcome_t3[b].trk;
       entry.ports   = port_wide(merged_q[r]);
-      entry.retry   = snoop_q[r];
+      entry.retry   = 1'b0;
       entry.primary = 1'b0;
       wake_push[b]      = t3_wake[b];
       wake_push_data[b] = entry;
@@ -312,7 +310,7 @@ module dh_mshr_table
       merge_wake_entry_t entry;
       entry.trk     = back_trk;
       entry.ports   = port_wide(merged_q[back_row]);
-      entry.retry   = snoop_q[back_row];
+      entry.retry   = 1'b0;
       entry.primary = 1'b0;
       wake_push[NumBanks+1]      = back_wake;
       wake_push_data[NumBanks+1] = entry;
