@@ -254,8 +254,7 @@ module dh_mshr_table
     end
     back_wake   = back_primary && merged_q[back_row] != '0 && !snoop_q[back_row];
     back_settle = (back_primary || (back_members != '0 && served_q[back_row])) &&
-                  (back_left == '0 || (back_primary && snoop_q[back_row])) && !back_by_t3 &&
-                  state_q[back_row] == TrkReplay && !hold_q[back_row];
+                  (back_left == '0 || (back_primary && snoop_q[back_row])) && !back_by_t3;
   end
 
   // ===========================================================================
