@@ -8,9 +8,7 @@ module dh_mshr
     parameter int unsigned NumTrackers   = DefaultTrackers,
     parameter int unsigned NumPorts      = DefaultPorts,
     // Partition indices arrive ready-made, so only the range check uses this
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NumPartitions = DefaultPartitions,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned CapacityKib   = DefaultCapacityKib
 ) (
     input  logic           clk,
@@ -270,8 +268,7 @@ module dh_mshr
 
   // The queues are as deep as the tracker count; fullness is for the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  NumBanks-1:0] request_full;
-  logic [CountWidth-1:0] request_count[NumBanks];
+  logic [NumBanks-1:0] request_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_request
@@ -340,7 +337,6 @@ module dh_mshr
     end
 
     assign request_full[b]  = count_q == CountWidth'(NumTrackers);
-    assign request_count[b] = count_q;
 
     assign cqid.kind  = CqidTracker;
     assign cqid.index = (CqidWidth - 1)'(head.trk);

@@ -29,6 +29,9 @@ module dh_mshr_cam
     output trk_member_t                   mshr_tag_member_t2[   NumBanks]
 );
 
+  localparam int unsigned KindWidth = $bits(trk_kind_e);
+  localparam int unsigned GoWidth = $bits(go_state_e);
+
   typedef logic [NumPorts-1:0] port_vec_t;
 
   typedef struct packed {
@@ -133,8 +136,8 @@ module dh_mshr_cam
       logic     [NumTrackers-1:0] hit_vec;
       logic                       recent_hit;
       trk_idx_t                   trk;
-      logic     [            3:0] kind;
-      logic     [            2:0] state;
+      logic     [  KindWidth-1:0] kind;
+      logic     [    GoWidth-1:0] state;
       logic                       go_seen;
       logic                       go_here;
 
@@ -147,8 +150,8 @@ module dh_mshr_cam
       for (int unsigned t = 0; t < NumTrackers; t++) begin
         if (hit_vec[t]) begin
           trk     = trk | TrkIdxWidth'(t);
-          kind    = kind | 4'(table_kind[t]);
-          state   = state | 3'(table_go_state[t]);
+          kind    = kind | KindWidth'(table_kind[t]);
+          state   = state | GoWidth'(table_go_state[t]);
           go_seen = go_seen | table_go_seen[t];
         end
       end
@@ -158,7 +161,7 @@ module dh_mshr_cam
       go_here = h2drx_mshr_go.valid && |hit_vec && h2drx_mshr_go.trk == trk;
       if (go_here) begin
         go_seen = 1'b1;
-        state   = 3'(h2drx_mshr_go.state);
+        state   = GoWidth'(h2drx_mshr_go.state);
       end
 
       lookup_base[b].hit           = key_valid_t2_q[b] && (recent_hit || |hit_vec);

@@ -52,6 +52,10 @@ module dh_mshr_fill
   // leaves room for the four lane stages and the replay releases.
   localparam logic [RelCountWidth-1:0] ReleaseLimit = RelCountWidth'(2'd3);
 
+  // The fill queues give way once the completion queue has waited this long
+  localparam int unsigned MiscWaitLimit = 3;
+  localparam int unsigned MiscWaitWidth = unsigned'($clog2(MiscWaitLimit + 1));
+
   typedef struct packed {
     trk_idx_t  trk;
     logic      group;
@@ -240,7 +244,7 @@ module dh_mshr_fill
   logic        [BankWidth-1:0] fill_bank_q;
   logic                        fill_group_q;
   logic        [BankWidth-1:0] fill_rr_q;
-  logic        [          1:0] misc_wait_q;
+  logic        [MiscWaitWidth-1:0] misc_wait_q;
   logic                        fill_take;
   logic                        misc_take;
   logic                        misc_starved;
@@ -257,7 +261,7 @@ module dh_mshr_fill
   // The urgent entry takes the request slot, so the queue pick is not presented
   assign fill_take    = fill_req_valid_q && !urgent_request_q && arb_mshr_fill_grant[fill_bank_q];
   assign urgent_take  = urgent_request_q && arb_mshr_fill_grant[urgent_q.bank];
-  assign misc_starved = misc_wait_q == 2'd3;
+  assign misc_starved = misc_wait_q == MiscWaitWidth'(MiscWaitLimit);
 
   always_comb begin
     for (int unsigned y = 0; y < NumBanks; y++) begin
@@ -596,17 +600,23 @@ module dh_mshr_fill
   end
 
   // Wakes and flush completion leave one cycle after F2
+  logic port_wake_d;
+
+  assign port_wake_d = f2_q.valid && (f2_q.wake_fill || (nack && !repush));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mshr_port_wake      <= '0;
       mshr_csr_flush_done <= 1'b0;
     end else begin
-      mshr_port_wake.valid <= f2_q.valid && (f2_q.wake_fill || (nack && !repush));
-      mshr_port_wake.port  <= f2_q.port;
-      mshr_port_wake.slot  <= f2_q.slot;
-      mshr_port_wake.trk   <= f2_q.trk;
-      mshr_port_wake.retry <= !f2_q.wake_fill;
-      mshr_csr_flush_done  <= f2_q.valid && f2_q.flush;
+      mshr_port_wake.valid <= port_wake_d;
+      if (port_wake_d) begin
+        mshr_port_wake.port  <= f2_q.port;
+        mshr_port_wake.slot  <= f2_q.slot;
+        mshr_port_wake.trk   <= f2_q.trk;
+        mshr_port_wake.retry <= !f2_q.wake_fill;
+      end
+      mshr_csr_flush_done <= f2_q.valid && f2_q.flush;
     end
   end
 

@@ -106,13 +106,17 @@ module dh_mshr_release
     end else begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
         mshr_arb_credit[b].valid <= table_replay_free[b].valid && table_replay_free[b].credit;
-        mshr_arb_credit[b].part  <= table_replay_free[b].part;
+        if (table_replay_free[b].valid && table_replay_free[b].credit) begin
+          mshr_arb_credit[b].part <= table_replay_free[b].part;
+        end
       end
       // The fill lane never grants an early credit against an F2 credit
       mshr_arb_credit[NumBanks].valid <= (fill_free_f2.valid && fill_free_f2.credit) ||
                                          fill_credit_s0.valid;
-      mshr_arb_credit[NumBanks].part  <= fill_credit_s0.valid ? fill_credit_s0.part :
-                                         fill_free_f2.part;
+      if (fill_credit_s0.valid || (fill_free_f2.valid && fill_free_f2.credit)) begin
+        mshr_arb_credit[NumBanks].part <= fill_credit_s0.valid ? fill_credit_s0.part :
+                                          fill_free_f2.part;
+      end
     end
   end
 

@@ -615,7 +615,9 @@ module dh_mshr_table
       )].pull_valid && !pull_done_q[row(
           h2drx_mshr_go.trk
       )];
-      mshr_evict_pull_cancel.trk <= h2drx_mshr_go.trk;
+      if (h2drx_mshr_go.valid) begin
+        mshr_evict_pull_cancel.trk <= h2drx_mshr_go.trk;
+      end
     end
   end
 
