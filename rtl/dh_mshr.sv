@@ -7,10 +7,8 @@ module dh_mshr
 #(
     parameter int unsigned NumTrackers   = DefaultTrackers,
     parameter int unsigned NumPorts      = DefaultPorts,
-    // Partition indices arrive ready-made; the size is checked by the checker only
-    /* verilator lint_off UNUSEDPARAM */
+    // Partition indices arrive ready-made, so only the range check uses this
     parameter int unsigned NumPartitions = DefaultPartitions,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned CapacityKib   = DefaultCapacityKib
 ) (
     input  logic           clk,
@@ -89,6 +87,8 @@ module dh_mshr
   logic           [NumTrackers-1:0] table_snoop;
   logic           [   NumPorts-1:0] table_merged     [NumTrackers];
   logic           [NumTrackers-1:0] table_has_merged;
+  logic           [NumTrackers-1:0] table_parked_fill;
+  logic           [NumTrackers-1:0] table_wake_pending;
   trk_settle_t                      table_settle     [  NumSettle];
   trk_free_t                        fill_free_f2;
   credit_return_t                   fill_credit_s0;
@@ -123,6 +123,8 @@ module dh_mshr
       .table_snoop           (table_snoop),
       .table_merged          (table_merged),
       .table_has_merged      (table_has_merged),
+      .table_parked_fill     (table_parked_fill),
+      .table_wake_pending    (table_wake_pending),
       .table_settle          (table_settle),
       .mshr_port_merge_wake  (mshr_port_merge_wake)
   );
@@ -139,7 +141,7 @@ module dh_mshr
   // Both are decided from the T3 outcome through a tracker-wide row select,
   // which leaves no time for the ring and completion queue lane packing, so
   // they take one more cycle. The replay credit and release follow the free
-  // so that a credit still never arrives ahead of its tracker.
+  // so that a credit never arrives ahead of its tracker.
   trk_free_t   replay_free_t4_q[NumBanks];
   trk_settle_t settle_t4_q     [NumSettle];
 
@@ -266,8 +268,7 @@ module dh_mshr
 
   // The queues are as deep as the tracker count; fullness is for the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  NumBanks-1:0] request_full;
-  logic [CountWidth-1:0] request_count[NumBanks];
+  logic [NumBanks-1:0] request_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_request
@@ -336,7 +337,6 @@ module dh_mshr
     end
 
     assign request_full[b]  = count_q == CountWidth'(NumTrackers);
-    assign request_count[b] = count_q;
 
     assign cqid.kind  = CqidTracker;
     assign cqid.index = (CqidWidth - 1)'(head.trk);
@@ -365,6 +365,9 @@ module dh_mshr
       .table_done            (table_done),
       .table_settle          (settle_t4_q),
       .table_has_merged      (table_has_merged),
+      .table_parked_fill     (table_parked_fill),
+      .table_wake_pending    (table_wake_pending),
+      .table_entry           (table_entry),
       .mshr_arb_fill_req     (mshr_arb_fill_req),
       .mshr_arb_fill_group   (mshr_arb_fill_group),
       .arb_mshr_fill_grant   (arb_mshr_fill_grant),

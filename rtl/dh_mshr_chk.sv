@@ -9,7 +9,9 @@ module dh_mshr_chk
     parameter int unsigned NumPorts      = DefaultPorts,
     parameter int unsigned NumPartitions = DefaultPartitions,
     parameter int unsigned RingWidth     = unsigned'($clog2(NumTrackers + 1)),
-    parameter int unsigned RelCountWidth = 4
+    parameter int unsigned RelCountWidth = 4,
+    parameter int unsigned ReleaseDepth  = 8,
+    parameter int unsigned ParkedBound   = 24
 ) (
     // Each property looks at a few fields of the buses it watches
     /* verilator lint_off UNUSEDSIGNAL */
@@ -49,11 +51,13 @@ module dh_mshr_chk
     input merge_back_t                        port_mshr_back     [   NumPorts],
     input logic           [  NumTrackers-1:0] table_has_merged,
     input logic           [  NumTrackers-1:0] hold,
+    input logic           [  NumTrackers-1:0] replay,
     input logic           [NumBanks+1:0]      wake_push,
     input trk_idx_t                           wake_push_trk      [ NumBanks+2],
     input outcome_t                           tag_outcome_t3     [   NumBanks],
     input logic           [     NumBanks-1:0] park_valid_t3,
-    input trk_idx_t                           park_trk_t3        [   NumBanks]
+    input trk_idx_t                           park_trk_t3        [   NumBanks],
+    input logic           [  NumTrackers-1:0] parked_fill
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -171,8 +175,9 @@ module dh_mshr_chk
     else $error("dh_mshr: host request queue full");
 
     a_release_room :
-    assert property (@(posedge clk) disable iff (!check_q) int'(release_count[b]) < 8)
-    else $error("dh_mshr: release queue full");
+    assert property (@(posedge clk) disable iff (!check_q)
+                     int'(release_count[b]) <= int'(ReleaseDepth))
+    else $error("dh_mshr: release queue over its depth");
   end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_pair
@@ -271,6 +276,16 @@ module dh_mshr_chk
     else $error("dh_mshr: second merge wake queued for one tracker");
   end
 
+  // A back comes for a replaying tracker whose merge wake has left
+  for (genvar p = 0; p < NumPorts; p++) begin : g_back_state
+    a_back_replay :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     port_mshr_back[p].valid |->
+                     !hold[port_mshr_back[p].trk[RowWidth-1:0]] &&
+                     replay[port_mshr_back[p].trk[RowWidth-1:0]])
+    else $error("dh_mshr: back for a tracker held or not replaying");
+  end
+
   for (genvar p = 1; p < NumPorts; p++) begin : g_back
     a_back_one_tracker :
     assert property (@(posedge clk) disable iff (!check_q)
@@ -326,6 +341,32 @@ module dh_mshr_chk
     else $error("dh_mshr: snoop park record differs from the T3 outcome");
   end
 
+  // ===========================================================================
+  // Fill of a tracker with a parked snoop
+  // ===========================================================================
+  // The count is the cycles since the tracker was first both queued and parked
+  localparam int unsigned WaitWidth = unsigned'($clog2(ParkedBound + 2));
+
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_parked
+    logic [WaitWidth-1:0] wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+      end else if (!parked_fill[t]) begin
+        wait_q <= '0;
+      end else if (int'(wait_q) <= int'(ParkedBound)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    a_parked_filled :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     parked_fill[t] |-> int'(wait_q) <= int'(ParkedBound))
+    else
+      $error("dh_mshr: tracker %0d with a parked snoop not filled in %0d cycles", t, ParkedBound);
+  end
+
   for (genvar k = 0; k <= NumBanks; k++) begin : g_credit
     a_credit_part :
     assert property (@(posedge clk) disable iff (!check_q)
@@ -339,7 +380,8 @@ bind dh_mshr dh_mshr_chk #(
     .NumTrackers  (NumTrackers),
     .NumPorts     (NumPorts),
     .NumPartitions(NumPartitions),
-    .RelCountWidth(RelCountWidth)
+    .RelCountWidth(RelCountWidth),
+    .ReleaseDepth (ReleaseDepth)
 ) u_mshr_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -377,9 +419,11 @@ bind dh_mshr dh_mshr_chk #(
     .port_mshr_back     (port_mshr_back),
     .table_has_merged   (table_has_merged),
     .hold               (u_table.hold_q),
+    .replay             (table_replay),
     .wake_push          (u_table.wake_push),
     .wake_push_trk      (u_table.wake_push_trk),
     .tag_outcome_t3     (tag_outcome_t3),
     .park_valid_t3      (u_cam.park_valid_t3_q),
-    .park_trk_t3        (u_cam.park_trk_t3_q)
+    .park_trk_t3        (u_cam.park_trk_t3_q),
+    .parked_fill        (table_parked_fill)
 );

@@ -17,6 +17,9 @@ module dh_mshr_fill
     input  trk_done_t                          table_done            [       3],
     input  trk_settle_t                        table_settle          [NumSettle],
     input  logic           [  NumTrackers-1:0] table_has_merged,
+    input  logic           [  NumTrackers-1:0] table_parked_fill,
+    input  logic           [  NumTrackers-1:0] table_wake_pending,
+    input  trk_entry_t                         table_entry           [NumTrackers],
     output logic                               mshr_arb_fill_req     [NumBanks],
     output logic                               mshr_arb_fill_group   [NumBanks],
     input  logic                               arb_mshr_fill_grant   [NumBanks],
@@ -49,6 +52,10 @@ module dh_mshr_fill
   // leaves room for the four lane stages and the replay releases.
   localparam logic [RelCountWidth-1:0] ReleaseLimit = RelCountWidth'(2'd3);
 
+  // The fill queues give way once the completion queue has waited this long
+  localparam int unsigned MiscWaitLimit = 3;
+  localparam int unsigned MiscWaitWidth = unsigned'($clog2(MiscWaitLimit + 1));
+
   typedef struct packed {
     trk_idx_t  trk;
     logic      group;
@@ -61,6 +68,13 @@ module dh_mshr_fill
     logic [BankWidth-1:0] bank;
     logic                 settle;
   } misc_entry_t;
+
+  typedef struct packed {
+    logic                 valid;
+    trk_idx_t             trk;
+    logic [BankWidth-1:0] bank;
+    logic                 group;
+  } urgent_entry_t;
 
   typedef struct packed {
     logic                 valid;
@@ -98,6 +112,7 @@ module dh_mshr_fill
     logic                 served;
     logic                 wake_merged;
     logic                 wake_primary;
+    logic                 wait_wake;
   } f2_info_t;
 
   // ===========================================================================
@@ -229,7 +244,7 @@ module dh_mshr_fill
   logic        [BankWidth-1:0] fill_bank_q;
   logic                        fill_group_q;
   logic        [BankWidth-1:0] fill_rr_q;
-  logic        [          1:0] misc_wait_q;
+  logic        [MiscWaitWidth-1:0] misc_wait_q;
   logic                        fill_take;
   logic                        misc_take;
   logic                        misc_starved;
@@ -239,9 +254,14 @@ module dh_mshr_fill
   logic        [BankWidth-1:0] fill_bank_d;
   stage_t                      s1_q;
   stage_t                      f1_q;
+  urgent_entry_t               urgent_q;
+  logic                        urgent_request_q;
+  logic                        urgent_take;
 
-  assign fill_take    = fill_req_valid_q && arb_mshr_fill_grant[fill_bank_q];
-  assign misc_starved = misc_wait_q == 2'd3;
+  // The urgent entry takes the request slot, so the queue pick is not presented
+  assign fill_take    = fill_req_valid_q && !urgent_request_q && arb_mshr_fill_grant[fill_bank_q];
+  assign urgent_take  = urgent_request_q && arb_mshr_fill_grant[urgent_q.bank];
+  assign misc_starved = misc_wait_q == MiscWaitWidth'(MiscWaitLimit);
 
   always_comb begin
     for (int unsigned y = 0; y < NumBanks; y++) begin
@@ -303,18 +323,23 @@ module dh_mshr_fill
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      mshr_arb_fill_req[b]   = fill_req_valid_q && fill_bank_q == BankWidth'(b);
-      mshr_arb_fill_group[b] = fill_group_q;
+      mshr_arb_fill_req[b]   = urgent_request_q ? urgent_q.bank == BankWidth'(b) :
+                                                  fill_req_valid_q && fill_bank_q == BankWidth'(b);
+      mshr_arb_fill_group[b] = urgent_request_q ? urgent_q.group : fill_group_q;
     end
   end
 
   // ===========================================================================
   // S0 pick, S1 fill buffer read, F1 decode
   // ===========================================================================
-  stage_t s0;
-  line_data_t f1_line;
+  stage_t                         s0;
+  line_data_t                     f1_line;
+  logic       [  NumTrackers-1:0] skip_q;
+  logic       [    BankWidth-1:0] skip_bank_q[NumTrackers];
+  logic                           head_skip;
 
-  assign misc_take = !fill_take && !misc_empty && release_count[misc_head.bank] <= ReleaseLimit;
+  assign misc_take = !fill_take && !urgent_take && !misc_empty &&
+                     release_count[misc_head.bank] <= ReleaseLimit;
   assign misc_pop  = misc_take;
 
   // The head's way group went out with the request
@@ -324,15 +349,20 @@ module dh_mshr_fill
 
   assign fill_head = fill_entry_t'(fill_head_raw[fill_bank_q]);
 
+  // A queue entry whose tracker went ahead through the urgent entry is popped
+  // at its grant and goes no further
+  assign head_skip = skip_q[fill_head.trk[RamAddrWidth-1:0]] &&
+                     skip_bank_q[fill_head.trk[RamAddrWidth-1:0]] == fill_bank_q;
+
   always_comb begin
-    s0.valid             = fill_take || misc_take;
-    s0.trk               = fill_take ? fill_head.trk : misc_head.trk;
-    s0.bank              = fill_take ? fill_bank_q : misc_head.bank;
+    s0.valid             = (fill_take && !head_skip) || urgent_take || misc_take;
+    s0.trk               = urgent_take ? urgent_q.trk : fill_take ? fill_head.trk : misc_head.trk;
+    s0.bank              = urgent_take ? urgent_q.bank : fill_take ? fill_bank_q : misc_head.bank;
     // A read primary with merged requests keeps its tracker past F2
-    s0.early_credit      = fill_take && fill_head.early_credit &&
+    s0.early_credit      = fill_take && !head_skip && fill_head.early_credit &&
                            !table_has_merged[fill_head.trk[RamAddrWidth-1:0]];
     s0.late_credit       = !fill_take;
-    s0.settle            = !fill_take && misc_head.settle;
+    s0.settle            = !fill_take && !urgent_take && misc_head.settle;
 
     fill_credit_s0.valid = s0.early_credit;
     fill_credit_s0.part  = fill_head.part;
@@ -461,6 +491,7 @@ module dh_mshr_fill
     f2_d.served = members && (nc_read || own_failed);
     f2_d.wake_merged = members && (nc_read || own_failed || reissue);
     f2_d.wake_primary = held_read;
+    f2_d.wait_wake = is_write && table_wake_pending[f1_q.trk[RamAddrWidth-1:0]];
 
     // A settled tracker gives back its address and credit, and clears the
     // pending bit of a line it installed
@@ -477,6 +508,7 @@ module dh_mshr_fill
       f2_d.served         = 1'b0;
       f2_d.wake_merged    = 1'b0;
       f2_d.wake_primary   = 1'b0;
+      f2_d.wait_wake      = 1'b0;
     end
 
     // GO-Err data is replaced by all ones whatever the host sent
@@ -506,6 +538,7 @@ module dh_mshr_fill
   logic port_ready;
   logic nack;
   logic free;
+  logic wake_wait;
 
   always_comb begin
     port_ready = 1'b0;
@@ -518,7 +551,12 @@ module dh_mshr_fill
 
   assign nack = f2_q.valid && f2_q.cpl_valid && !port_ready;
   assign repush = nack && f2_q.repush_on_nack;
-  assign free = f2_q.valid && !f2_q.replay && !repush && !f2_q.hold;
+  assign free = f2_q.valid && !f2_q.replay && !repush && !f2_q.hold && !f2_q.wait_wake;
+
+  // A re-issued write answered before the retry wake of its sent-back reads
+  // has left keeps its tracker, so the wake never names a reused index. The
+  // tracker settles when the wake leaves. A repushed completion is not held.
+  assign wake_wait = f2_q.valid && f2_q.wait_wake && !repush;
 
   assign repush_entry.trk = f2_q.trk;
   assign repush_entry.bank = f2_q.bank;
@@ -528,8 +566,8 @@ module dh_mshr_fill
     fill_table_f2.valid    = f2_q.valid;
     fill_table_f2.trk      = f2_q.trk;
     fill_table_f2.free     = free;
-    fill_table_f2.replay   = f2_q.replay || f2_q.hold;
-    fill_table_f2.served   = f2_q.served;
+    fill_table_f2.replay   = f2_q.replay || f2_q.hold || wake_wait;
+    fill_table_f2.served   = f2_q.served || wake_wait;
     fill_table_f2.wake     = f2_q.wake_merged || f2_q.wake_primary;
     fill_table_f2.wake_primary = f2_q.wake_primary;
 
@@ -562,17 +600,123 @@ module dh_mshr_fill
   end
 
   // Wakes and flush completion leave one cycle after F2
+  logic port_wake_d;
+
+  assign port_wake_d = f2_q.valid && (f2_q.wake_fill || (nack && !repush));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mshr_port_wake      <= '0;
       mshr_csr_flush_done <= 1'b0;
     end else begin
-      mshr_port_wake.valid <= f2_q.valid && (f2_q.wake_fill || (nack && !repush));
-      mshr_port_wake.port  <= f2_q.port;
-      mshr_port_wake.slot  <= f2_q.slot;
-      mshr_port_wake.trk   <= f2_q.trk;
-      mshr_port_wake.retry <= !f2_q.wake_fill;
-      mshr_csr_flush_done  <= f2_q.valid && f2_q.flush;
+      mshr_port_wake.valid <= port_wake_d;
+      if (port_wake_d) begin
+        mshr_port_wake.port  <= f2_q.port;
+        mshr_port_wake.slot  <= f2_q.slot;
+        mshr_port_wake.trk   <= f2_q.trk;
+        mshr_port_wake.retry <= !f2_q.wake_fill;
+      end
+      mshr_csr_flush_done <= f2_q.valid && f2_q.flush;
+    end
+  end
+
+  // ===========================================================================
+  // Urgent entry for a tracker with a parked snoop
+  // ===========================================================================
+  // A tracker in a fill queue with a snoop parked on it is copied into this
+  // entry, which requests the lane ahead of every queue. The choice is made
+  // from flops only. A tracker the queue pick presents in this cycle, or one
+  // already in the lane, is not chosen, so no tracker enters the lane twice.
+  localparam int unsigned TreeSize = 1 << RamAddrWidth;
+
+  logic [     NumTrackers-1:0] urgent_candidate;
+  logic                        urgent_found;
+  logic [    RamAddrWidth-1:0] urgent_row;
+  logic                        urgent_load;
+  urgent_entry_t               urgent_d;
+  logic                        urgent_request_d;
+
+  function automatic logic names(logic valid, trk_idx_t trk, trk_idx_t index);
+    return valid && trk == index;
+  endfunction
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      logic in_lane;
+      logic presented;
+      in_lane = names(s1_q.valid, s1_q.trk, TrkIdxWidth'(t)) ||
+                names(f1_q.valid, f1_q.trk, TrkIdxWidth'(t)) ||
+                names(f2_q.valid, f2_q.trk, TrkIdxWidth'(t));
+      presented = names(urgent_q.valid, urgent_q.trk, TrkIdxWidth'(t)) ||
+                  names(fill_req_valid_q && !urgent_request_q, fill_head.trk, TrkIdxWidth'(t));
+      urgent_candidate[t] = table_parked_fill[t] && !skip_q[t] && !in_lane && !presented;
+    end
+  end
+
+  // Lowest candidate first, by a tree of pairs
+  always_comb begin
+    logic                    found[TreeSize];
+    logic [RamAddrWidth-1:0] index[TreeSize];
+    for (int unsigned t = 0; t < TreeSize; t++) begin
+      found[t] = (t < NumTrackers) ? urgent_candidate[t] : 1'b0;
+      index[t] = RamAddrWidth'(t);
+    end
+    for (int unsigned level = 0; level < RamAddrWidth; level++) begin
+      for (int unsigned t = 0; t < TreeSize; t += 2 << level) begin
+        if (!found[t]) begin
+          found[t] = found[t+(1<<level)];
+          index[t] = index[t+(1<<level)];
+        end
+      end
+    end
+    urgent_found = found[0];
+    urgent_row   = index[0];
+  end
+
+  always_comb begin
+    urgent_load         = urgent_found && (!urgent_q.valid || urgent_take);
+    urgent_d.valid      = urgent_load || (urgent_q.valid && !urgent_take);
+    urgent_d.trk        = TrkIdxWidth'(urgent_row);
+    urgent_d.bank       = table_entry[urgent_row].addr[BankWidth-1:0];
+    urgent_d.group      = table_entry[urgent_row].group;
+    if (!urgent_load) begin
+      urgent_d.trk   = urgent_q.trk;
+      urgent_d.bank  = urgent_q.bank;
+      urgent_d.group = urgent_q.group;
+    end
+    urgent_request_d = urgent_d.valid && release_count[urgent_d.bank] <= ReleaseLimit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_q         <= '0;
+      urgent_request_q <= 1'b0;
+    end else begin
+      urgent_q         <= urgent_d;
+      urgent_request_q <= urgent_request_d;
+    end
+  end
+
+  // Skip bits, one per tracker, naming the bank queue that holds its entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTrackers; t++) begin
+        if (urgent_load && urgent_row == RamAddrWidth'(t)) begin
+          skip_q[t] <= 1'b1;
+        end else if (fill_take && head_skip && fill_head.trk == TrkIdxWidth'(t)) begin
+          skip_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      if (urgent_load && urgent_row == RamAddrWidth'(t)) begin
+        skip_bank_q[t] <= urgent_d.bank;
+      end
     end
   end
 

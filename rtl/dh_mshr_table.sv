@@ -35,6 +35,8 @@ module dh_mshr_table
     output logic           [NumTrackers-1:0] table_snoop,
     output logic           [   NumPorts-1:0] table_merged          [NumTrackers],
     output logic           [NumTrackers-1:0] table_has_merged,
+    output logic           [NumTrackers-1:0] table_parked_fill,
+    output logic           [NumTrackers-1:0] table_wake_pending,
     output trk_settle_t                      table_settle          [NumSettle],
     output merge_wake_t                      mshr_port_merge_wake
 );
@@ -58,6 +60,7 @@ module dh_mshr_table
   logic [NumTrackers-1:0] served_q;
   logic [NumTrackers-1:0] snoop_q;
   logic [NumTrackers-1:0] hold_q;
+  logic [NumTrackers-1:0] filled_q;
 
   function automatic logic [MaxTrackers-1:0] index_mask();
     logic [MaxTrackers-1:0] mask;
@@ -151,11 +154,9 @@ module dh_mshr_table
 
   always_comb begin
     back_trk = '0;
-    for (int p = int'(NumPorts) - 1; p >= 0; p--) begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
       back_ports[p] = port_mshr_back[p].valid;
-      if (port_mshr_back[p].valid) begin
-        back_trk = port_mshr_back[p].trk;
-      end
+      back_trk      = back_trk | (port_mshr_back[p].valid ? port_mshr_back[p].trk : '0);
     end
     back_row     = row(back_trk);
     back_primary = |(back_ports & port_bit(entry_q[back_row].port)) &&
@@ -253,8 +254,7 @@ module dh_mshr_table
     end
     back_wake   = back_primary && merged_q[back_row] != '0 && !snoop_q[back_row];
     back_settle = (back_primary || (back_members != '0 && served_q[back_row])) &&
-                  (back_left == '0 || (back_primary && snoop_q[back_row])) && !back_by_t3 &&
-                  state_q[back_row] == TrkReplay && !hold_q[back_row];
+                  (back_left == '0 || (back_primary && snoop_q[back_row])) && !back_by_t3;
   end
 
   // ===========================================================================
@@ -286,7 +286,7 @@ module dh_mshr_table
       r             = row(tag_outcome_t3[b].trk);
       entry.trk     = tag_outcome_t3[b].trk;
       entry.ports   = port_wide(merged_q[r]);
-      entry.retry   = snoop_q[r];
+      entry.retry   = 1'b0;
       entry.primary = 1'b0;
       wake_push[b]      = t3_wake[b];
       wake_push_data[b] = entry;
@@ -309,7 +309,7 @@ module dh_mshr_table
       merge_wake_entry_t entry;
       entry.trk     = back_trk;
       entry.ports   = port_wide(merged_q[back_row]);
-      entry.retry   = snoop_q[back_row];
+      entry.retry   = 1'b0;
       entry.primary = 1'b0;
       wake_push[NumBanks+1]      = back_wake;
       wake_push_data[NumBanks+1] = entry;
@@ -358,8 +358,12 @@ module dh_mshr_table
   assign wake_head  = merge_wake_entry_t'(wake_head_raw);
   assign wake_row   = row(wake_head.trk);
   assign wake_pop   = !wake_empty;
-  assign pop_settle = wake_pop && wake_head.retry && served_q[wake_row] &&
-                      state_q[wake_row] == TrkReplay;
+
+  // A write held at F2 in the cycle its wake leaves is settled by that wake
+  assign pop_settle = wake_pop && wake_head.retry &&
+                      ((served_q[wake_row] && state_q[wake_row] == TrkReplay) ||
+                       names(fill_table_f2.valid && fill_table_f2.served, fill_table_f2.trk,
+                             wake_head.trk));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,6 +533,7 @@ module dh_mshr_table
       served_q <= '0;
       snoop_q  <= '0;
       hold_q   <= '0;
+      filled_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NumTrackers; t++) begin
         if (fresh[t]) begin
@@ -537,6 +542,7 @@ module dh_mshr_table
           served_q[t] <= 1'b0;
           snoop_q[t]  <= 1'b0;
           hold_q[t]   <= 1'b0;
+          filled_q[t] <= 1'b0;
         end else begin
           merged_q[t] <= (merged_q[t] | merge_add[t]) & ~merge_clear[t];
           if (names(
@@ -561,6 +567,9 @@ module dh_mshr_table
           end
           if (names(wake_pop, wake_head.trk, TrkIdxWidth'(t))) begin
             hold_q[t] <= 1'b0;
+          end
+          if (names(fill_table_f2.valid, fill_table_f2.trk, TrkIdxWidth'(t))) begin
+            filled_q[t] <= 1'b1;
           end
           if (push_hit[t]) begin
             hold_q[t] <= 1'b1;
@@ -606,7 +615,9 @@ module dh_mshr_table
       )].pull_valid && !pull_done_q[row(
           h2drx_mshr_go.trk
       )];
-      mshr_evict_pull_cancel.trk <= h2drx_mshr_go.trk;
+      if (h2drx_mshr_go.valid) begin
+        mshr_evict_pull_cancel.trk <= h2drx_mshr_go.trk;
+      end
     end
   end
 
@@ -635,6 +646,16 @@ module dh_mshr_table
       table_replay[t]     = state_q[t] == TrkReplay;
       table_merged[t]     = merged_q[t];
       table_has_merged[t] = merged_q[t] != '0;
+      // In a fill queue with a snoop parked on it
+      table_parked_fill[t] = snoop_q[t] && state_q[t] == TrkQueued && !filled_q[t] &&
+                             trk_fills_ram(entry_q[t].kind) && go_is_cacheable(go_state_q[t]);
+    end
+  end
+
+  // A wake decided or queued and not leaving in this cycle
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrackers; t++) begin
+      table_wake_pending[t] = hold_q[t] && !names(wake_pop, wake_head.trk, TrkIdxWidth'(t));
     end
   end
 
