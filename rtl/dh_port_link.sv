@@ -44,6 +44,8 @@ module dh_port_link
     // links
     output link_t        rd_link,
     output link_t        wr_link,
+    output logic         fin_link_valid,
+    output port_slot_t   fin_link_idx,
     output port_slot_t   fin_line_pred,
     output logic         fin_line_wait,
     output logic         fin_line_tail,
@@ -178,9 +180,20 @@ module dh_port_link
     wr_link.b_tail    = wr_alloc.uses_b;
   end
 
-  assign fin_line_pred = same_line ? rd_idx : entry_encode(fin_line_match);
-  assign fin_line_wait = same_line || (|(fin_line_match & ~line_done_vec));
-  assign fin_line_tail = wr_finish.line_req;
+  // The finishing write becomes its line's tail at once, waiting, and takes
+  // its predecessor one cycle later from the registered match. This keeps the
+  // address compare out of the encode and link select of the same cycle.
+  logic       fin_valid_q;
+  port_slot_t fin_idx_q;
+  entry_vec_t fin_pend_q;
+  entry_vec_t fin_pend_d;
+
+  assign fin_pend_d     = same_line ? rd_new_vec : (fin_line_match & ~line_done_vec);
+  assign fin_link_valid = fin_valid_q;
+  assign fin_link_idx   = fin_idx_q;
+  assign fin_line_pred  = entry_encode(fin_pend_q);
+  assign fin_line_wait  = |(fin_pend_q & ~line_done_vec);
+  assign fin_line_tail  = wr_finish.line_req;
 
   // ===========================================================================
   // Age order
@@ -255,6 +268,9 @@ module dh_port_link
       rd_pend_q   <= '0;
       wr_pend_q   <= '0;
       room_q      <= 1'b1;
+      fin_valid_q <= 1'b0;
+      fin_idx_q   <= '0;
+      fin_pend_q  <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         older_q[e] <= older_d[e];
@@ -264,6 +280,11 @@ module dh_port_link
       rd_pend_q   <= rd_lines_new;
       wr_pend_q   <= wr_lines_new;
       room_q      <= room_d;
+      fin_valid_q <= wr_finish.valid && wr_finish.line_req;
+      if (wr_finish.valid) begin
+        fin_idx_q  <= wr_finish.idx;
+        fin_pend_q <= fin_pend_d;
+      end
     end
   end
 

@@ -157,6 +157,8 @@ module dh_port_table
   entry_vec_t wr_new_vec;
   link_t      rd_link;
   link_t      wr_link;
+  logic       fin_link_valid;
+  port_slot_t fin_link_idx;
   port_slot_t fin_line_pred;
   logic       fin_line_wait;
   logic       fin_line_tail;
@@ -228,6 +230,8 @@ module dh_port_table
       .free_vec        (free_vec),
       .rd_link         (rd_link),
       .wr_link         (wr_link),
+      .fin_link_valid  (fin_link_valid),
+      .fin_link_idx    (fin_link_idx),
       .fin_line_pred   (fin_line_pred),
       .fin_line_wait   (fin_line_wait),
       .fin_line_tail   (fin_line_tail),
@@ -556,9 +560,12 @@ module dh_port_table
       if (wr_finish.valid && (wr_finish.idx == port_slot_t'(e))) begin
         nxt.state     = nxt.line_req ? EntWait : EntComplete;
         nxt.full      = wr_finish.full;
+        nxt.line_wait = fin_line_tail;
+        nxt.line_tail = fin_line_tail;
+      end
+      if (fin_link_valid && (fin_link_idx == port_slot_t'(e))) begin
         nxt.line_pred = fin_line_pred;
         nxt.line_wait = fin_line_wait;
-        nxt.line_tail = fin_line_tail;
       end
       if (wr_finish.valid && wr_finish.burst_last && (wr_finish.head_idx == port_slot_t'(e))) begin
         nxt.split_done = 1'b1;
