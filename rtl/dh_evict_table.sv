@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// dh_evict_table.sv : write-back entries, host handshake and line store
+// dh_evict_table.sv : write-back entries and their host handshake
 // -----------------------------------------------------------------------------
 module dh_evict_table
   import dh_pkg::*;
