@@ -1636,6 +1636,7 @@ package dh_tb_tests_pkg;
     `include "tests_cover2.svh"
     `include "tests_pipe.svh"
     `include "tests_credit.svh"
+    `include "tests_units_review.svh"
 
     // ===========================================================================
     // Selection
@@ -1655,6 +1656,7 @@ package dh_tb_tests_pkg;
       if (!found) run_cover2_test(name, env, found);
       if (!found) run_pipe_test(name, env, found);
       if (!found) run_credit_test(name, env, found);
+      if (!found) run_units_review_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 

@@ -1,0 +1,143 @@
+// -----------------------------------------------------------------------------
+// tests_units_review.svh : pull errors and partition flush end
+// -----------------------------------------------------------------------------
+
+  // ===========================================================================
+  // GO_WritePull naming an idle tracker or eviction entry
+  // ===========================================================================
+  // A GO_WritePull carries a GO, so an idle target is logged as ProtoGoIdle,
+  // as for a plain GO.
+  static task automatic t_review_gowp_idle(tb_env env);
+    start_up(env);
+    env.csr_write(CoverRegIrqEnable, 32'h1 << CoverIrqProto);
+    send_raw_rsp(env, H2dGoWritePull, GoI, tracker_cqid(6));
+    expect_proto(env, proto_err_e'(ProtoGoIdleCode), tracker_cqid(6),
+                 "GO_WritePull for an idle tracker");
+
+    fresh_epoch(env);
+    send_raw_rsp(env, H2dGoWritePull, GoI, evict_cqid(5));
+    expect_proto(env, proto_err_e'(ProtoGoIdleCode), evict_cqid(5),
+                 "GO_WritePull for an idle eviction entry");
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Second pull while the target is still live
+  // ===========================================================================
+  // The host answers with GO_WritePull, and a copy of that pull (same uqid)
+  // follows at once, while the tracker or entry still waits for its pull data
+  // to leave. The copy is a second pull, logged as ProtoPullIdle and dropped.
+  localparam logic [2:0] ReviewPullIdleCode = 3'd6;
+
+  static task automatic send_pull_copy(tb_env env, pin_req r);
+    h2d_rsp_t rsp = '0;
+    while (!r.pull_seen) env.wait_cycles(1);
+    rsp.opcode = H2dWritePull;
+    rsp.state  = GoI;
+    rsp.cqid   = r.req.cqid;
+    rsp.uqid   = r.pull_uqid;
+    env.host.raw_rsp_q.push_back(rsp);
+    while (env.host.raw_rsp_q.size() > 0) env.wait_cycles(1);
+    $display("[%0d] %s: second WritePull for cqid 0x%0h sent, uqid 0x%0h", env.cycle,
+             env.test_name, rsp.cqid, rsp.uqid);
+  endtask
+
+  static task automatic t_review_second_pull_trk(tb_env env);
+    line_addr_t target = line_at(env, 3, 37, 1370);
+    eng_op      op;
+    pin_req     r;
+    env.cfg.split_pull_pct = 0;
+    start_up(env);
+    env.csr_write(CoverRegIrqEnable, 32'h1 << CoverIrqProto);
+    op = env.port_agent(1).write_bytes(target, tb_rand::line(), '1, 0, 8'h31);
+    env.port_agent(1).push(op);
+    wait_request(env, target, D2hItoMWr, r);
+    send_pull_copy(env, r);
+    env.wait_op(op);
+    expect_resp(env, op, AxiRespOkay, "ItoMWr write beside a second pull");
+    expect_proto(env, proto_err_e'(ReviewPullIdleCode), r.req.cqid,
+                 "second WritePull for a write tracker");
+    env.finish();
+  endtask
+
+  static task automatic t_review_second_pull_evict(tb_env env);
+    line_addr_t victim = line_at(env, 2, 38, 1371);
+    line_addr_t other = line_at(env, 2, 38, 1372);
+    eng_op      op;
+    pin_req     r;
+    env.cfg.split_pull_pct = 0;
+    start_up(env);
+    env.csr_write(CoverRegIrqEnable, 32'h1 << CoverIrqProto);
+    env.set_way_mask(0, 8'h01);
+    env.write_bytes(0, victim, tb_rand::line(), 64'hff, 1, op);
+    op = env.port_agent(0).write_bytes(other, tb_rand::line(), 64'hff, 1, 8'h32);
+    env.port_agent(0).push(op);
+    wait_request(env, victim, D2hDirtyEvict, r);
+    send_pull_copy(env, r);
+    env.wait_op(op);
+    expect_resp(env, op, AxiRespOkay, "write whose victim sees a second pull");
+    env.set_way_mask(0, 8'hff);
+    expect_proto(env, proto_err_e'(ReviewPullIdleCode), r.req.cqid,
+                 "second WritePull for an eviction entry");
+    env.read_line(2, victim, 1, op);
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Partition flush and its write-backs
+  // ===========================================================================
+  // Dirty lines of the flushed partition sit in the last set, so the walk
+  // evicts them at its end, and the host holds every eviction for 300 cycles.
+  // A partition flush ends only once its evictions have finished, so no
+  // eviction sent since the command may still be open when busy falls.
+  static task automatic t_review_flush_partition_wb(tb_env env);
+    int         flushed = part_of(env, 1);
+    int         open_evictions = 0;
+    line_addr_t lines[$];
+    longint     start;
+    longint     last_busy;
+    longint     done_at;
+    start_up(env);
+    env.set_port_part(2, flushed);
+    for (int i = 0; i < 8; i++) begin
+      line_addr_t line = line_at(env, i % 4, int'(env.cfg.bank_sets) - 1, 1380 + i);
+      eng_op      op;
+      env.write_bytes(2, line, tb_rand::line(), 64'hff, 1, op);
+      lines.push_back(line);
+    end
+    env.host.hold_evict_cycles = 300;
+    start = env.cycle;
+    env.start_flush(FlushPartition, flushed, '0);
+    env.wait_flush(last_busy, done_at);
+    foreach (env.model.reqs[c])
+      if (env.model.reqs[c].time_sent >= start &&
+        env.model.reqs[c].req.opcode inside {D2hDirtyEvict, D2hCleanEvict})
+        open_evictions++;
+    env.host.hold_evict_cycles = 0;
+    if (open_evictions != 0)
+      env.model.error($sformatf(
+                      "partition flush done at %0d with %0d of its evictions still open",
+                      done_at,
+                      open_evictions
+                      ));
+    env.wait_quiet();
+    foreach (lines[i]) begin
+      eng_op op;
+      env.read_line(2, lines[i], 1, op);
+    end
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Selection
+  // ===========================================================================
+  static task automatic run_units_review_test(string name, tb_env env, output bit found);
+    found = 1;
+    case (name)
+      "review_gowp_idle":          t_review_gowp_idle(env);
+      "review_second_pull_trk":    t_review_second_pull_trk(env);
+      "review_second_pull_evict":  t_review_second_pull_evict(env);
+      "review_flush_partition_wb": t_review_flush_partition_wb(env);
+      default:                     found = 0;
+    endcase
+  endtask
