@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tests_units_review.svh : pull errors and partition flush end
+// tests_units_review.svh : pull errors and flush commands
 // -----------------------------------------------------------------------------
 
   // ===========================================================================
@@ -129,6 +129,31 @@
   endtask
 
   // ===========================================================================
+  // Partition field of a flush by address
+  // ===========================================================================
+  // A flush by address names no partition, so FLUSH_CMD carries partition 7
+  // whatever the build holds, and the flush must still run and send its
+  // CLFlush.
+  static task automatic t_review_flush_addr_part(tb_env env);
+    line_addr_t  line = line_at(env, 1, 39, 1390);
+    eng_op       op;
+    logic [31:0] status;
+    longint      last_busy;
+    longint      done_at;
+    start_up(env);
+    env.write_bytes(0, line, tb_rand::line(), 64'hff, 1, op);
+    env.start_flush(FlushAddr, 7, line);
+    env.csr_read(12'h03c, status);
+    if (status[1:0] != 2'b01)
+      env.model.error($sformatf(
+                      "FLUSH_STATUS 0x%0h after a flush by address naming partition 7", status));
+    env.wait_flush(last_busy, done_at);
+    expect_count(env, D2hClFlush, 1, 1, "flush by address naming partition 7");
+    env.read_line(1, line, 1, op);
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
   static task automatic run_units_review_test(string name, tb_env env, output bit found);
@@ -138,6 +163,7 @@
       "review_second_pull_trk":    t_review_second_pull_trk(env);
       "review_second_pull_evict":  t_review_second_pull_evict(env);
       "review_flush_partition_wb": t_review_flush_partition_wb(env);
+      "review_flush_addr_part":    t_review_flush_addr_part(env);
       default:                     found = 0;
     endcase
   endtask
