@@ -132,7 +132,7 @@ module dh_h2drx
         // Eviction entry
         if (!evict_live) begin
           rsp_err.valid = 1'b1;
-          rsp_err.kind  = has_pull ? ProtoPullIdle : ProtoGoIdle;
+          rsp_err.kind  = has_go ? ProtoGoIdle : ProtoPullIdle;
         end else if (has_go && evict_go_seen) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoGoTwice;
@@ -164,7 +164,7 @@ module dh_h2drx
         // WritePull or GO_WritePull for a tracker
         if (!rsp_live) begin
           rsp_err.valid = 1'b1;
-          rsp_err.kind  = ProtoPullIdle;
+          rsp_err.kind  = has_go ? ProtoGoIdle : ProtoPullIdle;
         end else if (!trk_is_write(rsp_kind)) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoPullRead;
