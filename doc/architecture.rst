@@ -482,6 +482,10 @@ a host round trip, 16 entries carry 0.11 write-backs per cycle and 32 slots carr
 non-allocating writes per cycle at a 144-cycle host. S victims are dropped without a
 message, because a streaming load would otherwise need two D2H requests per fill.
 
+``dh_h2drx`` finds a second pull of an eviction entry from the entry's ``pulled`` bit and
+drops it as ``ProtoPullIdle``. The tracker status has no such bit, so a second pull of a
+write tracker is passed on to its pull slot without a log.
+
 The lines are kept in four stores behind ``dh_ram_1r1w``, one per bank, so that four
 banks can write in one cycle and no bank pipeline ever stalls. Every store is indexed by
 the 6-bit buffer index in the table below, and a line is written into its own bank's

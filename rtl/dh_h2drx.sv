@@ -73,6 +73,7 @@ module dh_h2drx
   logic         data_seen;
   logic         evict_live;
   logic         evict_go_seen;
+  logic         evict_pulled;
 
   assign rsp_cqid = cqid_fields_t'(h2d_rsp.cqid);
   assign data_cqid = cqid_fields_t'(h2d_data.cqid);
@@ -97,6 +98,10 @@ module dh_h2drx
                          (h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
                           h2drx_evict_rsp.opcode != H2dWritePull &&
                           h2drx_evict_rsp.evict == rsp_evict);
+  assign evict_pulled = evict_h2drx_status[rsp_evict].pulled ||
+                        (h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
+                         h2drx_evict_rsp.opcode != H2dGo &&
+                         h2drx_evict_rsp.evict == rsp_evict);
 
   trk_go_t    go_d;
   evict_rsp_t evict_d;
@@ -136,6 +141,9 @@ module dh_h2drx
         end else if (has_go && evict_go_seen) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoGoTwice;
+        end else if (has_pull && evict_pulled) begin
+          rsp_err.valid = 1'b1;
+          rsp_err.kind  = ProtoPullIdle;
         end else if (has_go && !(h2d_rsp.state inside {GoI, GoErr})) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoGoState;

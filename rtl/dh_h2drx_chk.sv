@@ -16,6 +16,7 @@ module dh_h2drx_chk
     input logic        h2d_data_valid,
     input logic        h2d_data_credit_return,
     input trk_status_t mshr_h2drx_status     [NumTrackers],
+    input evict_status_t evict_h2drx_status  [NumEvictEntries],
     input trk_go_t     h2drx_mshr_go,
     input trk_data_t   h2drx_mshr_data,
     input evict_rsp_t  h2drx_evict_rsp,
@@ -116,6 +117,13 @@ module dh_h2drx_chk
                    h2drx_evict_rsp.state inside {GoI, GoErr})
   else $error("dh_h2drx: GO state other than I or Err delivered to an eviction entry");
 
+  a_evict_pull_once :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
+                   h2drx_evict_rsp.opcode != H2dGo |->
+                   !evict_h2drx_status[h2drx_evict_rsp.evict].pulled)
+  else $error("dh_h2drx: second pull delivered to an eviction entry");
+
   a_pull_write :
   assert property (@(posedge clk) disable iff (!check_q)
                    h2drx_evict_rsp.valid && h2drx_evict_rsp.to_tracker |->
@@ -165,6 +173,7 @@ bind dh_h2drx dh_h2drx_chk #(
     .h2d_data_valid        (h2d_data_valid),
     .h2d_data_credit_return(h2d_data_credit_return),
     .mshr_h2drx_status     (mshr_h2drx_status),
+    .evict_h2drx_status    (evict_h2drx_status),
     .h2drx_mshr_go         (h2drx_mshr_go),
     .h2drx_mshr_data       (h2drx_mshr_data),
     .h2drx_evict_rsp       (h2drx_evict_rsp),
