@@ -642,6 +642,11 @@ eviction buffer is empty. Ports are never held. The empty flag counts eviction e
 and queued snoop data but not pull slots, which hold no cached line and stay busy while
 engines keep writing beside the flush.
 
+A partition flush ends when the eviction entries that are live once its walk has settled
+have been released. The entry status carries no partition, so entries of other
+partitions that are live at that moment are waited for too, but entries allocated later
+are not, and traffic beside the flush cannot hold it.
+
 Storage
 =======
 

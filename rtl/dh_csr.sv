@@ -56,6 +56,7 @@ module dh_csr
     input  proto_err_t  h2drx_csr_proto,
     input  logic        evict_csr_drop,
     input  logic        evict_csr_empty,
+    input  evict_status_t evict_csr_status [NumEvictEntries],
     input  logic        mshr_csr_trk_live   [NumTrackers],
     input  logic        mshr_csr_flush_done,
     output logic        csr_port_flush_done
@@ -399,6 +400,7 @@ module dh_csr
       .arb_csr_flush_ready(arb_csr_flush_ready),
       .tag_outcome_t3     (tag_outcome_t3),
       .evict_csr_empty    (evict_csr_empty),
+      .evict_csr_status   (evict_csr_status),
       .mshr_csr_trk_live  (mshr_csr_trk_live),
       .mshr_csr_flush_done(mshr_csr_flush_done)
   );

@@ -27,6 +27,10 @@ module dh_csr_flush
 
     // completion sources
     input  logic                     evict_csr_empty,
+    // only the live bit of each entry is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  evict_status_t            evict_csr_status    [NumEvictEntries],
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     mshr_csr_trk_live   [NumTrackers],
     input  logic                     mshr_csr_flush_done
 );
@@ -371,6 +375,26 @@ module dh_csr_flush
   end
 
   // ===========================================================================
+  // Eviction entries of a partition flush
+  // ===========================================================================
+  // The entry status carries no partition, so a partition flush waits for the
+  // entries live at the end of its walk, whichever partition owns them. Entries
+  // allocated later are not waited for, so traffic beside the flush cannot hold
+  // it.
+  logic [NumEvictEntries-1:0] evict_live_q;
+  logic [NumEvictEntries-1:0] evict_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_live_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NumEvictEntries; e++) begin
+        evict_live_q[e] <= evict_csr_status[e].live;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Sequencer
   // ===========================================================================
   logic walk_end;
@@ -398,6 +422,7 @@ module dh_csr_flush
       final_complete_q <= 1'b0;
       final_wait_go_q  <= 1'b0;
       final_go_q       <= 1'b0;
+      evict_wait_q     <= '0;
     end else begin
       done_q <= 1'b0;
 
@@ -467,21 +492,28 @@ module dh_csr_flush
 
         StWalk: begin
           if (phase_idle) begin
-            if (cmd_q == FlushPartition) begin
-              state_q <= StRelease;
-            end else begin
-              state_q <= StQuiesce;
-              timer_q <= TimerWidth'(SettleCycles - 1);
-            end
+            state_q <= StQuiesce;
+            timer_q <= TimerWidth'(SettleCycles - 1);
           end
         end
 
-        // evictions allocated by the last ops reach evict_csr_empty late. A
-        // CLFlush does not wait for the whole buffer, because traffic beside it
-        // keeps evicting, and dh_tag parks it while its own line is still there.
+        // evictions allocated by the last ops reach evict_csr_empty and the
+        // entry status late. A CLFlush does not wait for the whole buffer,
+        // because traffic beside it keeps evicting, and dh_tag parks it while
+        // its own line is still there.
         StQuiesce: begin
           if (timer_q != '0) begin
+            evict_wait_q <= evict_live_q;
+          end else begin
+            evict_wait_q <= evict_wait_q & evict_live_q;
+          end
+
+          if (timer_q != '0) begin
             timer_q <= timer_q - 1'b1;
+          end else if (cmd_q == FlushPartition) begin
+            if (evict_wait_q == '0) begin
+              state_q <= StRelease;
+            end
           end else if (evict_csr_empty || cmd_q == FlushAddr) begin
             state_q          <= StFinal;
             single_pending_q <= 1'b1;

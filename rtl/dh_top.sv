@@ -492,6 +492,7 @@ module dh_top
       .h2drx_csr_proto    (h2drx_csr_proto),
       .evict_csr_drop     (evict_csr_drop),
       .evict_csr_empty    (evict_csr_empty),
+      .evict_csr_status   (evict_h2drx_status),
       .mshr_csr_trk_live  (mshr_csr_trk_live),
       .mshr_csr_flush_done(mshr_csr_flush_done),
       .csr_port_flush_done(csr_port_flush_done)

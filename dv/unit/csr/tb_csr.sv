@@ -129,6 +129,7 @@ module tb_csr;
   proto_err_t  h2drx_csr_proto;
   logic        evict_csr_drop;
   logic        evict_csr_empty;
+  evict_status_t evict_csr_status  [NumEvictEntries];
   logic        mshr_csr_trk_live   [NumTrackers];
   logic        mshr_csr_flush_done;
   logic        csr_port_flush_done;
@@ -164,6 +165,7 @@ module tb_csr;
       .h2drx_csr_proto    (h2drx_csr_proto),
       .evict_csr_drop     (evict_csr_drop),
       .evict_csr_empty    (evict_csr_empty),
+      .evict_csr_status   (evict_csr_status),
       .mshr_csr_trk_live  (mshr_csr_trk_live),
       .mshr_csr_flush_done(mshr_csr_flush_done),
       .csr_port_flush_done(csr_port_flush_done)
@@ -402,6 +404,7 @@ module tb_csr;
   // Eviction buffer stand-in
   // ===========================================================================
   int unsigned evict_timer [NumEvictSlots];
+  bit          evict_of_walk [NumEvictSlots];
   int unsigned noise_timer;
   bit          evict_noise_on;
   int unsigned evict_late_delay;
@@ -425,7 +428,9 @@ module tb_csr;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int e = 0; e < NumEvictSlots; e++) begin
-        evict_timer[e] = 0;
+        evict_timer[e]      = 0;
+        evict_of_walk[e]    = 1'b0;
+        evict_csr_status[e] <= '0;
       end
       noise_timer     = 0;
       evict_late_wait = 0;
@@ -433,13 +438,17 @@ module tb_csr;
     end else begin
       for (int e = 0; e < NumEvictSlots; e++) begin
         if (evict_timer[e] != 0) evict_timer[e]--;
+        if (evict_timer[e] == 0) evict_of_walk[e] = 1'b0;
       end
 
       // an entry allocated late by a walk op
       if (evict_late_wait != 0) begin
         evict_late_wait--;
         if (evict_late_wait == 0) begin
-          evict_timer[evict_free_slot()] = LateEvictLength;
+          int e;
+          e                = evict_free_slot();
+          evict_timer[e]   = LateEvictLength;
+          evict_of_walk[e] = exp_cmd == FlushPartition;
         end
       end
 
@@ -449,6 +458,9 @@ module tb_csr;
         noise_timer = $urandom_range(60, 10);
       end
       evict_csr_empty <= evict_busy_count() == 0 && noise_timer == 0;
+      for (int e = 0; e < NumEvictSlots; e++) begin
+        evict_csr_status[e].live <= evict_timer[e] != 0;
+      end
     end
   end
 
@@ -565,7 +577,10 @@ module tb_csr;
               late_evict_phase         = LateArmed;
               late_evict_outcome_cycle = cycle;
             end else begin
-              evict_timer[evict_free_slot()] = $urandom_range(120, 8);
+              int e;
+              e                = evict_free_slot();
+              evict_timer[e]   = $urandom_range(120, 8);
+              evict_of_walk[e] = exp_cmd == FlushPartition;
             end
           end
         end
@@ -765,6 +780,10 @@ module tb_csr;
         check(flush_active, "flush done outside a flush");
         if (exp_cmd != FlushPartition) begin
           check(go_sent, "flush done before the final GO");
+        end else begin
+          for (int e = 0; e < NumEvictSlots; e++) begin
+            check(!evict_of_walk[e], "partition flush done before its evictions finished");
+          end
         end
       end
     end
