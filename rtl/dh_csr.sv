@@ -357,11 +357,15 @@ module dh_csr
   assign flush_addr_hi_new  = strobe_merge(flush_addr_hi_word, apb_pwdata, apb_pstrb);
 
   // the command and partition share byte 0; a write while busy is dropped
-  assign regs_flush_cmd   = flush_cmd_e'(apb_pwdata[1:0]);
-  assign regs_flush_part  = apb_pwdata[6:4];
+  assign regs_flush_cmd = flush_cmd_e'(apb_pwdata[1:0]);
   assign regs_flush_start = write_at(OffFlushCmd) && apb_pstrb[0] && !flush_regs_busy &&
                             regs_flush_cmd != FlushNone &&
-                            (regs_flush_cmd == FlushAll || part_exists(regs_flush_part));
+                            (regs_flush_cmd != FlushPartition || part_exists(apb_pwdata[6:4]));
+
+  // Only FlushPartition needs the field. The other commands still tag their
+  // ops with it, so an absent partition is replaced by partition 0 to keep
+  // every op inside the partition tables.
+  assign regs_flush_part = part_exists(apb_pwdata[6:4]) ? apb_pwdata[6:4] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
