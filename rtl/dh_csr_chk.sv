@@ -33,7 +33,6 @@ module dh_csr_chk
     input logic                     arb_csr_flush_ready,
     input outcome_t                 tag_outcome_t3      [NumBanks],
     input logic [4:0]               flush_outstanding,
-    input logic [4:0]               flush_inflight,
     input logic [4:0]               flush_retry
 );
 
@@ -111,6 +110,18 @@ module dh_csr_chk
     end
   end
 
+  // ops accepted and still without an outcome
+  logic [4:0] flush_inflight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_inflight <= '0;
+    end else begin
+      flush_inflight <= flush_inflight + 5'(csr_arb_flush_op.valid && arb_csr_flush_ready) -
+                        5'(flush_outcome != '0);
+    end
+  end
+
   a_flush_outcome_single :
   assert property ($onehot0(flush_outcome));
 
@@ -171,6 +182,5 @@ bind dh_csr dh_csr_chk #(
     .arb_csr_flush_ready(arb_csr_flush_ready),
     .tag_outcome_t3     (tag_outcome_t3),
     .flush_outstanding  (u_flush.outstanding_q),
-    .flush_inflight     (u_flush.inflight_count_q),
     .flush_retry        (u_flush.retry_count_q)
 );

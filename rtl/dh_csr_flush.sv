@@ -164,7 +164,6 @@ module dh_csr_flush
   flush_ref_t             inflight_q    [Window];
   logic [WindowWidth-1:0] inflight_wr_q;
   logic [WindowWidth-1:0] inflight_rd_q;
-  logic [CountWidth-1:0]  inflight_count_q;
 
   logic       op_accept;
   flush_ref_t op_ref;
@@ -188,18 +187,14 @@ module dh_csr_flush
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_wr_q    <= '0;
-      inflight_rd_q    <= '0;
-      inflight_count_q <= '0;
+      inflight_wr_q <= '0;
+      inflight_rd_q <= '0;
     end else begin
       if (op_accept) begin
         inflight_wr_q <= inflight_wr_q + 1'b1;
       end
       if (outcome_valid) begin
         inflight_rd_q <= inflight_rd_q + 1'b1;
-      end
-      if (op_accept != outcome_valid) begin
-        inflight_count_q <= op_accept ? inflight_count_q + 1'b1 : inflight_count_q - 1'b1;
       end
     end
   end
