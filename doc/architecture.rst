@@ -537,6 +537,10 @@ a host round trip, 16 entries carry 0.11 write-backs per cycle and 32 slots carr
 non-allocating writes per cycle at a 144-cycle host. S victims are dropped without a
 message, because a streaming load would otherwise need two D2H requests per fill.
 
+``dh_h2drx`` finds a second pull of an eviction entry from the entry's ``pulled`` bit and
+drops it as ``ProtoPullIdle``. The tracker status has no such bit, so a second pull of a
+write tracker is passed on to its pull slot without a log.
+
 The lines are kept in four stores behind ``dh_ram_1r1w``, one per bank, so that four
 banks can write in one cycle and no bank pipeline ever stalls. Every store is indexed by
 the 6-bit buffer index in the table below, and a line is written into its own bank's
@@ -692,6 +696,11 @@ and way, evicts the partition's lines and, for flush-all, sends CacheFlushed onc
 eviction buffer is empty. Ports are never held. The empty flag counts eviction entries
 and queued snoop data but not pull slots, which hold no cached line and stay busy while
 engines keep writing beside the flush.
+
+A partition flush ends when the eviction entries that are live once its walk has settled
+have been released. The entry status carries no partition, so entries of other
+partitions that are live at that moment are waited for too, but entries allocated later
+are not, and traffic beside the flush cannot hold it.
 
 Storage
 =======

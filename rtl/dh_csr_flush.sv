@@ -27,6 +27,10 @@ module dh_csr_flush
 
     // completion sources
     input  logic                     evict_csr_empty,
+    // only the live bit of each entry is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  evict_status_t            evict_csr_status    [NumEvictEntries],
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     mshr_csr_trk_live   [NumTrackers],
     input  logic                     mshr_csr_flush_done
 );
@@ -160,7 +164,6 @@ module dh_csr_flush
   flush_ref_t             inflight_q    [Window];
   logic [WindowWidth-1:0] inflight_wr_q;
   logic [WindowWidth-1:0] inflight_rd_q;
-  logic [CountWidth-1:0]  inflight_count_q;
 
   logic       op_accept;
   flush_ref_t op_ref;
@@ -184,18 +187,14 @@ module dh_csr_flush
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_wr_q    <= '0;
-      inflight_rd_q    <= '0;
-      inflight_count_q <= '0;
+      inflight_wr_q <= '0;
+      inflight_rd_q <= '0;
     end else begin
       if (op_accept) begin
         inflight_wr_q <= inflight_wr_q + 1'b1;
       end
       if (outcome_valid) begin
         inflight_rd_q <= inflight_rd_q + 1'b1;
-      end
-      if (op_accept != outcome_valid) begin
-        inflight_count_q <= op_accept ? inflight_count_q + 1'b1 : inflight_count_q - 1'b1;
       end
     end
   end
@@ -371,6 +370,26 @@ module dh_csr_flush
   end
 
   // ===========================================================================
+  // Eviction entries of a partition flush
+  // ===========================================================================
+  // The entry status carries no partition, so a partition flush waits for the
+  // entries live at the end of its walk, whichever partition owns them. Entries
+  // allocated later are not waited for, so traffic beside the flush cannot hold
+  // it.
+  logic [NumEvictEntries-1:0] evict_live_q;
+  logic [NumEvictEntries-1:0] evict_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_live_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NumEvictEntries; e++) begin
+        evict_live_q[e] <= evict_csr_status[e].live;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Sequencer
   // ===========================================================================
   logic walk_end;
@@ -398,6 +417,7 @@ module dh_csr_flush
       final_complete_q <= 1'b0;
       final_wait_go_q  <= 1'b0;
       final_go_q       <= 1'b0;
+      evict_wait_q     <= '0;
     end else begin
       done_q <= 1'b0;
 
@@ -467,21 +487,28 @@ module dh_csr_flush
 
         StWalk: begin
           if (phase_idle) begin
-            if (cmd_q == FlushPartition) begin
-              state_q <= StRelease;
-            end else begin
-              state_q <= StQuiesce;
-              timer_q <= TimerWidth'(SettleCycles - 1);
-            end
+            state_q <= StQuiesce;
+            timer_q <= TimerWidth'(SettleCycles - 1);
           end
         end
 
-        // evictions allocated by the last ops reach evict_csr_empty late. A
-        // CLFlush does not wait for the whole buffer, because traffic beside it
-        // keeps evicting, and dh_tag parks it while its own line is still there.
+        // evictions allocated by the last ops reach evict_csr_empty and the
+        // entry status late. A CLFlush does not wait for the whole buffer,
+        // because traffic beside it keeps evicting, and dh_tag parks it while
+        // its own line is still there.
         StQuiesce: begin
           if (timer_q != '0) begin
+            evict_wait_q <= evict_live_q;
+          end else begin
+            evict_wait_q <= evict_wait_q & evict_live_q;
+          end
+
+          if (timer_q != '0) begin
             timer_q <= timer_q - 1'b1;
+          end else if (cmd_q == FlushPartition) begin
+            if (evict_wait_q == '0) begin
+              state_q <= StRelease;
+            end
           end else if (evict_csr_empty || cmd_q == FlushAddr) begin
             state_q          <= StFinal;
             single_pending_q <= 1'b1;

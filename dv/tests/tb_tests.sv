@@ -1677,6 +1677,7 @@ package dh_tb_tests_pkg;
     `include "tests_pipe.svh"
     `include "tests_credit.svh"
     `include "tests_ready.svh"
+    `include "tests_units_review.svh"
 
     // ===========================================================================
     // Selection
@@ -1697,6 +1698,7 @@ package dh_tb_tests_pkg;
       if (!found) run_pipe_test(name, env, found);
       if (!found) run_credit_test(name, env, found);
       if (!found) run_ready_test(name, env, found);
+      if (!found) run_units_review_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
