@@ -125,16 +125,19 @@ reported but does not fail the run. Every such entry is in the known-issues list
 
 ## Measured results
 
-The figures below were measured by `make test` in the final `.ci/run` (the top-level test
-named in each row, seed 1, default build) unless another target is named. Each target is
-the requirements' or the specification's figure.
+The figures below were measured by `make test` (the top-level test named in each row,
+seed 1, default build) unless another target is named. Each target is the requirements'
+or the specification's figure. The last changes to `dh_mshr`, `dh_port`, `dh_h2drx` and
+`dh_csr` were tested on their own before they were joined; on the joined design `make lint`
+passed and `make test` closed with 188 passed, 0 failed and the two known failures of
+`dv/tests/known_fail.txt`. `.ci/run` (with its proofs and mutants) has not been run on it.
 
 | Figure | Target | Measured | Test or target |
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
 | A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.807 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | 31 cycles (seed 7: 62 cycles, fails) | `a2_snoop_latency` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1 to 20: at most 40 cycles (seed 17), seed 7 30 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 7 cycles | `snoop_data_parked` |
 | A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 loss 0%, bandwidth loss 0.87% | `a3_isolation` |
@@ -296,21 +299,21 @@ white space removed), so it did not count as a change here.
 | Unit | Cells | Worst setup slack | Target |
 | --- | --- | --- | --- |
 | `dh_data` (24 macros) | 171,460 | +742 ps | `make unit-timing UNIT=dh_data` |
-| `dh_h2drx` (128 trackers) | 4,739 | +624 ps | `make unit-timing UNIT=dh_h2drx` |
-| `dh_csr` | 23,976 | +468 ps | `make unit-timing UNIT=dh_csr` |
+| `dh_h2drx` (128 trackers) | not timed after its last change | not measured | `make unit-timing UNIT=dh_h2drx` |
+| `dh_csr` | not timed after its last change | not measured | `make unit-timing UNIT=dh_csr` |
 | `dh_amo` | 11,213 | +457 ps | `make unit-timing UNIT=dh_amo` |
 | `dh_snp` | 20,795 | +323 ps | `make unit-timing UNIT=dh_snp` |
 | `dh_d2hreq` | 790 | +237 ps | `make unit-timing UNIT=dh_d2hreq` |
 | `dh_evict` (36 macros) | 45,148 | +2 ps | `make unit-timing UNIT=dh_evict` |
 | `dh_tag` (24 macros) | 91,740 | +1 ps | `make unit-timing UNIT=dh_tag` |
 | `dh_arb` | 152,140 | -6.8 ps, 1 endpoint (fails) | `make unit-timing UNIT=dh_arb NETLIST=1` |
-| `dh_mshr` (128 trackers, 20 macros) | 349,055 | -2.2 ps, 39 endpoints (fails) | `make unit-timing UNIT=dh_mshr NETLIST=1` |
-| `dh_port` (one of eight, 9 macros) | 106,198 | -15.3 ps, 2 endpoints (fails) | `make unit-timing UNIT=dh_port NETLIST=1` |
+| `dh_mshr` (128 trackers, 20 macros) | not timed after its last change | not measured | `make unit-timing UNIT=dh_mshr NETLIST=1` |
+| `dh_port` (one of eight, 9 macros) | not timed after its last change | not measured | `make unit-timing UNIT=dh_port NETLIST=1` |
 
-The `dh_mshr` and `dh_port` runs were stopped after the floorplan's timing repair,
-before macro placement, and their figures were reported with `syn/report.tcl` from the
-repaired floorplan. Macro placement, tap cells and the power grid do not change timing
-at this stage. H2D Rsp and H2D Data are decoded from the input pins without a register stage,
+`dh_mshr`, `dh_port`, `dh_h2drx` and `dh_csr` changed after their last timing runs and
+have no figure here. Their last runs, on the earlier logic, were: `dh_mshr` -2.2 ps on
+39 endpoints, `dh_h2drx` +624 ps, `dh_csr` +468 ps, and `dh_port` -58.2 ps on 5 endpoints
+(`NETLIST=1`, on the port before its finished write's line match was registered). H2D Rsp and H2D Data are decoded from the input pins without a register stage,
 because `dh_h2drx` keeps its slack through its tracker-status multiplexer with the full
 input delay.
 
@@ -342,8 +345,8 @@ not fit the edge of a 35% core. Every run shared the machine with other builds.
 ### Synthesis
 
 `make synth` synthesizes each unit on its own at the default size. The `dh_mshr` and
-`dh_port` rows come from the mapping with fanout buffering, synthesized after their last
-change. The others come from the earlier mapping without it, and the `dh_h2drx` row was
+`dh_port` rows come from the mapping with fanout buffering; `dh_mshr`, `dh_port`,
+`dh_h2drx` and `dh_csr` have changed since these rows were made. The others come from the earlier mapping without it, and the `dh_h2drx` row was
 synthesized before its error backlog was added.
 
 | Unit | Instances | Cells each | Flops each | Macros each |
@@ -359,9 +362,13 @@ synthesized before its error backlog was added.
 | `dh_h2drx` | 1 | 4,094 | 590 | 0 |
 | `dh_d2hreq` | 1 | 475 | 73 | 0 |
 
-`make synth SYNTH_UNITS=dh_top` keeps each unit instance as its own module and prints
-cells, flops and macros per instance, with `DH_SYNTH_PARAMS` for a reduced build. It
-was run once at the default build and stopped by hand after 66 minutes, with a peak of
+`make synth SYNTH_UNITS=dh_top` (`syn/synth_top.sh`) elaborates the whole design once,
+splits it into one part per kept unit instance and the glue, maps `SYNTH_JOBS` parts at
+once (default 3, largest first), joins them into one netlist and prints cells, flops and
+macros per instance, with `DH_SYNTH_PARAMS` for a reduced build; `SYNTH_FROM=map` or
+`join` takes up a stopped run. Its split stage was run once on an earlier design (18 parts,
+1.24 GB); its map and join stages have not run at the default build, so there is no
+whole-design netlist. An earlier single-process form was run once at the default build and stopped by hand after 66 minutes, with a peak of
 5.5 GB, while ABC mapped `dh_mshr`, the fifth of the 22 kept modules (`dh_evict`,
 `dh_snp`, `dh_h2drx` and `dh_d2hreq` were mapped). It was stopped to free the flow's
 single slot for the unit timing runs, so it has no hierarchy report and no netlist, and
@@ -381,7 +388,8 @@ atomic issued on bytes whose value the reference model held open), and mutant ro
 survived the test it was then run against. Since that run, `a2_snoop_latency` runs with
 seed 7 as well (about 20 s), and row 76 runs `random_partitions` in place of the directed
 atomic test, in the same testbench build, where it stops at its first error. Every stage
-stays in CI, within the 100 minutes that a two-core CI machine allows.
+stays in CI, within the 100 minutes that a two-core CI machine allows. `.ci/run` has not
+been run on the design as it now stands.
 
 ## Known issues
 
@@ -389,24 +397,39 @@ The items below are open. Failing tests among them are listed in
 `dv/tests/known_fail.txt`.
 
 - The paths between units have not been timed. The whole-design synthesis of the
-  default build was stopped in its ABC mapping (see Synthesis), so `make top-timing` has
+  default build has not been run to its end (see Synthesis), so `make top-timing` has
   not run on a real netlist, and the same-cycle exceptions to the unit boundary rule in
   the architecture have unmeasured budgets. A reading of the RTL found the deepest
   same-cycle chain to be the tracker search of `dh_mshr`, the T2 decision of `dh_tag` and
   the eviction and pull offers of `dh_evict` in one cycle.
-- `dh_port` misses 575 MHz by 15.3 ps on 2 endpoints (`make unit-timing UNIT=dh_port
-  NETLIST=1`, 106,198 cells). The held line count no longer has an input path, the
-  address channels register their raw fields and the burst counts are derived a cycle
-  later, so the paths left run from the AR address through the burst decode's own sum
-  of the line offset and the length into the registered line count of the burst. This
-  is the best figure after two attempts (from -31.9 ps). A register stage on AR would
-  add a cycle to the idle read hit, which is at its bound of 10 cycles.
-- `dh_mshr` misses 575 MHz by 2.2 ps on 39 endpoints (`make unit-timing UNIT=dh_mshr
-  NETLIST=1`, 349,055 cells). The worst paths run from the `port_mshr_back` input
-  (merged requests that go back to their ports) through the port select and a buffer
-  tree of fanout ten into the tracker table's state flops. The former worst path, from
-  `tag_outcome_t3` to `mshr_tag_lookup_t2` (-15.3 ps), is gone: the snoop park is now
-  recorded from the unit's own T2 result. This is the best figure after two attempts.
+- `dh_port`, `dh_mshr`, `dh_h2drx` and `dh_csr` have not been timed after their last
+  changes. The last figures, on earlier logic, were `dh_port` -58.2 ps on 5 endpoints
+  (`make unit-timing UNIT=dh_port NETLIST=1`, a flop-to-flop path of 36 cells through
+  the finished write's line match, which the port now registers at the cost of one cycle
+  on a finished write) and `dh_mshr` -2.2 ps on 39 endpoints (`make unit-timing
+  UNIT=dh_mshr NETLIST=1`, from `port_mshr_back` into the tracker table), both after two
+  attempts; the urgent fill lane and the held re-issued write were added to `dh_mshr`
+  after that run.
+- `a2_snoop_latency` meets its bound with no margin: seeds 1 to 20 measure at most 40
+  cycles, seed 17 exactly 40, since a tracker with a parked snoop takes an urgent fill
+  entry ahead of its bank's fill queue (the checker bounds that tracker's wait for F2 at
+  24 cycles).
+- `ready_after_pair` fails: while a read burst of L lines is split, `arready` stays low
+  for L-1 cycles, beyond the one cycle the specification states, and `awready` is low
+  after two AWs accepted in consecutive cycles; the cause of the second is not found.
+- `review_second_pull_trk` fails: a second GO_WritePull for a live write tracker is not
+  logged as ProtoPullIdle, because the tracker keeps no record that it was pulled.
+- Findings of a read-through of the arbiter and tag pipeline that are not fixed in this
+  design: a snoop or flush op waiting in a bank's lookup pick can be passed by a stream of
+  partial writes with no bound; an atomic in a partition whose way mask is zero has no
+  stated or built outcome; the request stage's tracker credit count is not covered by a
+  closed-loop unit test. A fix that holds a bank's port writes while its snoop or flush
+  op waits was written, but with it five top-level tests failed (among them
+  `weight_zero`, `bound_interlock` at 251 cycles against 240, `a4_fairness`), so it is
+  not in this design.
+- The random generator skips an atomic whose own bytes the reference model still holds
+  open after a line dropped on GO-Err, so those bytes see fewer atomics until a later drop
+  settles them.
 - `dh_arb` misses 575 MHz by 6.8 ps on 1 endpoint (`make unit-timing UNIT=dh_arb
   NETLIST=1`). The path runs from the `snp_arb_op` input through the snoop slot's
   same-line compare to the `arb_snp_ready` output. A two-entry snoop stage with a
@@ -415,15 +438,6 @@ The items below are open. Failing tests among them are listed in
   ahead against the snoop queue's next line keeps every A2 figure, but it changes
   `dh_snp` as well and has not been timed, so the design does not use it yet. The
   `arb_snp_ready` path is one of the same-cycle exceptions of the boundary rule.
-- `a2_snoop_latency` with seed 7 measured 62 cycles against the 40-cycle bound of A2,
-  while seeds 1 to 6, 8 and 9 measured 26 to 33 (on the design before the last changes
-  to `dh_port` and `dh_h2drx`; seed 7 is listed in `make test`). A SnpInv for
-  a line reaches H2D Req in the cycle in which the GO-S of that line's RdShared arrives,
-  after its data, and is answered I after 62 cycles. Its tracker waits 48 cycles in its
-  bank's fill queue behind older fills, completions and read-modify-write reservations,
-  and nothing bounds that wait for a tracker with a parked snoop. Seeds 10 to 20 measure
-  26 to 38 cycles. A fill path ahead of the queue for a tracker with a parked snoop is
-  the fix, and it is not built.
 - `dh_tag` meets 575 MHz by 1 ps and `dh_evict` by 2 ps, so neither has margin for a
   later change or for the whole-design flow.
 - `dh_snp`, `dh_csr` and `dh_evict` have not been routed with `make pnr`, and the route
@@ -436,22 +450,12 @@ The items below are open. Failing tests among them are listed in
   to its port, somewhat more often than before the split.
 - The pool-wide credit proof runs at two ports, and a six-port form was undecided after
   ten minutes. The free-list proof runs at four trackers only.
-- The reference model still settles a write whose outcome is free byte by byte rather
-  than per write, and enters an atomic's result into its history only at the B, so it
-  would reject a read that sees the result before the atomic's B. The random generator
-  skips an atomic whose own bytes the model still holds open after a line dropped on
-  GO-Err, so those bytes see fewer atomics until a later drop settles them.
 - Mutant row 76 (an atomic's old value kept out of its return slot) is not killed by the
   directed test of its case, `model_atomic_dropped_line`, because the atomics of that
   test follow a read of the same line. `random_partitions` kills it.
 - `p7_replay_swap` and `p10_merge_credit` set up their cases through the ports only. No
   cover point shows that the request stage's swap or the fill grant with a merged
   request was reached inside the block.
-- The host checker does not check D2H credit returns while `rst_n` is low, and the
-  specification does not say what a credit returned during reset does.
-- `arready` and `awready` can drop one cycle early after an AR and an AW burst are
-  accepted in the same cycle (as the specification states). No test measures that case
-  directly; two checker assertions bound it.
 - The park rule of a snoop is written twice, in the T2 decision of `dh_tag` and in the
   park record of `dh_mshr`. A checker assertion compares the record with the outcome in
   every cycle.
