@@ -19,3 +19,4 @@ rtl/dh_h2drx_chk.sv
 rtl/dh_d2hreq_chk.sv
 dv/unit/mshr/lint.vlt
 dv/unit/mshr/tb_mshr.sv
+dv/unit/mshr/tb_mshr_directed.sv

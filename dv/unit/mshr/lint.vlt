@@ -1,4 +1,4 @@
 `verilator_config
-// The shared package declares parameters for every unit, and this bench
-// elaborates only the tracker, host receive and request units
+// The shared package declares parameters for every unit, and these benches
+// elaborate only the tracker, host receive and request units
 lint_off -rule UNUSEDPARAM -file "*rtl/dh_pkg.sv"
