@@ -27,6 +27,7 @@ lint:
 	verilator --lint-only -Wall --top-module dh_top -f $(TOP_F) -f $(CHK_F)
 	slang --top dh_top -f $(TOP_F) -f $(CHK_F) -Werror --color-diagnostics=false -q
 	@scripts/format.sh check $(filter-out $(CLASS_BODIES),$(SOURCES)) --class-body $(CLASS_BODIES)
+	python3 scripts/check_regs.py
 
 # Verible layout with the committed flags. The test bodies are included inside
 # a class, so each is formatted within a class of its own.
