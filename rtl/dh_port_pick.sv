@@ -101,8 +101,9 @@ module dh_port_pick
   // R line pick
   // ===========================================================================
   // The oldest complete line is found from registers alone. A line whose data
-  // completion arrives this cycle starts only when no complete line waits, so
-  // the completion selects between two prepared choices.
+  // completion arrives this cycle starts only when no complete line waits. Its
+  // fields are then selected by the slot compare of that completion, so the
+  // select lies on the path from the completion input to the R registers.
   entry_vec_t r_open_vec;
   entry_vec_t r_ready_vec;
   entry_vec_t r_oldest_vec;

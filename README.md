@@ -417,6 +417,10 @@ The items below are open. Failing tests among them are listed in
 - `ready_after_pair` fails: while a read burst of L lines is split, `arready` stays low
   for L-1 cycles, beyond the one cycle the specification states, and `awready` is low
   after two AWs accepted in consecutive cycles; the cause of the second is not found.
+- The `arb_permit` unit test fails: a kept credit permit can be dropped after a second
+  credit request was accepted behind the head, and the port's replay is then refused
+  until the head gets a credit. When the credits are held by trackers that wait for
+  that replay, the port never proceeds.
 - `review_second_pull_trk` fails: a second GO_WritePull for a live write tracker is not
   logged as ProtoPullIdle, because the tracker keeps no record that it was pulled.
 - Findings of a read-through of the arbiter and tag pipeline that are not fixed in this
