@@ -16,6 +16,10 @@
   localparam int WrapReadPageLines = 64;
   localparam int WrapReadWriteId = 'h71;
   localparam int WrapReadReadId = 'h72;
+  localparam int PairOrderRounds = 4;
+  localparam int PairOrderTag = 3800;
+  localparam int PairOrderWriteId = 'h73;
+  localparam int PairOrderReadId = 'h74;
 
   // ===========================================================================
   // Shared steps
@@ -232,6 +236,62 @@
   endtask
 
   // ===========================================================================
+  // Write and read of one line accepted in one cycle
+  // ===========================================================================
+  // Port 0 sends an AW and an AR for the same line, accepted in one cycle, and
+  // the write's two beats follow at once. The specification orders the two
+  // line requests W before R in that case, so the read must return every byte
+  // of the write.
+  static task automatic t_port_pair_order(tb_env env);
+    int saved_gap = env.cfg.valid_gap_max;
+    start_up(env);
+    env.cfg.valid_gap_max = 0;
+
+    for (int round = 0; round < PairOrderRounds; round++) begin
+      eng_agent   agent = env.port_agent(0);
+      line_addr_t line = line_at(env, round % 4, 5, PairOrderTag + round);
+      line_t      data = tb_rand::line();
+      int         pairs;
+      longint     start;
+      eng_op      write;
+      eng_op      read;
+
+      env.wait_quiet();
+      write = agent.write_bytes(line, data, '1, 1, axi_id_t'(PairOrderWriteId));
+      read  = agent.read_line(line, 1, axi_id_t'(PairOrderReadId));
+      pairs = agent.pairs;
+      agent.push(write);
+      agent.push(read);
+
+      start = env.cycle;
+      while (read.t_addr == 0 || write.t_addr == 0) begin
+        env.wait_cycles(1);
+        if (env.cycle - start > 2000)
+          $fatal(1, "[%0d] %s: round %0d, AW or AR not accepted", env.cycle, env.test_name, round);
+      end
+      if (agent.pairs == pairs)
+        $fatal(
+            1,
+            "[%0d] %s: round %0d, AW and AR not accepted in one cycle",
+            env.cycle,
+            env.test_name,
+            round
+        );
+
+      env.wait_op(write, 5000);
+      env.wait_op(read, 5000);
+      expect_resp(env, write, AxiRespOkay, "write accepted beside a read of its line");
+      expect_resp(env, read, AxiRespOkay, "read accepted beside a write of its line");
+      if (!bytes_match(line_of_read(read), data, '1))
+        env.model.error(
+            $sformatf(
+            "round %0d: line 0x%0h read in the AW cycle misses the write's bytes", round, line));
+    end
+    env.cfg.valid_gap_max = saved_gap;
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
   static task automatic run_port_order_test(string name, tb_env env, output bit found);
@@ -239,6 +299,7 @@
     case (name)
       "port_order": t_port_order(env);
       "port_wrap_read": t_port_wrap_read(env);
+      "port_pair_order": t_port_pair_order(env);
       default:      found = 0;
     endcase
   endtask

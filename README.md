@@ -421,6 +421,9 @@ The items below are open. Failing tests among them are listed in
   credit request was accepted behind the head, and the port's replay is then refused
   until the head gets a credit. When the credits are held by trackers that wait for
   that replay, the port never proceeds.
+- `port_pair_order` fails: when an AW and an AR of one line are accepted in the same cycle,
+  the specification orders the write first, but the port forms the read at once and the
+  write only at its last W beat, so the read returns the line without the write.
 - `review_second_pull_trk` fails: a second GO_WritePull for a live write tracker is not
   logged as ProtoPullIdle, because the tracker keeps no record that it was pulled.
 - Findings of a read-through of the arbiter and tag pipeline that are not fixed in this
