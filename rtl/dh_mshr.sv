@@ -138,9 +138,10 @@ module dh_mshr
   // ===========================================================================
   // T4 copies of the replay frees and settles
   // ===========================================================================
-  // Both are decided from the T3 outcome through a tracker-wide row select,
-  // which leaves no time for the ring and completion queue lane packing, so
-  // they take one more cycle. The replay credit and release follow the free
+  // Replay frees come from the T3 outcome, and settles from the T3 outcome, a
+  // back or the merge wake head, each through a tracker-wide row select. That
+  // leaves no time for the lane packing of the ring and the completion queue,
+  // so both take one more cycle. The replay credit and release follow the free
   // so that a credit never arrives ahead of its tracker.
   trk_free_t   replay_free_t4_q[NumBanks];
   trk_settle_t settle_t4_q     [NumSettle];

@@ -5,7 +5,8 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off SYNCASYNCNET */
 module tb_mshr_directed #(
-    // 0: release queue depth, 1: re-issued write against its queued wake
+    // 0: release queue depth, 1: re-issued write against its queued wake,
+    // 2: parked snoop on a reused tracker index
     parameter int unsigned CaseIndex = 0
 );
 
@@ -482,6 +483,116 @@ module tb_mshr_directed #(
   endtask
 
   // ===========================================================================
+  // Parked snoop on a reused tracker index
+  // ===========================================================================
+  // Tracker X is filled through the urgent entry while its own entry is still
+  // deep in the bank 0 fill queue. X is freed at F2 and allocated again as X'
+  // on another line of bank 0. A snoop parked on X' must see its F2 within the
+  // 24 cycles given in the Fill lane section of the architecture.
+  localparam int unsigned ParkedBound = 24;
+  localparam int unsigned Backlog2 = 100;
+  localparam int First = 700;
+  localparam int Filler = 800;
+
+  task automatic plan_snoop_park(longint at, line_addr_t addr, trk_idx_t trk);
+    pipe_op_t op;
+    outcome_t out;
+    op          = '0;
+    op.valid    = 1'b1;
+    op.src      = SrcSnoop;
+    op.kind     = OpSnoop;
+    op.addr     = addr;
+    op.groups   = '1;
+    plan_op[at].push_back(op);
+    out         = '0;
+    out.valid   = 1'b1;
+    out.src     = SrcSnoop;
+    out.kind    = OpSnoop;
+    out.outcome = OutParkTrk;
+    out.addr    = addr;
+    out.trk     = trk;
+    plan_outcome[at+3].push_back(out);
+  endtask
+
+  task automatic case_parked_reuse();
+    longint   start;
+    longint   parked_at;
+    longint   filled_at;
+    trk_idx_t first;
+    int       reuse;
+    int       count;
+
+    $display("tb_mshr_directed: case parked_reuse");
+    set_grant(1'b0);
+    start = cyc + 2;
+
+    // A long fill queue in bank 0 with X at its tail, built with the lane idle
+    for (int i = 0; i < int'(Backlog2); i++) begin
+      plan_new(start + longint'(i), 600 + i, line_of(0, i % 64, 1 + i / 64), TrkRdShared, OpRead, 0,
+               i % 32);
+    end
+    plan_new(start + longint'(Backlog2), First, line_of(0, 50, 7), TrkRdShared, OpRead, 1, 0);
+    wait_until(start + longint'(Backlog2) + 4);
+    for (int i = 0; i < int'(Backlog2); i++) begin
+      plan_host_go(cyc + 1 + longint'(i), 600 + i, GoS);
+      plan_host_data(cyc + 1 + longint'(i), 600 + i);
+    end
+    plan_host_go(cyc + 1 + longint'(Backlog2), First, GoS);
+    plan_host_data(cyc + 1 + longint'(Backlog2), First);
+    wait_until(cyc + longint'(Backlog2) + 4);
+    first = trk_of[First];
+
+    // Park a snoop on X and open the lane, so X goes ahead as urgent
+    plan_snoop_park(cyc + 2, line_of(0, 50, 7), first);
+    set_grant(1'b1);
+    while (u_mshr.u_table.state_q[first[6:0]] != dh_mshr_pkg::TrkIdle) @(posedge clk);
+    $display("tb_mshr_directed: tracker %0d freed at cycle %0d, %0d fills queued in bank 0", first,
+             cyc, u_mshr.u_fill.fill_count[0]);
+
+    // New reads in bank 0 until X is offered again
+    reuse = -1;
+    count = 0;
+    while (reuse < 0 && count < 120) begin
+      plan_new(cyc + 1, Filler + count, line_of(0, count % 64, 20 + count / 64), TrkRdShared,
+               OpRead, 2, count % 32);
+      count++;
+      @(posedge clk);
+      for (int k = 0; k < count; k++) begin
+        if (trk_of.exists(Filler + k) && trk_of[Filler+k] == first) reuse = Filler + k;
+      end
+    end
+    if (reuse < 0) begin
+      fail("tracker index not reused");
+      return;
+    end
+    $display(
+        "tb_mshr_directed: tracker %0d reused at cycle %0d, %0d fills queued in bank 0, skip %0b",
+        first, cyc, u_mshr.u_fill.fill_count[0], u_mshr.u_fill.skip_q[first[6:0]]);
+
+    // X' gets its GO and data, then a snoop parks on it
+    plan_host_go(cyc + 2, reuse, GoS);
+    plan_host_data(cyc + 2, reuse);
+    plan_snoop_park(cyc + 4, line_of(0, (reuse - Filler) % 64, 20 + (reuse - Filler) / 64), first);
+    while (!u_mshr.table_parked_fill[first[6:0]]) @(posedge clk);
+    parked_at = cyc;
+    while (!(u_mshr.fill_table_f2.valid && u_mshr.fill_table_f2.trk == first) &&
+           cyc < parked_at + 400) begin
+      @(posedge clk);
+    end
+    filled_at = cyc;
+    $display("tb_mshr_directed: parked tracker %0d reached F2 %0d cycles after it was parked",
+             first, filled_at - parked_at);
+    if (filled_at - parked_at > longint'(ParkedBound)) begin
+      fail($sformatf(
+           "parked tracker %0d waited %0d cycles for its F2, bound %0d",
+           first,
+           filled_at - parked_at,
+           ParkedBound
+           ));
+    end
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -496,7 +607,8 @@ module tb_mshr_directed #(
     repeat (4) @(posedge clk);
 
     if (CaseIndex == 0) case_release_depth();
-    else case_reissue_wake();
+    else if (CaseIndex == 1) case_reissue_wake();
+    else case_parked_reuse();
 
     if (failures == 0) begin
       $display("TEST PASSED mshr_directed");

@@ -456,6 +456,12 @@ The items below are open. Failing tests among them are listed in
 - `p7_replay_swap` and `p10_merge_credit` set up their cases through the ports only. No
   cover point shows that the request stage's swap or the fill grant with a merged
   request was reached inside the block.
+- `unit:mshr_parked_reuse` fails. A tracker filled through the urgent entry leaves its
+  own entry, marked by the tracker's skip bit, in its bank fill queue. When the index is
+  freed and allocated again before that entry is popped, a snoop parked on the new
+  tracker cannot take the urgent entry until the stale entry reaches the queue head, and
+  its F2 misses the 24-cycle bound of `dh_mshr_chk`. The test builds a fill queue of 100
+  entries in one bank with the lane idle.
 - The park rule of a snoop is written twice, in the T2 decision of `dh_tag` and in the
   park record of `dh_mshr`. A checker assertion compares the record with the outcome in
   every cycle.
