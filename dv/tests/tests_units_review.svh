@@ -154,6 +154,40 @@
   endtask
 
   // ===========================================================================
+  // Flush by address beside a write to its line
+  // ===========================================================================
+  // The host holds the eviction of the flushed line, so a write to the line
+  // waits on its eviction entry and may then fetch the line again with RdOwn
+  // ahead of the CLFlush. The CLFlush must still not leave while the line is
+  // held E or M. Which of the two goes first depends on the sequencer's retry
+  // timer, so the case is repeated on several lines.
+  localparam int FlushRefetchRounds = 6;
+
+  static task automatic t_flush_addr_refetch(tb_env env);
+    longint last_busy;
+    longint done_at;
+    start_up(env);
+    for (int round = 0; round < FlushRefetchRounds; round++) begin
+      line_addr_t line = line_at(env, round % 4, 41, 1400 + round);
+      eng_op      op;
+      eng_op      late;
+      pin_req     r;
+      env.write_bytes(0, line, tb_rand::line(), 64'hff, 1, op);
+      env.host.hold_evict_cycles = 200;
+      env.start_flush(FlushAddr, 0, line);
+      wait_request(env, line, D2hDirtyEvict, r);
+      late = env.port_agent(1).write_bytes(line, tb_rand::line(), 64'hff00, 1, 8'h41);
+      env.port_agent(1).push(late);
+      env.wait_op(late);
+      env.host.hold_evict_cycles = 0;
+      env.wait_flush(last_busy, done_at);
+    end
+    expect_count(env, D2hClFlush, FlushRefetchRounds, FlushRefetchRounds,
+                 "flushes by address beside a write");
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
   static task automatic run_units_review_test(string name, tb_env env, output bit found);
@@ -164,6 +198,7 @@
       "review_second_pull_evict":  t_review_second_pull_evict(env);
       "review_flush_partition_wb": t_review_flush_partition_wb(env);
       "review_flush_addr_part":    t_review_flush_addr_part(env);
+      "flush_addr_refetch":        t_flush_addr_refetch(env);
       default:                     found = 0;
     endcase
   endtask
