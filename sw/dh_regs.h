@@ -104,9 +104,9 @@
  * Flush
  * ========================================================================== */
 /* FLUSH_CMD reads 0. A write with byte 0 enabled starts a flush unless one is
- * busy. The partition field selects the partition that is put in no-allocate
- * mode for an address or partition flush; a partition that does not exist
- * drops the command. */
+ * busy. Only a partition flush reads the partition field, and it is dropped
+ * when that partition does not exist. An address flush puts no partition in
+ * no-allocate mode. */
 #define DH_FLUSH_CMD_OP_SHIFT          0u
 #define DH_FLUSH_CMD_OP_MASK           0x00000003u
 #define DH_FLUSH_CMD_PART_SHIFT        4u
