@@ -419,6 +419,10 @@ The items below are open. Failing tests among them are listed in
   after two AWs accepted in consecutive cycles; the cause of the second is not found.
 - `review_second_pull_trk` fails: a second GO_WritePull for a live write tracker is not
   logged as ProtoPullIdle, because the tracker keeps no record that it was pulled.
+- `flush_addr_refetch` fails: a flush by address leaves its line open to the engines, so
+  a write that waited on the line's eviction entry fetches the line again with RdOwn. The
+  CLFlush checks only the tracker table and the eviction buffer, so it then leaves while
+  the line is held M. A read fetching the line again leaves it S in the same way.
 - Findings of a read-through of the arbiter and tag pipeline that are not fixed in this
   design: a snoop or flush op waiting in a bank's lookup pick can be passed by a stream of
   partial writes with no bound; an atomic in a partition whose way mask is zero has no
