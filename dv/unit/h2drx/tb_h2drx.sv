@@ -1,0 +1,188 @@
+// -----------------------------------------------------------------------------
+// tb_h2drx.sv : pulls that follow the GO of a clean eviction
+// -----------------------------------------------------------------------------
+module tb_h2drx;
+  import dh_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  localparam int unsigned NumTrackers = 32;
+  localparam int unsigned Entry = 5;
+  localparam int unsigned MaxGap = 4;
+  localparam int unsigned Settle = 12;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic          clk;
+  logic          rst_n;
+  logic          h2d_rsp_valid;
+  h2d_rsp_t      h2d_rsp;
+  logic          h2d_rsp_credit_return;
+  logic          h2d_data_valid;
+  h2d_data_t     h2d_data;
+  logic          h2d_data_credit_return;
+  trk_status_t   mshr_h2drx_status    [NumTrackers];
+  evict_status_t evict_h2drx_status   [NumEvictEntries];
+  trk_go_t       h2drx_mshr_go;
+  trk_data_t     h2drx_mshr_data;
+  line_data_t    h2drx_mshr_data_line;
+  evict_rsp_t    h2drx_evict_rsp;
+  proto_err_t    h2drx_csr_proto;
+
+  dh_h2drx #(
+      .NumTrackers(NumTrackers)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .h2d_rsp_valid         (h2d_rsp_valid),
+      .h2d_rsp               (h2d_rsp),
+      .h2d_rsp_credit_return (h2d_rsp_credit_return),
+      .h2d_data_valid        (h2d_data_valid),
+      .h2d_data              (h2d_data),
+      .h2d_data_credit_return(h2d_data_credit_return),
+      .mshr_h2drx_status     (mshr_h2drx_status),
+      .evict_h2drx_status    (evict_h2drx_status),
+      .h2drx_mshr_go         (h2drx_mshr_go),
+      .h2drx_mshr_data       (h2drx_mshr_data),
+      .h2drx_mshr_data_line  (h2drx_mshr_data_line),
+      .h2drx_evict_rsp       (h2drx_evict_rsp),
+      .h2drx_csr_proto       (h2drx_csr_proto)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ===========================================================================
+  // Clean eviction entry
+  // ===========================================================================
+  // The entry follows the eviction table: the GO is recorded from the cycle
+  // after its delivery, and a clean entry with its GO is released at the end
+  // of that cycle.
+  logic entry_live;
+  logic entry_go_seen;
+  logic entry_pulled;
+  logic entry_load;
+
+  always_ff @(posedge clk) begin
+    if (entry_load) begin
+      entry_live    <= 1'b1;
+      entry_go_seen <= 1'b0;
+      entry_pulled  <= 1'b0;
+    end else begin
+      if (entry_live && entry_go_seen) entry_live <= 1'b0;
+      if (h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
+          h2drx_evict_rsp.evict == evict_idx_t'(Entry)) begin
+        if (h2drx_evict_rsp.opcode != H2dWritePull) entry_go_seen <= 1'b1;
+        if (h2drx_evict_rsp.opcode == H2dWritePull ||
+            (h2drx_evict_rsp.opcode == H2dGoWritePull && h2drx_evict_rsp.state != GoErr))
+          entry_pulled <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrackers; t++) mshr_h2drx_status[t] = '0;
+    for (int unsigned e = 0; e < NumEvictEntries; e++) evict_h2drx_status[e] = '0;
+    evict_h2drx_status[Entry].live    = entry_live;
+    evict_h2drx_status[Entry].go_seen = entry_go_seen;
+    evict_h2drx_status[Entry].pulled  = entry_pulled;
+  end
+
+  // ===========================================================================
+  // Host side
+  // ===========================================================================
+  int rsp_credits;
+  int pull_errors;
+  int pull_deliveries;
+  int errors;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_credits <= 0;
+    end else begin
+      rsp_credits <= rsp_credits + int'(h2d_rsp_credit_return) - int'(h2d_rsp_valid);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pull_errors     <= 0;
+      pull_deliveries <= 0;
+    end else begin
+      if (h2drx_csr_proto.valid && h2drx_csr_proto.kind == ProtoPullIdle &&
+          h2drx_csr_proto.cqid == {CqidEvict, (CqidWidth - 1)'(Entry)})
+        pull_errors <= pull_errors + 1;
+      if (h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
+          h2drx_evict_rsp.opcode == H2dWritePull)
+        pull_deliveries <= pull_deliveries + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  // A CleanEvict answered GO-I frees its entry, so a WritePull that follows
+  // names an idle entry and must be logged ProtoPullIdle and not delivered,
+  // whatever the gap between the two messages.
+  initial begin
+    rst_n          = 1'b0;
+    h2d_rsp_valid  = 1'b0;
+    h2d_rsp        = '0;
+    h2d_data_valid = 1'b0;
+    h2d_data       = '0;
+    entry_load     = 1'b0;
+    errors         = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int unsigned gap = 1; gap <= MaxGap; gap++) begin
+      automatic int errors_before = pull_errors;
+      automatic int deliveries_before = pull_deliveries;
+      while (rsp_credits < 2) @(posedge clk);
+      @(negedge clk);
+      entry_load = 1'b1;
+      @(negedge clk);
+      entry_load = 1'b0;
+
+      @(negedge clk);
+      h2d_rsp_valid  = 1'b1;
+      h2d_rsp        = '0;
+      h2d_rsp.opcode = H2dGo;
+      h2d_rsp.state  = GoI;
+      h2d_rsp.cqid   = {CqidEvict, (CqidWidth - 1)'(Entry)};
+      @(negedge clk);
+      h2d_rsp_valid = 1'b0;
+      repeat (gap - 1) @(negedge clk);
+      h2d_rsp_valid  = 1'b1;
+      h2d_rsp.opcode = H2dWritePull;
+      h2d_rsp.uqid   = 12'h0a5;
+      @(negedge clk);
+      h2d_rsp_valid = 1'b0;
+      repeat (Settle) @(posedge clk);
+
+      if (pull_errors != errors_before + 1) begin
+        $display("ERROR WritePull %0d cycles after GO-I of a CleanEvict: %0d ProtoPullIdle logged",
+                 gap, pull_errors - errors_before);
+        errors++;
+      end
+      if (pull_deliveries != deliveries_before) begin
+        $display("ERROR WritePull %0d cycles after GO-I of a CleanEvict delivered to the entry",
+                 gap);
+        errors++;
+      end
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #20000;
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule
