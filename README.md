@@ -423,6 +423,10 @@ The items below are open. Failing tests among them are listed in
   a write that waited on the line's eviction entry fetches the line again with RdOwn. The
   CLFlush checks only the tracker table and the eviction buffer, so it then leaves while
   the line is held M. A read fetching the line again leaves it S in the same way.
+- The `h2drx` unit test fails: a WritePull that reaches `dh_h2drx` one or two cycles
+  after the GO-I of a CleanEvict is delivered to the entry, which is being freed, and is
+  not logged as ProtoPullIdle. No data is sent for it. The entry status carries no dirty
+  bit, so `dh_h2drx` cannot tell that the GO-I ended the entry.
 - Findings of a read-through of the arbiter and tag pipeline that are not fixed in this
   design: a snoop or flush op waiting in a bank's lookup pick can be passed by a stream of
   partial writes with no bound; an atomic in a partition whose way mask is zero has no
