@@ -124,11 +124,12 @@ so it may wait a cycle longer than the reserve alone requires.
 
 The R line pick is made from registered state. An entry may start on R when it is
 complete, the older line of its ID has left R through its order link, and it is not
-waiting for wrapped beats. The oldest such entry starts when the R channel takes a
-line. When none is ready, the entry named by this cycle's data completion starts
-instead and sends its first beat from the completion data, so the completion only
-selects between two prepared choices. A completion from ``dh_mshr`` writes its line
-into the entry's return slot, and the line starts from the slot one cycle later.
+waiting for wrapped beats. The oldest such entry starts when the R channel takes a line.
+When none is ready, the entry named by this cycle's data completion starts instead and
+sends its first beat from the completion data. The entry's fields are then chosen by the
+slot compare of that completion, so the select lies on the path from the completion
+input to the R registers. A completion from ``dh_mshr`` writes its line into the entry's
+return slot, and the line starts from the slot one cycle later.
 
 The port counts the line requests it holds. An accepted burst counts every entry it will
 take from its address handshake on, one per line it touches and one more for the wrapped

@@ -8,13 +8,13 @@ Findings
 ========
 
 The architecture was reviewed against the requirements before design work started, by
-reviewers who worked concrete cases through it. A second review of the plan added the
-cases RC-1 to RC-4, and a review of the revised arbitration, snoop data, eviction
-storage and merge release added DR-18 to DR-22. Each row below gives the failing case, its severity, the fix or the
-reason for none, and the test or model run that covers it. The testbench records each case
-in a cover point of the covergroup ``cg_review``, named after the row, and the last column
-names a test of ``make coverage`` that reaches it. A test that fails is listed with its
-figure in the known issues of the README.
+working concrete cases through it. A second review added the cases RC-1 to RC-4, and a
+review of the revised arbitration, snoop data, eviction storage and merge release added
+DR-18 to DR-22. Each row below gives the failing case, its severity, the fix or the
+reason for none, and the test or model run that covers it. The testbench records each
+case in a cover point of the covergroup ``cg_review``, named after the row, and the last
+column names a test of ``make coverage`` that reaches it. A test that fails is listed
+with its figure in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -360,7 +360,9 @@ without a fix is in the known issues of the README with its figure.
        waits behind older fills, completions and read-modify-write reservations of its
        bank's fill lane, so the snoop is answered 62 cycles after its arrival.
      - urgent entry of the fill lane, chosen from the parked bits, which requests the
-       lane ahead of the bank queues; F2 within 24 cycles, asserted by ``dh_mshr_chk``
+       lane ahead of the bank queues; F2 within 24 cycles, asserted by ``dh_mshr_chk``.
+       A tracker index reused before its skipped fill entry is popped still misses
+       the bound, and that case is in the known issues of the README.
      - ``a2_snoop_latency`` seeds 1 and 7, ``snoop_parked_fill_queue``
 
 Cover points

@@ -6,8 +6,12 @@ eight AXI5 engine ports, tracks up to 128 host requests, separates up to eight p
 and moves one 64-byte line per cycle in each direction on the host channels. The whole
 block runs on one clock, aimed at 575 MHz in ASAP7.
 
-The specification is in `doc/interface.rst`, the microarchitecture in
-`doc/architecture.rst`, and the design review with its tests in `doc/design_review.rst`.
+This is release 1.0 of the block, and its VERSION register reads 0x0100. The items still
+open in this release are listed under Known issues.
+
+The behaviour of the block is specified in the Dehradun-DCOH Interface Specification and
+its microarchitecture is described in the Dehradun-DCOH Architecture. The Design Review
+gives the review findings with the tests of each. The three documents are in `doc/`.
 
 ## Block diagram
 
@@ -36,51 +40,52 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 
 ## Features
 
-- Eight AXI5 subordinate ports (2 to 8 by parameter), 256-bit, INCR and WRAP bursts of
-  any legal length with one line request per line touched (a WRAP burst that starts
-  inside a line included), narrow transfers, per-ID ordering, write lines assembled with
-  byte masks before issue, AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare executed in
-  the cache on lines held E or M. FIXED bursts answer SLVERR, exclusive accesses OKAY
-  with no effect. Each port's request table prepares its R order and its return-slot
-  grants from registered state, so a completion only compares an index. The address
-  channels register their raw fields at the handshake, and a burst's lines are compared
-  with a registered room flag and counted a cycle later.
-- Four bank pipelines with a lookup lane and a fill lane, tags in 1R1W register files,
-  MESI state, partition-masked tree PLRU, same-line interlock, same-set forwarding and
-  bypass of the decisions ahead, data in two way groups per bank with SECDED (72,64).
-- 128 trackers (32 to 128) with address CAM, GO and data paired by index in either
-  order, per-bank request and fill queues, non-cacheable results (RdCurr, GO-I, GO-Err)
-  delivered once and never cached. The fields the fill lane and the host request queues
-  need are kept in per-bank 1R1W RAMs beside the tracker table.
-- Secondary misses merge into a live tracker, one request per port: reads into RdShared,
-  RdAny, RdOwn and RdOwnNoData trackers, writes and atomics into RdOwn and RdOwnNoData.
-  Merged requests are served after the primary has passed T2, and go back to their ports
-  as new requests when a snoop waits on the tracker or the host answers GO-I or GO-Err.
-- A write carried by an RdOwn or RdOwnNoData that the host answers with GO-I is sent
-  again by the same tracker, as WrInv with its byte mask or as ItoMWr for a full line.
+- Eight AXI5 subordinate ports (2 to 8 by parameter), each with 256-bit data and up to 32
+  line requests in flight. INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 and 16
+  beats, narrow and unaligned transfers and any strobe pattern are supported, and the
+  responses of one ID return in request order.
+- A write line is assembled with its byte mask before it is issued, so a line request
+  never waits for the W channel.
+- AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare, executed in the cache on a line
+  held E or M.
+- FIXED bursts and unsupported atomics are answered SLVERR. An exclusive read is served as
+  a normal read and an exclusive write is dropped, both with OKAY.
+- Four bank pipelines, each with a lookup lane and a fill lane, holding 128 KiB (32 to
+  256 KiB) in 8 ways with MESI state and tree PLRU replacement within each partition's
+  ways.
+- Data stored in two way groups per bank and coded SECDED (72,64). A single-bit error is
+  corrected, and a double-bit error is counted and logged and fails the engine access with
+  SLVERR.
+- 128 trackers (32 to 128) for host requests, with GO and data paired by index in either
+  order. Non-cacheable results (RdCurr, GO-I, GO-Err) are delivered once and never cached.
+- Secondary misses merge into a live tracker, at most one request per port. Reads merge
+  into RdShared, RdAny, RdOwn and RdOwnNoData trackers, and writes and atomics into RdOwn
+  and RdOwnNoData trackers.
+- A write whose RdOwn or RdOwnNoData is answered GO-I is sent again on the same tracker,
+  as WrInv with its byte mask or as ItoMWr for a full line.
 - D2H requests RdCurr, RdShared, RdOwn, RdAny, RdOwnNoData, ItoMWr, WrCur, WrInv,
-  CLFlush, CleanEvict, DirtyEvict and CacheFlushed. Snoops SnpData, SnpInv and SnpCur
-  answered as prior state, final state and forwarded-data flag, with a dedicated snoop
-  slot in every bank and a 16-entry snoop queue. After a reset, D2H credits count from
-  the block's first H2D credit return, which the link can see.
-- A 16-entry write-back buffer and 32 write-pull slots, WritePull and GO_WritePull in
-  either order with GO, stale flag on data that a snoop already forwarded. Eviction,
-  pull and snoop data lines sit in one 1R1W RAM store per bank, and partition occupancy
-  is kept in registers, with the offers of one cycle counted in bank order.
-- A snoop queue entry owns the snoop data entry of the same index and holds its H2D Req
-  credit until its response and forwarded data have left, so withheld D2H Data credits
-  stop snoop issue instead of overflowing a queue.
+  CLFlush, CleanEvict, DirtyEvict and CacheFlushed.
+- Snoops SnpData, SnpInv and SnpCur through a 16-entry snoop queue, answered as prior
+  state, final state and forwarded-data flag. A snoop keeps its H2D Req credit until its
+  response and forwarded data have left, so withheld D2H Data credits stop snoop issue
+  and no snoop data is lost.
+- 16 eviction entries and 32 write-pull slots. WritePull and GO_WritePull are taken in
+  either order with GO, and pull data that a snoop has already forwarded carries the stale
+  flag.
+- After a reset, D2H credits count from the block's first H2D credit return, which the
+  link can see.
 - Eight partitions (1 to 8) with way masks, tracker reserves and pool caps, eviction and
-  pull reservations, read and write opcode policies, and per-partition counters of hits,
-  misses, snoops, evictions and tracker-full cycles.
-- Weighted round-robin per bank that charges every lookup slot to the port it serves
-  (new requests, replays and the writes a tracker performs), serves a ready port without
-  deficit when no owed port is ready, ranks flush operations between the two, and
-  orders tracker credit takes by a second deficit counter per port. Each port's request
-  and the flush sequencer's operation are registered in one shared kind of two-entry
-  stage, and credit permits are computed a cycle ahead.
-- APB4 registers with a C header in `sw/dh_regs.h`, error logs and counters, interrupt,
-  and a flush sequencer for flush by address, by partition and flush-all.
+  pull reservations, read and write opcode policies (`read_any`, `write_cur`), and
+  counters of hits, misses, snoops, evictions and tracker-full cycles for each partition.
+- Weighted round-robin of each bank's lookups between the ports, in which every lookup is
+  charged to the port it serves. A partition short of tracker credits shares them between
+  its waiting ports by weight.
+- APB4 registers, described by the C header `sw/dh_regs.h`, with a level interrupt and the
+  logs and counters of data errors, host protocol errors and dirty lines dropped on
+  GO-Err. Two cases of a repeated or late WritePull are not detected as host protocol
+  errors (see Known issues).
+- Flush by partition and flush-all. Flush by address is correct only while no engine
+  fetches the line again during the flush (see Known issues).
 
 ## Build and test
 
@@ -125,14 +130,13 @@ reported but does not fail the run. Every such entry is in the known-issues list
 
 ## Measured results
 
-The figures below were measured by `make test` (the top-level test named in each row,
-seed 1, default build) unless another target is named. Each target is the requirements'
-or the specification's figure. The last changes to `dh_mshr`, `dh_port`, `dh_h2drx` and
-`dh_csr` were tested on their own before they were joined; on the joined design `make lint`
-passed and `make test` closed with 188 passed, 0 failed and the two known failures of
-`dv/tests/known_fail.txt`. `.ci/run` (with its proofs and mutants) has not been run on it.
+Each figure in the table below was read from the log of the top-level test named in its
+last column, run by `make test` in the default build with seed 1 (`make top TEST=<test>`
+runs the same test alone). The A2 row also gives seeds 2 to 20. Of those, `make test` runs
+seed 7 only, and the others are in no test list and are run by no make target. Each target
+is the figure of the requirements or of the specification.
 
-| Figure | Target | Measured | Test or target |
+| Figure | Target | Measured | Test |
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
@@ -150,18 +154,19 @@ passed and `make test` closed with 188 passed, 0 failed and the two known failur
 | Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 3 (195 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 211 MB, as Verilator reports it | `a4_fairness` |
 
-`make test` runs the eleven unit tests, the 124 directed and random top-level runs of
-`dv/tests/list.txt` in the default build, 30 of them again in a reduced build (2 ports,
-32 trackers, 32 KiB, 1 partition) and ten in a wide build (5 ports, 96 trackers,
-256 KiB, 3 partitions). The reference model checks every read value, every beat of
-every burst (wrapped beats included, each byte counted against the burst's size), every
-D2H message and every snoop answer, and the bound checkers hold the AXI, APB and
+`make test` runs 195 simulations: the 17 unit tests of `dv/unit/`, the 137 top-level runs
+of `dv/tests/list.txt` in the default build (115 tests, some of them with several seeds),
+31 of those runs again in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and
+10 in a wide build (5 ports, 96 trackers, 256 KiB, 3 partitions). Seven of the 195 are
+listed in `dv/tests/known_fail.txt`. The reference model checks every read value, every
+beat of every burst (wrapped beats included, each byte counted against the burst's size),
+every D2H message and every snoop answer, and the bound checkers hold the AXI, APB and
 host-channel handshakes and credits and the proved properties below. Data errors are
 injected at the top level by flipping stored bits of the data RAM model from the
 testbench. The host model returns D2H credits from the block's first H2D credit return
-after each reset, the earliest cycle the specification allows, and the host checker
-flags a credit returned before it. `make lint` is clean, and `make elab` finds no latch,
-loop, undriven or multiply driven net and gives no warning.
+after each reset, the earliest cycle the specification allows, and the host checker flags
+a credit returned before it. `make lint` is clean, and `make elab` finds no latch, loop,
+undriven or multiply driven net and gives no warning.
 
 ### Proofs
 
@@ -393,97 +398,92 @@ been run on the design as it now stands.
 
 ## Known issues
 
-The items below are open. Failing tests among them are listed in
+The items below are open in release 1.0. Every test named as failing is listed in
 `dv/tests/known_fail.txt`.
 
-- The paths between units have not been timed. The whole-design synthesis of the
-  default build has not been run to its end (see Synthesis), so `make top-timing` has
-  not run on a real netlist, and the same-cycle exceptions to the unit boundary rule in
-  the architecture have unmeasured budgets. A reading of the RTL found the deepest
-  same-cycle chain to be the tracker search of `dh_mshr`, the T2 decision of `dh_tag` and
-  the eviction and pull offers of `dh_evict` in one cycle.
-- `dh_port`, `dh_mshr`, `dh_h2drx` and `dh_csr` have not been timed after their last
-  changes. The last figures, on earlier logic, were `dh_port` -58.2 ps on 5 endpoints
-  (`make unit-timing UNIT=dh_port NETLIST=1`, a flop-to-flop path of 36 cells through
-  the finished write's line match, which the port now registers at the cost of one cycle
-  on a finished write) and `dh_mshr` -2.2 ps on 39 endpoints (`make unit-timing
-  UNIT=dh_mshr NETLIST=1`, from `port_mshr_back` into the tracker table), both after two
-  attempts; the urgent fill lane and the held re-issued write were added to `dh_mshr`
-  after that run.
-- `a2_snoop_latency` meets its bound with no margin: seeds 1 to 20 measure at most 40
-  cycles, seed 17 exactly 40, since a tracker with a parked snoop takes an urgent fill
-  entry ahead of its bank's fill queue (the checker bounds that tracker's wait for F2 at
-  24 cycles).
-- `ready_after_pair` fails: while a read burst of L lines is split, `arready` stays low
-  for L-1 cycles, beyond the one cycle the specification states, and `awready` is low
-  after two AWs accepted in consecutive cycles; the cause of the second is not found.
-- The `arb_permit` unit test fails: a kept credit permit can be dropped after a second
-  credit request was accepted behind the head, and the port's replay is then refused
-  until the head gets a credit. When the credits are held by trackers that wait for
-  that replay, the port never proceeds.
-- `port_pair_order` fails: when an AW and an AR of one line are accepted in the same cycle,
-  the specification orders the write first, but the port forms the read at once and the
-  write only at its last W beat, so the read returns the line without the write.
-- `review_second_pull_trk` fails: a second GO_WritePull for a live write tracker is not
-  logged as ProtoPullIdle, because the tracker keeps no record that it was pulled.
-- `flush_addr_refetch` fails: a flush by address leaves its line open to the engines, so
-  a write that waited on the line's eviction entry fetches the line again with RdOwn. The
-  CLFlush checks only the tracker table and the eviction buffer, so it then leaves while
-  the line is held M. A read fetching the line again leaves it S in the same way.
-- The `h2drx` unit test fails: a WritePull that reaches `dh_h2drx` one or two cycles
-  after the GO-I of a CleanEvict is delivered to the entry, which is being freed, and is
-  not logged as ProtoPullIdle. No data is sent for it. The entry status carries no dirty
-  bit, so `dh_h2drx` cannot tell that the GO-I ended the entry.
-- Findings of a read-through of the arbiter and tag pipeline that are not fixed in this
-  design: a snoop or flush op waiting in a bank's lookup pick can be passed by a stream of
-  partial writes with no bound; an atomic in a partition whose way mask is zero has no
-  stated or built outcome; the request stage's tracker credit count is not covered by a
-  closed-loop unit test. A fix that holds a bank's port writes while its snoop or flush
-  op waits was written, but with it five top-level tests failed (among them
-  `weight_zero`, `bound_interlock` at 251 cycles against 240, `a4_fairness`), so it is
-  not in this design.
+- When an AW and an AR of one line are accepted in the same cycle, the port forms the
+  read at once and the write only at its last W beat. The read is then performed first
+  and returns the line without the write, whereas the specification orders the write
+  first. `port_pair_order` fails.
+- While a read burst of L lines is split, `arready` stays low for L-1 cycles, longer than
+  the one cycle the specification states. `awready` is also low after two AWs accepted
+  in consecutive cycles, for a reason not yet found. Both lower the address rate an
+  engine sees. `ready_after_pair` fails.
+- A kept credit permit can be dropped after a second credit request has been accepted
+  behind the head of a port's request stage, and the port's replay is then refused until
+  the head gets a credit. When the credits are held by trackers that wait for that
+  replay, the port never proceeds. The `arb_permit` unit test fails.
+- A flush by address leaves its line open to the engines. A write that waited on the
+  line's eviction entry fetches the line again with RdOwn, and because the CLFlush checks
+  only the tracker table and the eviction buffer, it is sent while the line is held M. A
+  read that fetches the line again leaves it S in the same way. The host can therefore
+  receive CLFlush for a line that the block still holds. `flush_addr_refetch` fails.
+- A tracker filled through the urgent fill entry leaves its own entry, marked by the
+  tracker's skip bit, in its bank fill queue. When the index is freed and allocated again
+  before that entry is popped, a snoop parked on the new tracker cannot take the urgent
+  entry until the stale entry reaches the queue head. Its F2 then misses the 24-cycle
+  bound that `dh_mshr_chk` asserts, and the snoop answer is delayed by the wait. The
+  `mshr_parked_reuse` unit test, which builds a fill queue of 100 entries in one bank
+  with the lane idle, fails.
+- A second GO_WritePull for a live write tracker is not reported as a ProtoPullIdle host
+  protocol error, because the tracker keeps no record that it was pulled.
+  `review_second_pull_trk` fails.
+- A WritePull that reaches `dh_h2drx` one or two cycles after the GO-I of a CleanEvict is
+  delivered to the entry being freed and is not reported as ProtoPullIdle. No data is
+  sent for it. The entry status carries no dirty bit, so `dh_h2drx` cannot tell that the
+  GO-I ended the entry. The `h2drx` unit test fails.
+- The A2 snoop answer has no margin. Over seeds 1 to 20 of `a2_snoop_latency` the worst
+  answer is exactly 40 cycles (seed 17). A tracker holding a parked snoop takes the
+  urgent fill entry ahead of its bank's fill queue, and the checker bounds its wait for
+  F2 at 24 cycles.
+- A snoop or flush operation waiting in a bank's lookup pick can be passed by a stream of
+  partial writes, so its wait has no bound.
+- An atomic in a partition whose way mask is zero has no outcome in the specification or
+  in the design.
+- Write-backs reach 0.100 lines per cycle (`writeback_rate`) against the specification's
+  stated limit of 0.11. An eviction entry is reused about 9.9 cycles after its pull data,
+  most of that time queued for the eviction table's single request register.
+- The return-slot grants of the port table count a slot for the pick whenever any eligible
+  entry needs one, whichever entry is picked. `port_mshr_cpl_ready` is therefore low in
+  some cycles with a slot to spare, and merged reads go back to their ports more often
+  than the slots in use require.
+- The park rule of a snoop is written twice, in the T2 decision of `dh_tag` and in the
+  park record of `dh_mshr`, so a change must be made in both. A checker assertion compares
+  the record with the outcome in every cycle.
+- The tracker credit count of the request stage is not covered by a closed-loop unit test.
 - The random generator skips an atomic whose own bytes the reference model still holds
   open after a line dropped on GO-Err, so those bytes see fewer atomics until a later drop
   settles them.
-- `dh_arb` misses 575 MHz by 6.8 ps on 1 endpoint (`make unit-timing UNIT=dh_arb
+- Mutant row 76 (an atomic's old value kept out of its return slot) is not killed by its
+  directed test `model_atomic_dropped_line`, because the atomics of that test follow a
+  read of the same line. `random_partitions` kills it.
+- `p7_replay_swap` and `p10_merge_credit` set up their cases through the ports only. No
+  cover point shows that the request stage's swap or the fill grant with a merged request
+  was reached inside the block.
+- The saturation of the `dh_h2drx` error backlog is not reached in simulation, because
+  it needs more than four billion errors.
+- The carry of a 48-bit counter is tested only in the `dh_csr` unit test, by a deposit
+  below the wrap, because a carry takes 2^32 cycles at the top level.
+- The pool-wide credit proof runs at two ports, and its six-port form was undecided after
+  ten minutes. The free-list proof runs at four trackers only.
+- The Verible flags remove the column alignment of `localparam` lines in packages and
+  classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
+  strings that Verible does not break.
+- The paths between units have not been timed. The whole-design synthesis of the default
+  build has not been run to its end (see Synthesis), so `make top-timing` has not run on
+  a real netlist, and the same-cycle exceptions to the unit boundary rule of the
+  architecture have unmeasured budgets. A reading of the RTL found the deepest same-cycle
+  chain to be the tracker search of `dh_mshr`, the T2 decision of `dh_tag` and the
+  eviction and pull offers of `dh_evict` in one cycle.
+- `dh_port`, `dh_mshr`, `dh_h2drx` and `dh_csr` have not been timed since their last
+  changes. Their last runs, on earlier logic, are given under Timing. `dh_port` and
+  `dh_mshr` failed 575 MHz there, and the failing path of `dh_mshr` ran from
+  `port_mshr_back` into the tracker table.
+- `dh_arb` misses 575 MHz by 6.8 ps on one endpoint (`make unit-timing UNIT=dh_arb
   NETLIST=1`). The path runs from the `snp_arb_op` input through the snoop slot's
-  same-line compare to the `arb_snp_ready` output. A two-entry snoop stage with a
-  registered ready removed the path but raised the worst A2 snoop answer from 28 to 52
-  cycles and was not kept. A form that registers the ready from a compare made a cycle
-  ahead against the snoop queue's next line keeps every A2 figure, but it changes
-  `dh_snp` as well and has not been timed, so the design does not use it yet. The
-  `arb_snp_ready` path is one of the same-cycle exceptions of the boundary rule.
+  same-line compare to the `arb_snp_ready` output, which is one of the same-cycle
+  exceptions of the unit boundary rule.
 - `dh_tag` meets 575 MHz by 1 ps and `dh_evict` by 2 ps, so neither has margin for a
   later change or for the whole-design flow.
 - `dh_snp`, `dh_csr` and `dh_evict` have not been routed with `make pnr`, and the route
   of `dh_h2drx` predates its error backlog.
-- Write-backs reach 0.100 per cycle (`writeback_rate`) against the specification's
-  stated limit of 0.11. An entry is reused about 9.9 cycles after its pull data, most of
-  it queued for the eviction table's single request register.
-- The return-slot grants of the split port table count a slot for the pick whenever an
-  eligible entry needs one, so `port_mshr_cpl_ready` is low, and a merged read goes back
-  to its port, somewhat more often than before the split.
-- The pool-wide credit proof runs at two ports, and a six-port form was undecided after
-  ten minutes. The free-list proof runs at four trackers only.
-- Mutant row 76 (an atomic's old value kept out of its return slot) is not killed by the
-  directed test of its case, `model_atomic_dropped_line`, because the atomics of that
-  test follow a read of the same line. `random_partitions` kills it.
-- `p7_replay_swap` and `p10_merge_credit` set up their cases through the ports only. No
-  cover point shows that the request stage's swap or the fill grant with a merged
-  request was reached inside the block.
-- `unit:mshr_parked_reuse` fails. A tracker filled through the urgent entry leaves its
-  own entry, marked by the tracker's skip bit, in its bank fill queue. When the index is
-  freed and allocated again before that entry is popped, a snoop parked on the new
-  tracker cannot take the urgent entry until the stale entry reaches the queue head, and
-  its F2 misses the 24-cycle bound of `dh_mshr_chk`. The test builds a fill queue of 100
-  entries in one bank with the lane idle.
-- The park rule of a snoop is written twice, in the T2 decision of `dh_tag` and in the
-  park record of `dh_mshr`. A checker assertion compares the record with the outcome in
-  every cycle.
-- The saturation of the `dh_h2drx` error backlog is not reached in simulation; it needs
-  more than four billion errors.
-- The Verible flags remove the column alignment of `localparam` lines in packages and
-  classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
-  strings that Verible does not break.
-- The carry of a 48-bit counter is tested in the `dh_csr` unit test only, by a deposit
-  below the wrap. A carry takes 2^32 cycles at the top level.
