@@ -162,6 +162,14 @@ and the wrapped line of a read, within the sum of its start offset and length. F
 the AR and AW inputs, that sum is the only add that follows the burst decode on the
 way to a register.
 
+The read split has one burst register, and ``arready`` is low while it holds a burst
+with lines still to form. A second register would accept the next AR earlier but could
+not form its first segment any sooner, because the table takes one new read entry per
+cycle and the split already uses it. The write queue holds two bursts, the one taking W
+beats and one behind it, and ``awready`` is low while the second is held. Keeping ready
+high until the port is full would need a queue on each address channel for up to 31
+bursts, one for each line request left.
+
 A WRAP burst that starts inside a line comes back to its first line with its last
 beats. The port still forms one line request for that line.
 

@@ -189,20 +189,42 @@ Ordering         Responses with one ID on one channel return in request order.
                  Different IDs, and reads against writes, are not ordered,
                  and the R beats of reads with different IDs can be
                  interleaved.
-Outstanding      Up to 32 line requests per port. ``awready``, ``wready`` and
-                 ``arready`` are deasserted when the port is full. When an AR and
-                 an AW are accepted in the same cycle and either burst takes half
-                 or more of the line requests left, ``awready`` and ``arready``
-                 are low in the next cycle even if the port is not full.
+Outstanding      Up to 32 line requests per port. ``wready`` is deasserted
+                 when the port is full, and the address channels are ready as
+                 given below.
 ================ ===============================================================
+
+A port is full when it holds 32 line requests, counted from the address handshake of
+each burst. A burst counts one line request for each line it touches, and a WRAP read
+burst that starts inside a line counts one more. Out of reset, ``arready`` and
+``awready`` are high except in the cycles given in the table below.
+
+============================ ===================================================
+Ready low                    Cycles
+============================ ===================================================
+``arready`` and ``awready``  while the port is full
+``arready`` and ``awready``  the cycle after an AR and an AW accepted together
+                             when either burst takes half or more of the line
+                             requests left
+``arready``                  while an accepted read burst is split, one cycle
+                             for each line request after its first
+``arready``                  while a WRAP read burst that starts inside a line
+                             has not yet sent the beats of its first line
+``awready``                  from the cycle after an AW burst is accepted before
+                             the last W beat of the burst ahead of it, up to the
+                             cycle of that beat
+============================ ===================================================
+
+Holding AR during a split does not slow the port, because its table forms one line
+request per cycle and the next read burst forms its first in the cycle after the last
+one of the burst before it.
 
 Line requests
 -------------
 
 A burst is split into line requests, one per line it touches, issued in address order.
 A WRAP write burst that starts inside a line is the exception. Its first line is issued
-last, together with the wrapped beats, and ``arready`` stays low while a WRAP read
-burst that starts inside a line has not yet sent the beats of its first line.
+last, together with the wrapped beats.
 A write line is assembled with its byte mask before it is issued, so a line request
 never waits for the engine's W channel. A read burst returns its beats in burst order.
 The port returns read data through its 4 return slots. One slot is always kept for the

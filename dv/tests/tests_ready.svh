@@ -16,11 +16,12 @@
   // Early ready drop
   // ===========================================================================
   // An AR and an AW burst are presented together on an idle port, each
-  // followed by a one-line burst of its ID. When either burst takes half or
-  // more of the 32 line requests, arready and awready may be low in the next
-  // cycle, and as the port is never full here both must be high in the cycle
-  // after. The follow-up bursts are then accepted by that cycle, and every
-  // burst is answered in ID order with the data the model expects.
+  // followed by a one-line burst of its ID. Ready may be low after the pair
+  // for one cycle when either burst takes half or more of the 32 line
+  // requests, arready while the read burst is split, and awready while the
+  // later AW waits for the W beats of the first. Each follow-up is accepted in
+  // the first cycle none of these holds, and every burst is answered in ID
+  // order with the data the model expects.
   static task automatic t_ready_after_pair(tb_env env);
     int         ar_lines[ReadyRounds] = '{16, 1, 20, 2, 8, 24};
     int         aw_lines[ReadyRounds] = '{1, 16, 8, 2, 8, 4};
@@ -39,6 +40,9 @@
       int         pairs;
       longint     start;
       longint     pair;
+      longint     ar_due;
+      longint     aw_due;
+      bit         aw_ready_late;
       eng_op      ar;
       eng_op      aw;
       eng_op      ar_next;
@@ -72,38 +76,47 @@
       env.wait_cycles(3);
 
       // Ready from the pins
-      if (!agent.pair_arready[0] || !agent.pair_awready[0]) begin
-        early++;
-        if (!half)
-          env.model.error($sformatf(
-                          "round %0d: ready low after bursts of %0d and %0d lines on an idle port",
-                          round,
-                          reads,
-                          writes
-                          ));
-      end
-      if (!agent.pair_arready[1] || !agent.pair_awready[1])
+      if (!agent.pair_arready[0] || !agent.pair_awready[0]) early++;
+      if ((!agent.pair_arready[0] && !half && reads < 2) || (!agent.pair_awready[0] && !half))
         env.model.error($sformatf(
-                        "round %0d: arready %0b awready %0b two cycles after the pair at %0d",
+                        "round %0d: arready %0b awready %0b after bursts of %0d and %0d lines",
                         round,
-                        agent.pair_arready[1],
-                        agent.pair_awready[1],
-                        pair
+                        agent.pair_arready[0],
+                        agent.pair_awready[0],
+                        reads,
+                        writes
+                        ));
+      aw_ready_late = agent.pair_awready[1];
+      if (!agent.pair_arready[1] && reads < 3)
+        env.model.error($sformatf(
+                        "round %0d: arready low two cycles after the pair at %0d, read of %0d lines",
+                        round,
+                        pair,
+                        reads
                         ));
 
-      // Follow-up bursts accepted by then, and answers in ID order
+      // Follow-up bursts accepted once no cause holds, and answers in ID order
       env.wait_op(ar);
       env.wait_op(aw);
       env.wait_op(ar_next);
       env.wait_op(aw_next);
-      if (ar_next.t_addr > pair + 2 || aw_next.t_addr > pair + 2)
+      ar_due = pair + longint'(reads);
+      if (half && ar_due < pair + 2) ar_due = pair + 2;
+      aw_due = pair + (half ? 2 : 1);
+      if (ar_next.t_addr > ar_due || aw_next.t_addr > aw_due)
         env.model.error($sformatf(
-                        "round %0d: follow-up AR at %0d and AW at %0d, after the pair at %0d",
+                        "round %0d: follow-up AR at %0d and AW at %0d, due by %0d and %0d",
                         round,
                         ar_next.t_addr,
                         aw_next.t_addr,
-                        pair
+                        ar_due,
+                        aw_due
                         ));
+      if (!aw_ready_late && !(aw_next.t_addr == pair + 1 && aw.t_start >= pair + 2))
+        env.model.error(
+            $sformatf(
+            "round %0d: awready low two cycles after the pair at %0d with no AW queued", round, pair
+            ));
       if (ar_next.t_first <= ar.t_end)
         env.model.error($sformatf(
                         "round %0d: R of the later read before the end of the first", round));
