@@ -163,12 +163,13 @@ the AR and AW inputs, that sum is the only add that follows the burst decode on 
 way to a register.
 
 The read split has one burst register, and ``arready`` is low while it holds a burst
-with lines still to form. A second register would accept the next AR earlier but could
-not form its first segment any sooner, because the table takes one new read entry per
-cycle and the split already uses it. The write queue holds two bursts, the one taking W
-beats and one behind it, and ``awready`` is low while the second is held. Keeping ready
-high until the port is full would need a queue on each address channel for up to 31
-bursts, one for each line request left.
+with lines still to form. A second register would let the next AR be accepted earlier,
+but its first segment could not be formed any sooner, because the table takes one new
+read entry per cycle and the split takes it in every cycle up to its last line. The write
+queue holds two bursts, the one taking W beats and one behind it, and ``awready`` is low
+while the second is held. A deeper queue would not form write segments sooner either,
+because W beats arrive in AW order. Ready on both channels until the port is full would
+need a queue on each address channel for up to 31 bursts.
 
 A WRAP burst that starts inside a line comes back to its first line with its last
 beats. The port still forms one line request for that line.

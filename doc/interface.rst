@@ -189,42 +189,47 @@ Ordering         Responses with one ID on one channel return in request order.
                  Different IDs, and reads against writes, are not ordered,
                  and the R beats of reads with different IDs can be
                  interleaved.
-Outstanding      Up to 32 line requests per port. ``wready`` is deasserted
-                 when the port is full, and the address channels are ready as
+Outstanding      Up to 32 line requests per port in flight. ``wready`` can be
+                 low only while the port is full, apart from W beats that
+                 arrive ahead of their AW. The address channels are ready as
                  given below.
 ================ ===============================================================
 
-A port is full when it holds 32 line requests, counted from the address handshake of
-each burst. A burst counts one line request for each line it touches, and a WRAP read
-burst that starts inside a line counts one more. Out of reset, ``arready`` and
-``awready`` are high except in the cycles given in the table below.
+A port is full while it holds 32 or more line requests. A burst holds one line request
+for each line it touches, and a WRAP read burst that starts inside a line holds one
+more, from its address handshake until the line request is done and its responses are
+sent. A burst accepted while the port is not full can take the count past 32, and its
+later lines then wait for earlier line requests to finish.
+
+Once the port takes AXI addresses after reset (section 3), ``arready`` and ``awready``
+are high except in the cycles given in the table below.
 
 ============================ ===================================================
 Ready low                    Cycles
 ============================ ===================================================
 ``arready`` and ``awready``  while the port is full
-``arready`` and ``awready``  the cycle after an AR and an AW accepted together
-                             when either burst takes half or more of the line
-                             requests left
-``arready``                  while an accepted read burst is split, one cycle
-                             for each line request after its first
-``arready``                  while a WRAP read burst that starts inside a line
-                             has not yet sent the beats of its first line
-``awready``                  from the cycle after an AW burst is accepted before
-                             the last W beat of the burst ahead of it, up to the
-                             cycle of that beat
+``arready`` and ``awready``  the cycle after an AR and an AW are accepted
+                             together, when either burst takes half or more of
+                             the line requests left
+``arready``                  while an accepted read burst is split, which takes
+                             one cycle for each line request after its first,
+                             and longer only while the port is full or after a
+                             refused W beat
+``arready``                  the cycle after a W beat is refused once its AW has
+                             been accepted
+``arready``                  while a WRAP read burst holds its first line
+                             (section 4.3)
+``awready``                  from the cycle after an AW is accepted through the
+                             cycle of the last W beat of the burst before it
 ============================ ===================================================
-
-Holding AR during a split does not slow the port, because its table forms one line
-request per cycle and the next read burst forms its first in the cycle after the last
-one of the burst before it.
 
 Line requests
 -------------
 
 A burst is split into line requests, one per line it touches, issued in address order.
 A WRAP write burst that starts inside a line is the exception. Its first line is issued
-last, together with the wrapped beats.
+last, together with the wrapped beats, and ``arready`` stays low while a WRAP read
+burst that starts inside a line has not yet sent the beats of its first line.
 A write line is assembled with its byte mask before it is issued, so a line request
 never waits for the engine's W channel. A read burst returns its beats in burst order.
 The port returns read data through its 4 return slots. One slot is always kept for the

@@ -8,20 +8,22 @@
   localparam int ReadyRounds = 6;
   localparam int ReadyIdleCycles = 30;
   localparam int ReadyPairCycles = 200;
+  localparam int ReadyWatchCycles = 64;
   localparam int ReadyReadId = 'h31;
   localparam int ReadyWriteId = 'h32;
   localparam line_addr_t ReadyPageLines = 64;
 
   // ===========================================================================
-  // Early ready drop
+  // Ready after a pair
   // ===========================================================================
   // An AR and an AW burst are presented together on an idle port, each
-  // followed by a one-line burst of its ID. Ready may be low after the pair
-  // for one cycle when either burst takes half or more of the 32 line
-  // requests, arready while the read burst is split, and awready while the
-  // later AW waits for the W beats of the first. Each follow-up is accepted in
-  // the first cycle none of these holds, and every burst is answered in ID
-  // order with the data the model expects.
+  // followed by a one-line burst of its ID. Both readies are low in the cycle
+  // after the pair when either burst takes half or more of the 32 line
+  // requests, arready while the read burst is split, and awready from the
+  // cycle after the follow-up AW through the last W beat of the write ahead of
+  // it. Ready is compared with these rules in every cycle of a window after
+  // the pair, each follow-up is accepted in the first cycle its ready is due,
+  // and every burst is answered in ID order with the data the model expects.
   static task automatic t_ready_after_pair(tb_env env);
     int         ar_lines[ReadyRounds] = '{16, 1, 20, 2, 8, 24};
     int         aw_lines[ReadyRounds] = '{1, 16, 8, 2, 8, 4};
@@ -42,7 +44,11 @@
       longint     pair;
       longint     ar_due;
       longint     aw_due;
-      bit         aw_ready_late;
+      longint     watch_end;
+      bit         ar_seen[ReadyWatchCycles];
+      bit         aw_seen[ReadyWatchCycles];
+      bit         ar_wrong;
+      bit         aw_wrong;
       eng_op      ar;
       eng_op      aw;
       eng_op      ar_next;
@@ -73,29 +79,26 @@
         end
       end
       pair = agent.pair_cycle;
-      env.wait_cycles(3);
 
-      // Ready from the pins
-      if (!agent.pair_arready[0] || !agent.pair_awready[0]) early++;
-      if ((!agent.pair_arready[0] && !half && reads < 2) || (!agent.pair_awready[0] && !half))
-        env.model.error($sformatf(
-                        "round %0d: arready %0b awready %0b after bursts of %0d and %0d lines",
-                        round,
-                        agent.pair_arready[0],
-                        agent.pair_awready[0],
-                        reads,
-                        writes
-                        ));
-      aw_ready_late = agent.pair_awready[1];
-      if (!agent.pair_arready[1] && reads < 3)
-        env.model.error($sformatf(
-                        "round %0d: arready low two cycles after the pair at %0d, read of %0d lines",
-                        round,
-                        pair,
-                        reads
-                        ));
+      // Ready pins, sampled mid-cycle
+      for (int k = 0; k < ReadyWatchCycles; k++) begin
+        @(negedge env.hvif.clk);
+        if (env.cycle != pair + 1 + longint'(k))
+          $fatal(
+              1,
+              "[%0d] %s: round %0d, ready sample %0d out of step with the pair at %0d",
+              env.cycle,
+              env.test_name,
+              round,
+              k,
+              pair
+          );
+        ar_seen[k] = agent.vif.arready;
+        aw_seen[k] = agent.vif.awready;
+      end
+      if (!ar_seen[0] || !aw_seen[0]) early++;
 
-      // Follow-up bursts accepted once no cause holds, and answers in ID order
+      // Follow-up bursts accepted once ready is due
       env.wait_op(ar);
       env.wait_op(aw);
       env.wait_op(ar_next);
@@ -103,20 +106,58 @@
       ar_due = pair + longint'(reads);
       if (half && ar_due < pair + 2) ar_due = pair + 2;
       aw_due = pair + (half ? 2 : 1);
-      if (ar_next.t_addr > ar_due || aw_next.t_addr > aw_due)
+      if (ar_next.t_addr != ar_due || aw_next.t_addr != aw_due)
         env.model.error($sformatf(
-                        "round %0d: follow-up AR at %0d and AW at %0d, due by %0d and %0d",
+                        "round %0d: follow-up AR at %0d and AW at %0d, due at %0d and %0d",
                         round,
                         ar_next.t_addr,
                         aw_next.t_addr,
                         ar_due,
                         aw_due
                         ));
-      if (!aw_ready_late && !(aw_next.t_addr == pair + 1 && aw.t_start >= pair + 2))
-        env.model.error(
-            $sformatf(
-            "round %0d: awready low two cycles after the pair at %0d with no AW queued", round, pair
-            ));
+      watch_end = pair + longint'(ReadyWatchCycles);
+      if (ar_due >= watch_end || aw.t_start >= watch_end)
+        env.model.error($sformatf(
+                        "round %0d: AR due at %0d or last W beat at %0d beyond the window of %0d",
+                        round,
+                        ar_due,
+                        aw.t_start,
+                        ReadyWatchCycles
+                        ));
+
+      // Ready in each cycle of the window
+      ar_wrong = 0;
+      aw_wrong = 0;
+      for (int k = 0; k < ReadyWatchCycles; k++) begin
+        longint cycle = pair + 1 + longint'(k);
+        bit     drop = half && k == 0;
+        bit     ar_high = !drop && cycle >= pair + longint'(reads);
+        bit     aw_high = !drop && !(cycle > aw_next.t_addr && cycle <= aw.t_start);
+        if (ar_seen[k] != ar_high && !ar_wrong) begin
+          ar_wrong = 1;
+          env.model.error($sformatf(
+                          "round %0d: arready %0b at %0d, %0b due after the pair at %0d",
+                          round,
+                          ar_seen[k],
+                          cycle,
+                          ar_high,
+                          pair
+                          ));
+        end
+        if (aw_seen[k] != aw_high && !aw_wrong) begin
+          aw_wrong = 1;
+          env.model.error($sformatf(
+                          "round %0d: awready %0b at %0d, %0b due after the pair at %0d",
+                          round,
+                          aw_seen[k],
+                          cycle,
+                          aw_high,
+                          pair
+                          ));
+        end
+      end
+
+      // Answers in ID order
       if (ar_next.t_first <= ar.t_end)
         env.model.error($sformatf(
                         "round %0d: R of the later read before the end of the first", round));
