@@ -189,12 +189,39 @@ Ordering         Responses with one ID on one channel return in request order.
                  Different IDs, and reads against writes, are not ordered,
                  and the R beats of reads with different IDs can be
                  interleaved.
-Outstanding      Up to 32 line requests per port. ``awready``, ``wready`` and
-                 ``arready`` are deasserted when the port is full. When an AR and
-                 an AW are accepted in the same cycle and either burst takes half
-                 or more of the line requests left, ``awready`` and ``arready``
-                 are low in the next cycle even if the port is not full.
+Outstanding      Up to 32 line requests per port in flight. ``wready`` can be
+                 low only while the port is full, apart from W beats that
+                 arrive ahead of their AW. The address channels are ready as
+                 given below.
 ================ ===============================================================
+
+A port is full while it holds 32 or more line requests. A burst holds one line request
+for each line it touches, and a WRAP read burst that starts inside a line holds one
+more, from its address handshake until the line request is done and its responses are
+sent. A burst accepted while the port is not full can take the count past 32, and its
+later lines then wait for earlier line requests to finish.
+
+Once the port takes AXI addresses after reset (section 3), ``arready`` and ``awready``
+are high except in the cycles given in the table below.
+
+============================ ===================================================
+Ready low                    Cycles
+============================ ===================================================
+``arready`` and ``awready``  while the port is full
+``arready`` and ``awready``  the cycle after an AR and an AW are accepted
+                             together, when either burst takes half or more of
+                             the line requests left
+``arready``                  while an accepted read burst is split, which takes
+                             one cycle for each line request after its first,
+                             and longer only while the port is full or after a
+                             refused W beat
+``arready``                  the cycle after a W beat is refused once its AW has
+                             been accepted
+``arready``                  while a WRAP read burst holds its first line
+                             (section 4.3)
+``awready``                  from the cycle after an AW is accepted through the
+                             cycle of the last W beat of the burst before it
+============================ ===================================================
 
 Line requests
 -------------
