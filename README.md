@@ -405,10 +405,10 @@ The items below are open in release 1.0. Every test named as failing is listed i
   read at once and the write only at its last W beat. The read is then performed first
   and returns the line without the write, whereas the specification orders the write
   first. `port_pair_order` fails.
-- While a read burst of L lines is split, `arready` stays low for L-1 cycles, longer than
-  the one cycle the specification states. `awready` is also low after two AWs accepted
-  in consecutive cycles, for a reason not yet found. Both lower the address rate an
-  engine sees. `ready_after_pair` fails.
+- The port ready table of the interface specification is checked cycle by cycle only
+  by `ready_after_pair`, which covers the rows for an AR and an AW accepted together, a
+  split read and an AW queued behind W beats. No test checks the rows for a full port, a
+  refused W beat or a WRAP read holding its first line, and no test checks `wready`.
 - A kept credit permit can be dropped after a second credit request has been accepted
   behind the head of a port's request stage, and the port's replay is then refused until
   the head gets a credit. When the credits are held by trackers that wait for that
