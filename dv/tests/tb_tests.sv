@@ -1678,6 +1678,7 @@ package dh_tb_tests_pkg;
     `include "tests_credit.svh"
     `include "tests_ready.svh"
     `include "tests_units_review.svh"
+    `include "tests_pick.svh"
 
     // ===========================================================================
     // Selection
@@ -1699,6 +1700,7 @@ package dh_tb_tests_pkg;
       if (!found) run_credit_test(name, env, found);
       if (!found) run_ready_test(name, env, found);
       if (!found) run_units_review_test(name, env, found);
+      if (!found) run_pick_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 

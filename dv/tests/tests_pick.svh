@@ -1,0 +1,411 @@
+// -----------------------------------------------------------------------------
+// tests_pick.svh : lookup pick under write streams, partitions without ways
+// -----------------------------------------------------------------------------
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  localparam int PickSnoopBound = 40;
+  localparam int PickStreamLines = 8;
+  localparam int PickStreamTag = 2400;
+  localparam int PickSnoops = 12;
+  localparam int PickSnoopWait = 2000;
+  localparam real PickStreamRate = 0.5;
+  localparam int PickFlushLines = 32;
+  localparam int PickTrackerLoop = 154;
+  localparam real PickWritebackRate = 0.11;
+  localparam int PickAtomicWait = 2000;
+
+  // ===========================================================================
+  // Partial-write streams in both way groups of bank 0
+  // ===========================================================================
+  // The lower half of the ports is partition 0 in way group 0 and the upper
+  // half partition 1 in way group 1. Each port writes parts of its own lines,
+  // which are made M first, so every write is a read-modify-write hit. The
+  // two groups' writes can then alternate so that one group's data port is
+  // always reserved at P+3.
+  static bit pick_streaming;
+
+  static function automatic line_addr_t stream_line(tb_env env, int port, int index);
+    int half = int'(env.cfg.num_ports) / 2;
+    return line_at(env, 0, PickStreamLines * (port % half) + index, PickStreamTag + port / half);
+  endfunction
+
+  static task automatic stream_setup(tb_env env);
+    int half = int'(env.cfg.num_ports) / 2;
+    foreach (env.ports[p]) env.set_port_part(p, p < half ? 0 : 1);
+    env.set_way_mask(0, 8'h0f);
+    env.set_way_mask(1, 8'hf0);
+    foreach (env.ports[p])
+      for (int k = 0; k < PickStreamLines; k++) begin
+        eng_op op;
+        env.write_bytes(p, stream_line(env, p, k), tb_rand::line(), '1, 1, op);
+      end
+  endtask
+
+  // Each port keeps its write queue full and takes its lines in turn, so no
+  // port waits on its own previous write to a line.
+  static task automatic stream_start(tb_env env);
+    pick_streaming = 1;
+    fork
+      begin
+        int next[MaxPorts];
+        while (pick_streaming) begin
+          foreach (env.ports[p])
+          if (env.ports[p].writes_open() < int'(env.cfg.max_writes)) begin
+            mask_t mask = mask_t'(tb_rand::next()) & 64'h0000_ffff_0000_ffff;
+            if (mask == '0) mask = 64'h1;
+            env.ports[p].push(env.ports[p].write_bytes(stream_line(env, p, next[p]),
+                                                       tb_rand::line(), mask, 1,
+                                                       axi_id_t'(p * 16 + next[p] % 4)));
+            next[p] = (next[p] + 1) % PickStreamLines;
+          end
+          env.wait_cycles(1);
+        end
+      end
+    join_none
+  endtask
+
+  static task automatic stream_stop(tb_env env);
+    pick_streaming = 0;
+    env.wait_cycles(2);
+  endtask
+
+  static function automatic longint writes_completed(tb_env env);
+    longint total = 0;
+    foreach (env.ports[p]) total += env.ports[p].writes_done;
+    return total;
+  endfunction
+
+  static function automatic bit stream_ports(tb_env env, string test);
+    if (env.cfg.num_ports >= 4 && env.cfg.num_partitions >= 3) return 1;
+    env.model.error($sformatf("%s needs 4 ports and 3 partitions, built with %0d and %0d", test,
+                              env.cfg.num_ports, env.cfg.num_partitions));
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Snoop answer beside the streams
+  // ===========================================================================
+  // Snoops go one at a time to other lines of bank 0, half of them held M and
+  // half not cached, so no snoop meets the interlock or a tracker. A snoop
+  // still unanswered after PickSnoopWait cycles stops the streams, so the
+  // test ends with the answer it then gets.
+  static task automatic t_starve_snoop_partial(tb_env env);
+    h2d_snp_opcode_e ops[3] = '{SnpData, SnpInv, SnpCur};
+    int              half = int'(env.cfg.num_ports) / 2;
+    longint          writes_before;
+    longint          writes_after;
+    longint          window_start;
+    longint          window_end;
+    real             rate;
+    int              answered = 0;
+    if (!stream_ports(env, "starve_snoop_partial")) env.finish(0, "build too small");
+    env.cfg.d2h_init_credits = 64;
+    env.cfg.valid_gap_max    = 0;
+    env.cfg.ready_pct        = 100;
+    env.cfg.max_writes       = 16;
+    env.cfg.lat_min          = 20;
+    env.cfg.lat_max          = 60;
+    start_up(env);
+    stream_setup(env);
+
+    // snoop targets
+    for (int i = 0; i < PickSnoops; i += 2) begin
+      eng_op op;
+      env.write_bytes(i % 4 == 0 ? 0 : half, line_at(env, 0, 40 + i, PickStreamTag),
+                      tb_rand::line(), '1, 1, op);
+    end
+
+    stream_start(env);
+    env.wait_cycles(500);
+    writes_before = writes_completed(env);
+    window_start  = env.cycle;
+    for (int i = 0; i < PickSnoops && pick_streaming; i++) begin
+      line_addr_t line = line_at(env, 0, 40 + i, PickStreamTag);
+      host_txn    t = env.host.snoop(line, ops[i%3]);
+      longint     start = env.cycle;
+      while (!t.got_rsp && env.cycle - start < longint'(PickSnoopWait)) env.wait_cycles(1);
+      if (!t.got_rsp) begin
+        $display("[%0d] %s: %s to line 0x%0h sent at %0d unanswered, writes stopped", env.cycle,
+                 env.test_name, ops[i%3].name(), line, t.t_snoop);
+        window_end   = env.cycle;
+        writes_after = writes_completed(env);
+        stream_stop(env);
+        env.wait_txn(t);
+        $display("[%0d] %s: snoop answered at %0d", env.cycle, env.test_name, t.t_rsp);
+      end
+      $display("[%0d] %s: %s to line 0x%0h answered in %0d cycles", env.cycle, env.test_name,
+               ops[i%3].name(), line, t.t_rsp - t.t_snoop);
+      answered++;
+      if (pick_streaming) env.wait_cycles(int'(tb_rand::range(40, 160)));
+    end
+    if (pick_streaming) begin
+      window_end   = env.cycle;
+      writes_after = writes_completed(env);
+      stream_stop(env);
+    end
+    env.wait_quiet();
+
+    rate = real'(writes_after - writes_before) / real'(window_end - window_start);
+    $display("STARVE SNOOP: %0d snoops, worst answer %0d cycles, %0.3f partial writes per cycle",
+             answered, env.model.max_snoop_latency(), rate);
+    if (rate < PickStreamRate)
+      env.model.error($sformatf("only %0.3f partial writes per cycle beside the snoops", rate));
+    env.measure("starve_snoop_partial", real'(env.model.max_snoop_latency()));
+    env.finish(env.model.max_snoop_latency() <= longint'(PickSnoopBound), $sformatf(
+               "a snoop took %0d cycles beside the partial writes", env.model.max_snoop_latency()));
+  endtask
+
+  // ===========================================================================
+  // Partition flush beside the streams
+  // ===========================================================================
+  // Partition 2 holds lines in every bank and is flushed while the streams
+  // run in bank 0. No end of a partition flush is stated, so the watchdog is
+  // built from the stated figures: every set and way of every bank visited
+  // by its own op, one after another, each op waiting out a round in which
+  // every port takes one owed lookup, then the partition's evictions at the
+  // write-back rate and one tracker loop for the trackers live at the start.
+  static function automatic longint flush_watchdog(tb_env env);
+    longint visits = longint'(NumBanks) * longint'(env.cfg.bank_sets) * 8;
+    longint walk = visits * (longint'(env.cfg.num_ports) + 1);
+    longint evictions = longint'(real'(PickFlushLines) / PickWritebackRate) + 1;
+    return walk + evictions + longint'(PickTrackerLoop);
+  endfunction
+
+  static task automatic t_starve_flush_partial(tb_env env);
+    int          flushed = 2;
+    line_addr_t  lines[$];
+    logic [31:0] status;
+    longint      watchdog;
+    longint      start;
+    longint      last_busy;
+    longint      done_at;
+    longint      writes_before;
+    real         rate;
+    bit          starved = 0;
+    if (!stream_ports(env, "starve_flush_partial")) env.finish(0, "build too small");
+    env.cfg.d2h_init_credits = 64;
+    env.cfg.valid_gap_max    = 0;
+    env.cfg.ready_pct        = 100;
+    env.cfg.max_writes       = 16;
+    env.cfg.lat_min          = 20;
+    env.cfg.lat_max          = 60;
+    watchdog                 = flush_watchdog(env);
+    start_up(env);
+
+    // lines of the flushed partition, half M and half S
+    env.set_port_part(0, flushed);
+    for (int i = 0; i < PickFlushLines; i++) begin
+      line_addr_t line = line_at(env, i % 4, 40 + i / 4, PickStreamTag + 4);
+      eng_op      op;
+      if (i % 2 == 0) env.write_bytes(0, line, tb_rand::line(), '1, 1, op);
+      else env.read_line(0, line, 1, op);
+      lines.push_back(line);
+    end
+    stream_setup(env);
+
+    stream_start(env);
+    env.wait_cycles(500);
+    writes_before = writes_completed(env);
+    start = env.cycle;
+    env.start_flush(FlushPartition, flushed, '0);
+    $display("[%0d] %s: flush watchdog %0d cycles", env.cycle, env.test_name, watchdog);
+    do begin
+      env.csr_read(12'h03c, status);
+      if (status[0] && env.cycle - start > watchdog) begin
+        $display("[%0d] %s: flush still busy past the watchdog, writes stopped", env.cycle,
+                 env.test_name);
+        starved = 1;
+        break;
+      end
+    end while (status[0]);
+    rate = real'(writes_completed(env) - writes_before) / real'(env.cycle - start);
+    stream_stop(env);
+    env.wait_flush(last_busy, done_at);
+    $display("STARVE FLUSH: started at %0d, done at %0d, %0.3f partial writes per cycle", start,
+             done_at, rate);
+    if (rate < PickStreamRate)
+      env.model.error($sformatf("only %0.3f partial writes per cycle beside the flush", rate));
+    env.measure("starve_flush_partial", real'(done_at - start));
+
+    // the flushed lines miss, other traffic drained
+    env.wait_quiet();
+    foreach (lines[i]) begin
+      eng_op op;
+      env.read_line(1, lines[i], 1, op);
+      if (reqs_any(env, lines[i], done_at) == 0)
+        env.model.error($sformatf("line 0x%0h still cached after the flush", lines[i]));
+    end
+    env.finish(!starved, $sformatf(
+               "partition flush busy for %0d cycles beside the partial writes, watchdog %0d",
+               done_at - start, watchdog));
+  endtask
+
+  // ===========================================================================
+  // Accesses of a partition with way mask zero
+  // ===========================================================================
+  // Port 2 is placed in a partition with no ways, so its accesses are all
+  // non-allocating. Port 1 owns lines in another partition, on which port 2
+  // hits. The model's no-allocate window is opened, because it otherwise
+  // takes an RdCurr for a read with the allocate hints set as an error.
+  static function automatic int no_ways_part(tb_env env);
+    return part_of(env, 3);
+  endfunction
+
+  static task automatic no_ways_setup(tb_env env, string test);
+    if (env.cfg.num_ports < 3 || env.cfg.num_partitions < 2) begin
+      env.model.error($sformatf("%s needs 3 ports and 2 partitions", test));
+      env.finish(0, "build too small");
+    end
+    env.cfg.lat_min = 20;
+    env.cfg.lat_max = 60;
+    start_up(env);
+    env.set_port_part(1, 0);
+    env.set_port_part(2, no_ways_part(env));
+    env.set_way_mask(no_ways_part(env), 8'h00);
+    env.model.noalloc_window = 1;
+  endtask
+
+  // A later access of port 2 must reach the host
+  static task automatic expect_not_cached(tb_env env, line_addr_t line, string why);
+    eng_op  op;
+    longint from = env.cycle;
+    env.read_line(2, line, 1, op);
+    expect_resp(env, op, AxiRespOkay, why);
+    if (reqs_any(env, line, from) == 0)
+      env.model.error($sformatf("%s: line 0x%0h was cached", why, line));
+  endtask
+
+  static task automatic expect_only(tb_env env, line_addr_t line, longint from,
+                                    d2h_req_opcode_e opcode, string why);
+    int total = reqs_any(env, line, from);
+    int match = reqs_on(env, line, from, opcode);
+    if (total != 1 || match != 1)
+      env.model.error($sformatf(
+                      "%s: line 0x%0h sent %0d requests, %0d of them %s, expected one %s",
+                      why,
+                      line,
+                      total,
+                      match,
+                      opcode.name(),
+                      opcode.name()
+                      ));
+  endtask
+
+  static task automatic t_access_no_ways(tb_env env);
+    no_ways_setup(env, "access_no_ways");
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t miss = line_at(env, i, 8 + i, PickStreamTag + 5);
+      line_addr_t hit = line_at(env, i, 16 + i, PickStreamTag + 5);
+      mask_t      mask = mask_t'(tb_rand::next()) & 64'h00ff_ff00_0fff_f0f0;
+      eng_op      op;
+      longint     from;
+      pin_req     r;
+
+      // read miss
+      from = env.cycle;
+      env.read_line(2, miss, 1, op);
+      expect_resp(env, op, AxiRespOkay, "read miss without ways");
+      expect_only(env, miss, from, D2hRdCurr, "read miss without ways");
+      expect_not_cached(env, miss, "read after a read miss without ways");
+
+      // partial and full-line write misses
+      if (mask == '0) mask = 64'h10;
+      from = env.cycle;
+      env.write_bytes(2, miss, tb_rand::line(), mask, 1, op);
+      expect_resp(env, op, AxiRespOkay, "partial write miss without ways");
+      expect_only(env, miss, from, D2hWrInv, "partial write miss without ways");
+      r = last_req(env, miss, D2hWrInv);
+      if (r != null && r.pull_data_seen && r.pull_byte_en != mask)
+        env.model.error($sformatf("line 0x%0h: WrInv byte enables %h, expected %h", miss,
+                                  r.pull_byte_en, mask));
+      expect_not_cached(env, miss, "read after a partial write without ways");
+      from = env.cycle;
+      env.write_bytes(2, miss, tb_rand::line(), '1, 1, op);
+      expect_resp(env, op, AxiRespOkay, "full-line write miss without ways");
+      expect_only(env, miss, from, D2hItoMWr, "full-line write miss without ways");
+      expect_not_cached(env, miss, "read after a full-line write without ways");
+
+      // hits on a line another partition owns
+      env.write_bytes(1, hit, tb_rand::line(), '1, 1, op);
+      from = env.cycle;
+      env.read_line(2, hit, 1, op);
+      expect_resp(env, op, AxiRespOkay, "read hit without ways");
+      env.write_bytes(2, hit, tb_rand::line(), mask, 1, op);
+      expect_resp(env, op, AxiRespOkay, "write hit without ways");
+      env.read_line(1, hit, 1, op);
+      if (reqs_any(env, hit, from) != 0)
+        env.model.error($sformatf("line 0x%0h: hit without ways went to the host", hit));
+    end
+    env.model.noalloc_window = 0;
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Atomics of a partition with way mask zero
+  // ===========================================================================
+  // No outcome is stated for an atomic that misses in a partition without
+  // ways. It is held here to the outcome of that partition's writes: it ends
+  // OKAY with the model's old value, and the line is not cached after it.
+  static task automatic wait_atomic(tb_env env, eng_op op, string why);
+    longint start = env.cycle;
+    while (!op.done && env.cycle - start < longint'(PickAtomicWait)) env.wait_cycles(1);
+    if (op.done) begin
+      expect_resp(env, op, AxiRespOkay, why);
+      if (op.need_r && (op.rresp.size() == 0 || op.rresp[0] != AxiRespOkay))
+        env.model.error($sformatf("%s: %s returned no R OKAY", why, op.name()));
+      return;
+    end
+    env.report_outstanding();
+    $fatal(1, "[%0d] %s: %s: %s issued at %0d not answered within %0d cycles", env.cycle,
+           env.test_name, why, op.name(), op.t_addr, PickAtomicWait);
+  endtask
+
+  static task automatic t_atomic_no_ways(tb_env env);
+    logic [5:0] atops[4] = '{6'b100000, 6'b010000, 6'b110000, 6'b100110};
+    no_ways_setup(env, "atomic_no_ways");
+
+    // hits on lines another partition owns
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t line = line_at(env, i, 24 + i, PickStreamTag + 6);
+      eng_op      op;
+      longint     from;
+      env.write_bytes(1, line, tb_rand::line(), '1, 1, op);
+      from = env.cycle;
+      op = env.ports[2].atomic(paddr_of(line) + PaddrWidth'(8 * i), atops[i], 3,
+                               128'(tb_rand::next()), '0, axi_id_t'('h25));
+      env.ports[2].push(op);
+      wait_atomic(env, op, "atomic hit without ways");
+      if (reqs_any(env, line, from) != 0)
+        env.model.error($sformatf("line 0x%0h: atomic hit without ways went to the host", line));
+    end
+
+    // misses
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t line = line_at(env, i, 32 + i, PickStreamTag + 6);
+      eng_op      op = env.ports[2].atomic(
+          paddr_of(line) + PaddrWidth'(16 + 8 * i), atops[i], 3, 128'(tb_rand::next()), '0,
+          axi_id_t'('h26)
+      );
+      env.ports[2].push(op);
+      wait_atomic(env, op, "atomic miss without ways");
+      expect_not_cached(env, line, "read after an atomic miss without ways");
+    end
+    env.model.noalloc_window = 0;
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Selection
+  // ===========================================================================
+  static task automatic run_pick_test(string name, tb_env env, output bit found);
+    found = 1;
+    case (name)
+      "starve_snoop_partial": t_starve_snoop_partial(env);
+      "starve_flush_partial": t_starve_flush_partial(env);
+      "access_no_ways":       t_access_no_ways(env);
+      "atomic_no_ways":       t_atomic_no_ways(env);
+      default:                found = 0;
+    endcase
+  endtask
