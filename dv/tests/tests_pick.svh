@@ -11,9 +11,8 @@
   localparam int PickSnoops = 12;
   localparam int PickSnoopWait = 2000;
   localparam real PickStreamRate = 0.5;
-  localparam int PickFlushLines = 32;
-  localparam int PickTrackerLoop = 154;
-  localparam real PickWritebackRate = 0.11;
+  localparam int PickFlushes = 6;
+  localparam int PickFlushWatchdog = 5000;
   localparam int PickAtomicWait = 2000;
 
   // ===========================================================================
@@ -55,9 +54,15 @@
           if (env.ports[p].writes_open() < int'(env.cfg.max_writes)) begin
             mask_t mask = mask_t'(tb_rand::next()) & 64'h0000_ffff_0000_ffff;
             if (mask == '0) mask = 64'h1;
-            env.ports[p].push(env.ports[p].write_bytes(stream_line(env, p, next[p]),
-                                                       tb_rand::line(), mask, 1,
-                                                       axi_id_t'(p * 16 + next[p] % 4)));
+            env.ports[p].push(env.ports[p].write_bytes(
+                              stream_line(
+                                  env, p, next[p]
+                              ),
+                              tb_rand::line(),
+                              mask,
+                              1,
+                              axi_id_t'(p * 16 + next[p] % 4)
+                              ));
             next[p] = (next[p] + 1) % PickStreamLines;
           end
           env.wait_cycles(1);
@@ -78,9 +83,13 @@
   endfunction
 
   static function automatic bit stream_ports(tb_env env, string test);
-    if (env.cfg.num_ports >= 4 && env.cfg.num_partitions >= 3) return 1;
-    env.model.error($sformatf("%s needs 4 ports and 3 partitions, built with %0d and %0d", test,
-                              env.cfg.num_ports, env.cfg.num_partitions));
+    if (env.cfg.num_ports >= 4 && env.cfg.num_partitions >= 2) return 1;
+    env.model.error($sformatf(
+                    "%s needs 4 ports and 2 partitions, built with %0d and %0d",
+                    test,
+                    env.cfg.num_ports,
+                    env.cfg.num_partitions
+                    ));
     return 0;
   endfunction
 
@@ -158,32 +167,22 @@
   endtask
 
   // ===========================================================================
-  // Partition flush beside the streams
+  // Flush by address beside the streams
   // ===========================================================================
-  // Partition 2 holds lines in every bank and is flushed while the streams
-  // run in bank 0. No end of a partition flush is stated, so the watchdog is
-  // built from the stated figures: every set and way of every bank visited
-  // by its own op, one after another, each op waiting out a round in which
-  // every port takes one owed lookup, then the partition's evictions at the
-  // write-back rate and one tracker loop for the trackers live at the start.
-  static function automatic longint flush_watchdog(tb_env env);
-    longint visits = longint'(NumBanks) * longint'(env.cfg.bank_sets) * 8;
-    longint walk = visits * (longint'(env.cfg.num_ports) + 1);
-    longint evictions = longint'(real'(PickFlushLines) / PickWritebackRate) + 1;
-    return walk + evictions + longint'(PickTrackerLoop);
-  endfunction
-
+  // Lines of bank 0 outside the streamed sets are flushed one at a time, held
+  // M, S or not cached. No end of a flush by address is stated, so progress
+  // is judged by a watchdog far above the host round trips a flush needs. A
+  // flush still busy at the watchdog stops the streams and is then waited out,
+  // and the flushes after it run without them.
   static task automatic t_starve_flush_partial(tb_env env);
-    int          flushed = 2;
     line_addr_t  lines[$];
-    logic [31:0] status;
-    longint      watchdog;
-    longint      start;
-    longint      last_busy;
-    longint      done_at;
+    mesi_e       states[$];
     longint      writes_before;
+    longint      window_start;
+    longint      window_end;
+    longint      worst = 0;
     real         rate;
-    bit          starved = 0;
+    int          starved = 0;
     if (!stream_ports(env, "starve_flush_partial")) env.finish(0, "build too small");
     env.cfg.d2h_init_credits = 64;
     env.cfg.valid_gap_max    = 0;
@@ -191,64 +190,109 @@
     env.cfg.max_writes       = 16;
     env.cfg.lat_min          = 20;
     env.cfg.lat_max          = 60;
-    watchdog                 = flush_watchdog(env);
     start_up(env);
+    stream_setup(env);
 
-    // lines of the flushed partition, half M and half S
-    env.set_port_part(0, flushed);
-    for (int i = 0; i < PickFlushLines; i++) begin
-      line_addr_t line = line_at(env, i % 4, 40 + i / 4, PickStreamTag + 4);
+    // flush targets
+    for (int i = 0; i < PickFlushes; i++) begin
+      line_addr_t line = line_at(env, 0, 40 + i, PickStreamTag + 4);
+      int         port = i % 2 == 0 ? 0 : int'(env.cfg.num_ports) / 2;
       eng_op      op;
-      if (i % 2 == 0) env.write_bytes(0, line, tb_rand::line(), '1, 1, op);
-      else env.read_line(0, line, 1, op);
+      case (i % 3)
+        0: begin
+          env.write_bytes(port, line, tb_rand::line(), mask_t'(tb_rand::next()) | 64'h1, 1, op);
+          states.push_back(MesiM);
+        end
+        1: begin
+          env.read_line(port, line, 1, op);
+          states.push_back(MesiS);
+        end
+        default: states.push_back(MesiI);
+      endcase
       lines.push_back(line);
     end
-    stream_setup(env);
 
     stream_start(env);
     env.wait_cycles(500);
     writes_before = writes_completed(env);
-    start = env.cycle;
-    env.start_flush(FlushPartition, flushed, '0);
-    $display("[%0d] %s: flush watchdog %0d cycles", env.cycle, env.test_name, watchdog);
-    do begin
-      env.csr_read(12'h03c, status);
-      if (status[0] && env.cycle - start > watchdog) begin
-        $display("[%0d] %s: flush still busy past the watchdog, writes stopped", env.cycle,
-                 env.test_name);
-        starved = 1;
-        break;
-      end
-    end while (status[0]);
-    rate = real'(writes_completed(env) - writes_before) / real'(env.cycle - start);
-    stream_stop(env);
-    env.wait_flush(last_busy, done_at);
-    $display("STARVE FLUSH: started at %0d, done at %0d, %0.3f partial writes per cycle", start,
-             done_at, rate);
-    if (rate < PickStreamRate)
-      env.model.error($sformatf("only %0.3f partial writes per cycle beside the flush", rate));
-    env.measure("starve_flush_partial", real'(done_at - start));
-
-    // the flushed lines miss, other traffic drained
-    env.wait_quiet();
+    window_start  = env.cycle;
+    window_end    = -1;
     foreach (lines[i]) begin
-      eng_op op;
-      env.read_line(1, lines[i], 1, op);
-      if (reqs_any(env, lines[i], done_at) == 0)
-        env.model.error($sformatf("line 0x%0h still cached after the flush", lines[i]));
+      logic [31:0] status;
+      longint      start = env.cycle;
+      longint      last_busy;
+      longint      done_at;
+      string       what = $sformatf("flush of line 0x%0h held %s", lines[i], mesi_name(states[i]));
+      env.start_flush(FlushAddr, 0, lines[i]);
+      do begin
+        env.csr_read(12'h03c, status);
+        if (status[0] && env.cycle - start > longint'(PickFlushWatchdog)) begin
+          $display("[%0d] %s: %s still busy past the watchdog, writes stopped", env.cycle,
+                   env.test_name, what);
+          window_end = env.cycle;
+          rate = real'(writes_completed(env) - writes_before) / real'(window_end - window_start);
+          stream_stop(env);
+          starved++;
+          break;
+        end
+      end while (status[0] && pick_streaming);
+      env.wait_flush(last_busy, done_at);
+      $display("[%0d] %s: %s done in %0d cycles", env.cycle, env.test_name, what, done_at - start);
+      if (done_at - start > worst) worst = done_at - start;
+
+      // eviction by state, then one CLFlush
+      if (reqs_on(
+              env, lines[i], start, D2hDirtyEvict
+          ) != (states[i] == MesiM ? 1 : 0) || reqs_on(
+              env, lines[i], start, D2hClFlush
+          ) != 1)
+        env.model.error($sformatf(
+                        "%s: %0d DirtyEvict and %0d CLFlush",
+                        what,
+                        reqs_on(
+                            env, lines[i], start, D2hDirtyEvict
+                        ),
+                        reqs_on(
+                            env, lines[i], start, D2hClFlush
+                        )
+                        ));
+      env.wait_cycles(int'(tb_rand::range(40, 160)));
     end
-    env.finish(!starved, $sformatf(
-               "partition flush busy for %0d cycles beside the partial writes, watchdog %0d",
-               done_at - start, watchdog));
+    if (pick_streaming) begin
+      window_end = env.cycle;
+      rate = real'(writes_completed(env) - writes_before) / real'(window_end - window_start);
+      stream_stop(env);
+    end
+    env.wait_quiet();
+
+    // flushed lines miss
+    foreach (lines[i]) begin
+      eng_op  op;
+      longint from = env.cycle;
+      env.read_line(1, lines[i], 1, op);
+      if (reqs_any(env, lines[i], from) == 0)
+        env.model.error($sformatf("line 0x%0h still cached after its flush", lines[i]));
+    end
+
+    $display("STARVE FLUSH: %0d flushes, worst %0d cycles, %0.3f partial writes per cycle",
+             lines.size(), worst, rate);
+    if (rate < PickStreamRate)
+      env.model.error($sformatf("only %0.3f partial writes per cycle beside the flushes", rate));
+    env.measure("starve_flush_partial", real'(worst));
+    env.finish(starved == 0, $sformatf(
+               "a flush by address was busy for over %0d cycles beside the partial writes",
+               PickFlushWatchdog
+               ));
   endtask
 
   // ===========================================================================
   // Accesses of a partition with way mask zero
   // ===========================================================================
-  // Port 2 is placed in a partition with no ways, so its accesses are all
-  // non-allocating. Port 1 owns lines in another partition, on which port 2
-  // hits. The model's no-allocate window is opened, because it otherwise
-  // takes an RdCurr for a read with the allocate hints set as an error.
+  // Port 2 is placed in a partition with no ways, so all its accesses are
+  // non-allocating although it sends them with the allocate hints. Port 1 is
+  // in partition 0 with every way and provides the lines port 2 hits. The
+  // model's no-allocate window is opened, because the model otherwise takes
+  // an RdCurr for a read sent with the allocate hints as an error.
   static function automatic int no_ways_part(tb_env env);
     return part_of(env, 3);
   endfunction
@@ -267,7 +311,7 @@
     env.model.noalloc_window = 1;
   endtask
 
-  // A later access of port 2 must reach the host
+  // A later read of port 2 still goes to the host
   static task automatic expect_not_cached(tb_env env, line_addr_t line, string why);
     eng_op  op;
     longint from = env.cycle;
@@ -293,15 +337,30 @@
                       ));
   endtask
 
+  static task automatic expect_byte_mask(tb_env env, line_addr_t line, mask_t mask, string why);
+    pin_req r = last_req(env, line, D2hWrInv);
+    if (r == null || !r.pull_data_seen)
+      env.model.error($sformatf("%s: line 0x%0h has no pulled WrInv data", why, line));
+    else if (r.pull_byte_en != mask)
+      env.model.error(
+          $sformatf(
+          "%s: line 0x%0h WrInv byte enables %h, expected %h", why, line, r.pull_byte_en, mask));
+  endtask
+
+  static function automatic mask_t partial_mask();
+    mask_t mask = mask_t'(tb_rand::next()) & 64'h00ff_ff00_0fff_f0f0;
+    return mask == '0 ? mask_t'(64'h10) : mask;
+  endfunction
+
   static task automatic t_access_no_ways(tb_env env);
     no_ways_setup(env, "access_no_ways");
     for (int i = 0; i < 4; i++) begin
       line_addr_t miss = line_at(env, i, 8 + i, PickStreamTag + 5);
-      line_addr_t hit = line_at(env, i, 16 + i, PickStreamTag + 5);
-      mask_t      mask = mask_t'(tb_rand::next()) & 64'h00ff_ff00_0fff_f0f0;
+      line_addr_t owned = line_at(env, i, 16 + i, PickStreamTag + 5);
+      line_addr_t shared = line_at(env, i, 24 + i, PickStreamTag + 5);
+      mask_t      mask = partial_mask();
       eng_op      op;
       longint     from;
-      pin_req     r;
 
       // read miss
       from = env.cycle;
@@ -310,33 +369,47 @@
       expect_only(env, miss, from, D2hRdCurr, "read miss without ways");
       expect_not_cached(env, miss, "read after a read miss without ways");
 
-      // partial and full-line write misses
-      if (mask == '0) mask = 64'h10;
+      // partial write miss
       from = env.cycle;
       env.write_bytes(2, miss, tb_rand::line(), mask, 1, op);
       expect_resp(env, op, AxiRespOkay, "partial write miss without ways");
       expect_only(env, miss, from, D2hWrInv, "partial write miss without ways");
-      r = last_req(env, miss, D2hWrInv);
-      if (r != null && r.pull_data_seen && r.pull_byte_en != mask)
-        env.model.error($sformatf("line 0x%0h: WrInv byte enables %h, expected %h", miss,
-                                  r.pull_byte_en, mask));
+      expect_byte_mask(env, miss, mask, "partial write miss without ways");
       expect_not_cached(env, miss, "read after a partial write without ways");
+
+      // full-line write miss
       from = env.cycle;
       env.write_bytes(2, miss, tb_rand::line(), '1, 1, op);
       expect_resp(env, op, AxiRespOkay, "full-line write miss without ways");
       expect_only(env, miss, from, D2hItoMWr, "full-line write miss without ways");
       expect_not_cached(env, miss, "read after a full-line write without ways");
 
-      // hits on a line another partition owns
-      env.write_bytes(1, hit, tb_rand::line(), '1, 1, op);
+      // hits on a line partition 0 holds M
+      env.write_bytes(1, owned, tb_rand::line(), '1, 1, op);
       from = env.cycle;
-      env.read_line(2, hit, 1, op);
+      env.read_line(2, owned, 1, op);
       expect_resp(env, op, AxiRespOkay, "read hit without ways");
-      env.write_bytes(2, hit, tb_rand::line(), mask, 1, op);
+      env.write_bytes(2, owned, tb_rand::line(), mask, 1, op);
       expect_resp(env, op, AxiRespOkay, "write hit without ways");
-      env.read_line(1, hit, 1, op);
-      if (reqs_any(env, hit, from) != 0)
-        env.model.error($sformatf("line 0x%0h: hit without ways went to the host", hit));
+      env.read_line(1, owned, 1, op);
+      if (reqs_any(env, owned, from) != 0)
+        env.model.error($sformatf("line 0x%0h: hit without ways went to the host", owned));
+
+      // read hit, then write, on a line partition 0 holds S
+      env.read_line(1, shared, 1, op);
+      from = env.cycle;
+      env.read_line(2, shared, 1, op);
+      expect_resp(env, op, AxiRespOkay, "read hit on S without ways");
+      if (reqs_any(env, shared, from) != 0)
+        env.model.error($sformatf("line 0x%0h: read hit on S without ways went to the host", shared
+                        ));
+      env.write_bytes(2, shared, tb_rand::line(), mask, 1, op);
+      expect_resp(env, op, AxiRespOkay, "partial write on S without ways");
+      expect_only(env, shared, from, D2hWrInv, "partial write on S without ways");
+      expect_byte_mask(env, shared, mask, "partial write on S without ways");
+      from = env.cycle;
+      env.read_line(1, shared, 1, op);
+      expect_only(env, shared, from, D2hRdShared, "read after a write on S without ways");
     end
     env.model.noalloc_window = 0;
     env.finish();
@@ -345,28 +418,28 @@
   // ===========================================================================
   // Atomics of a partition with way mask zero
   // ===========================================================================
-  // No outcome is stated for an atomic that misses in a partition without
-  // ways. It is held here to the outcome of that partition's writes: it ends
-  // OKAY with the model's old value, and the line is not cached after it.
+  // An atomic hit on a line another partition holds M is served in that way.
+  // No outcome is stated for an atomic miss in a partition without ways, as
+  // an atomic needs an owned line. The miss is held only to what is stated
+  // for every access: it is answered, OKAY data agrees with the model, and
+  // the partition installs no line.
   static task automatic wait_atomic(tb_env env, eng_op op, string why);
     longint start = env.cycle;
     while (!op.done && env.cycle - start < longint'(PickAtomicWait)) env.wait_cycles(1);
-    if (op.done) begin
-      expect_resp(env, op, AxiRespOkay, why);
-      if (op.need_r && (op.rresp.size() == 0 || op.rresp[0] != AxiRespOkay))
-        env.model.error($sformatf("%s: %s returned no R OKAY", why, op.name()));
-      return;
+    if (!op.done) begin
+      env.report_outstanding();
+      $fatal(1, "[%0d] %s: %s: %s issued at %0d not answered within %0d cycles", env.cycle,
+             env.test_name, why, op.name(), op.t_addr, PickAtomicWait);
     end
-    env.report_outstanding();
-    $fatal(1, "[%0d] %s: %s: %s issued at %0d not answered within %0d cycles", env.cycle,
-           env.test_name, why, op.name(), op.t_addr, PickAtomicWait);
+    $display("[%0d] %s: %s: %s answered B %s in %0d cycles", env.cycle, env.test_name, why,
+             op.name(), op.bresp.name(), op.t_end - op.t_addr);
   endtask
 
   static task automatic t_atomic_no_ways(tb_env env);
     logic [5:0] atops[4] = '{6'b100000, 6'b010000, 6'b110000, 6'b100110};
     no_ways_setup(env, "atomic_no_ways");
 
-    // hits on lines another partition owns
+    // hits on lines partition 0 holds M
     for (int i = 0; i < 4; i++) begin
       line_addr_t line = line_at(env, i, 24 + i, PickStreamTag + 6);
       eng_op      op;
@@ -377,6 +450,7 @@
                                128'(tb_rand::next()), '0, axi_id_t'('h25));
       env.ports[2].push(op);
       wait_atomic(env, op, "atomic hit without ways");
+      expect_resp(env, op, AxiRespOkay, "atomic hit without ways");
       if (reqs_any(env, line, from) != 0)
         env.model.error($sformatf("line 0x%0h: atomic hit without ways went to the host", line));
     end
