@@ -436,10 +436,16 @@ The items below are open in release 1.0. Every test named as failing is listed i
   answer is exactly 40 cycles (seed 17). A tracker holding a parked snoop takes the
   urgent fill entry ahead of its bank's fill queue, and the checker bounds its wait for
   F2 at 24 cycles.
-- A snoop or flush operation waiting in a bank's lookup pick can be passed by a stream of
-  partial writes, so its wait has no bound.
-- An atomic in a partition whose way mask is zero has no outcome in the specification or
-  in the design.
+- While partial-line write hits of both way groups stream to one bank at one per cycle,
+  a snoop to another line of that bank is not answered until the writes stop (2,129
+  cycles against the 40-cycle bound). `starve_snoop_partial` fails.
+- With the same write streams, a flush by address in that bank stays busy until the
+  writes stop (over 5,000 cycles, against 86 to 152 cycles without them). No bound is
+  stated for a flush by address, but the arbitration section of the specification says
+  a flush progresses in every round. `starve_flush_partial` fails.
+- An atomic that misses in a partition whose way mask is zero sends no host request and
+  is never answered. The specification states no outcome for this case.
+  `atomic_no_ways` fails.
 - Write-backs reach 0.100 lines per cycle (`writeback_rate`) against the specification's
   stated limit of 0.11. An eviction entry is reused about 9.9 cycles after its pull data,
   most of that time queued for the eviction table's single request register.
