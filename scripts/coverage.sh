@@ -17,8 +17,10 @@ mkdir -p "$cover/dat"
 # =============================================================================
 # Every run writes its own database, named by build, test and seed
 cover_config() {  # config gargs "name seed args"...
-  local cfg=$1 gargs=$2 entries=() name seed args
+  local cfg=$1 gargs=$2 entries=() name seed args prefix=$1:
   shift 2
+  # default runs keep the labels of make test, which known_fail.txt lists
+  [ "$cfg" = default ] && prefix=
   for entry in "$@"; do
     read -r name seed args <<<"$entry"
     [[ " $skip " == *" $name "* ]] && continue
@@ -29,7 +31,7 @@ cover_config() {  # config gargs "name seed args"...
     record "$cfg" fail "$cover/$cfg/build.log"
     return
   fi
-  run_list "$cfg:" "$cover/$cfg" "${entries[@]}"
+  run_list "$prefix" "$cover/$cfg" "${entries[@]}"
 }
 
 start=$SECONDS
@@ -51,7 +53,9 @@ echo "builds and runs took $((SECONDS - start)) s"
 # =============================================================================
 passed=$(grep -lx pass "$results"/* 2>/dev/null | wc -l)
 failed=$(grep -lx fail "$results"/* 2>/dev/null | wc -l)
+knownf=$(grep -lx known "$results"/* 2>/dev/null | wc -l)
 rm -rf "$work"
+[ "$knownf" -gt 0 ] && echo "$knownf known failures (listed in $known)"
 echo "$passed passed, $failed failed${skip:+, skipped: $skip}"
 dats=("$cover"/dat/*.dat)
 if [ ! -f "${dats[0]}" ]; then
