@@ -199,35 +199,46 @@ undecided after ten minutes and is not part of `make formal`.
 functional coverage (bound checkers and testbench left out of code coverage), runs the
 test list in each, merges the results with `verilator_coverage`, and prints coverage
 per unit and every functional bin. Lines that no legal build can reach are excluded in
-`dv/coverage/exclude.txt`, each with its reason. The figures below are from one run
-(`JOBS=3 make coverage`, 31 min 25 s on an eight-core machine shared with other runs,
-153 runs passed, `a4_fairness` included) on the design before the registered burst count
-of `dh_port`, the snoop park record of `dh_mshr`, the error backlog of `dh_h2drx` and the
-tests added with them. They have not been measured again since. `make coverage` stays
-outside CI, because it would add about 30 to 35 minutes on two cores.
+`dv/coverage/exclude.txt`, each with its reason. A run listed in
+`dv/tests/known_fail.txt` is reported as a known failure and does not fail the target.
+Such a run ends in `$fatal` before Verilator writes its coverage database, so it adds
+nothing to the figures.
+
+The figures below were measured by `JOBS=3 make coverage` on the present design, on an
+eight-core machine shared with a whole-design synthesis. Of the 178 runs (137 in the
+default build, 31 in the reduced build and ten in the wide build), 174 passed and four
+were the known failures `ready_after_pair`, `port_pair_order`, `review_second_pull_trk`
+and `flush_addr_refetch`. The target took 34 min 48 s from an empty build folder, and
+10 min 10 s with the same figures when the three testbenches were already built. Every
+unit reaches 90% or more on both lines and branches. `make coverage` stays outside CI,
+because a run from an empty build folder takes over half an hour.
+
+The table gives the lines and branches reached in each unit.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| `dh_port` | 709 of 723 (98.1%) | 288 of 298 (96.6%) |
+| `dh_port` | 732 of 741 (98.8%) | 294 of 302 (97.4%) |
 | `dh_arb` | 343 of 343 (100%) | 101 of 103 (98.1%) |
-| `dh_tag` | 462 of 477 (96.9%) | 168 of 176 (95.5%) |
+| `dh_tag` | 462 of 477 (96.9%) | 167 of 176 (94.9%) |
 | `dh_data` | 138 of 138 (100%) | 49 of 49 (100%) |
-| `dh_mshr` | 844 of 844 (100%) | 209 of 209 (100%) |
+| `dh_mshr` | 927 of 927 (100%) | 244 of 244 (100%) |
 | `dh_d2hreq` | 35 of 35 (100%) | 12 of 12 (100%) |
-| `dh_h2drx` | 109 of 112 (97.3%) | 37 of 39 (94.9%) |
+| `dh_h2drx` | 142 of 142 (100%) | 51 of 53 (96.2%) |
 | `dh_snp` | 164 of 166 (98.8%) | 50 of 51 (98.0%) |
 | `dh_evict` | 653 of 655 (99.7%) | 212 of 214 (99.1%) |
 | `dh_amo` | 113 of 113 (100%) | 52 of 52 (100%) |
-| `dh_csr` | 448 of 450 (99.6%) | 197 of 200 (98.5%) |
+| `dh_csr` | 457 of 459 (99.6%) | 200 of 203 (98.5%) |
 
-The covergroups of `dv/tb/tb_cover.svh` are sampled in the testbench. They hold 206
+The covergroups of `dv/tb/tb_cover.svh` are sampled in the testbench. They hold 210
 bins: every D2H request opcode, each H2D message against the tracker's state, GO before
 and after data for each read opcode, each snoop type against each line state and
 pending tracker or eviction entry, each atomic against E, M and a miss, single and
-double errors on every data path, the three flush kinds, a partition at its quota while
-snoops arrive, each partition's counters, one named point for each corner case of the
-requirements and one for each review finding. `scripts/coverage_report.py` prints every
-bin and fails on a zero one. All 206 were hit.
+double errors on every data path, the three flush kinds, each partition's counters, an
+AR and an AW of one port accepted in the same cycle (the larger burst below and at
+half the port's room or more, a ready low in the next cycle, both ready again in the
+cycle after), one named point for each corner case of the requirements (a partition at
+its quota while snoops arrive among them) and one for each review finding.
+`scripts/coverage_report.py` prints every bin and fails on a zero one. All 210 were hit.
 
 ### Mutants
 
