@@ -209,8 +209,11 @@ per unit and every functional bin. Lines that no legal build can reach are exclu
 Such a run ends in `$fatal` before Verilator writes its coverage database, so it adds
 nothing to the figures.
 
-The figures below were measured by `JOBS=3 make coverage` on the present design, on an
-eight-core machine shared with a whole-design synthesis. Of the 178 runs (137 in the
+The figures below were measured by `JOBS=3 make coverage` on the present RTL, on an
+eight-core machine shared with a whole-design synthesis. The test list was then the
+present one without `starve_snoop_partial`, `starve_flush_partial`, `access_no_ways`,
+`atomic_no_ways` and the cycle-by-cycle ready checks of `ready_after_pair`, which were
+added after the run. Of the 178 runs (137 in the
 default build, 31 in the reduced build and ten in the wide build), 174 passed and four
 were the known failures `ready_after_pair`, `port_pair_order`, `review_second_pull_trk`
 and `flush_addr_refetch`. The target took 34 min 48 s from an empty build folder, and
