@@ -363,36 +363,38 @@ not fit the edge of a 35% core. Every run shared the machine with other builds.
 
 ### Synthesis
 
-`make synth` synthesizes each unit on its own at the default size. The `dh_mshr` and
-`dh_port` rows come from the mapping with fanout buffering; `dh_mshr`, `dh_port`,
-`dh_h2drx` and `dh_csr` have changed since these rows were made. The others come from the earlier mapping without it, and the `dh_h2drx` row was
-synthesized before its error backlog was added.
-
-| Unit | Instances | Cells each | Flops each | Macros each |
-| --- | --- | --- | --- | --- |
-| `dh_mshr` | 1 | 349,055 | 26,651 | 20 |
-| `dh_data` | 1 | 143,466 | 24,256 | 24 |
-| `dh_arb` | 1 | 152,140 | 15,585 | 0 |
-| `dh_port` | 8 | 106,198 | 9,165 | 9 |
-| `dh_tag` | 1 | 73,742 | 11,792 | 24 |
-| `dh_evict` | 1 | 40,468 | 4,470 | 36 |
-| `dh_csr` | 1 | 19,952 | 4,432 | 0 |
-| `dh_snp` | 1 | 18,248 | 2,020 | 0 |
-| `dh_h2drx` | 1 | 4,094 | 590 | 0 |
-| `dh_d2hreq` | 1 | 475 | 73 | 0 |
-
 `make synth SYNTH_UNITS=dh_top` (`syn/synth_top.sh`) elaborates the whole design once,
-splits it into one part per kept unit instance and the glue, maps `SYNTH_JOBS` parts at
-once (default 3, largest first), joins them into one netlist and prints cells, flops and
-macros per instance, with `DH_SYNTH_PARAMS` for a reduced build; `SYNTH_FROM=map` or
-`join` takes up a stopped run. Its split stage was run once on an earlier design (18 parts,
-1.24 GB); its map and join stages have not run at the default build, so there is no
-whole-design netlist. An earlier single-process form was run once at the default build and stopped by hand after 66 minutes, with a peak of
-5.5 GB, while ABC mapped `dh_mshr`, the fifth of the 22 kept modules (`dh_evict`,
-`dh_snp`, `dh_h2drx` and `dh_d2hreq` were mapped). It was stopped to free the flow's
-single slot for the unit timing runs, so it has no hierarchy report and no netlist, and
-the reduced build has not been synthesized whole. Elaboration of the reduced build with
-that hierarchy found all eleven unit instances (101 s, 750 MB).
+splits it into one part per unit instance and the glue of `dh_top`, maps `SYNTH_JOBS`
+parts at once with the speed recipe and fanout buffering of `syn/synth.tcl`, and joins
+them into one netlist with a hierarchy report. A part whose split output and recipe are
+unchanged keeps its earlier netlist, and `SYNTH_FROM=map` or `join` takes up a stopped
+run. `DH_SYNTH_PARAMS` selects a reduced build. `make synth` with a unit name
+synthesizes that unit alone at its default size.
+
+The default build (eight ports, 128 trackers, 128 KiB, eight partitions) was synthesized
+whole on the present RTL with `make synth SYNTH_UNITS=dh_top SYNTH_JOBS=4`. It took
+1 h 0 min (split 203 s, mapping 3,212 s, join 190 s) with a peak of 9.3 GB, on an
+eight-core machine shared with test builds. It gives 1,705,068 cells, 164,088 flops and
+176 SRAM macros, with 299,126 um² of cell area. The hierarchy report lists every unit
+instance with the counts below, each close to the count of the unit synthesized alone,
+so no unit lost logic to an unconnected output at the top.
+
+| Instance | Unit | Cells | Flops | Macros |
+| --- | --- | --- | --- | --- |
+| `g_port[0..7].u_port` | `dh_port` | 106,329 to 107,977 each | 9,202 each | 9 each |
+| `u_mshr` | `dh_mshr` | 347,357 | 27,171 | 20 |
+| `u_data` | `dh_data` | 162,846 | 24,256 | 24 |
+| `u_arb` | `dh_arb` | 150,541 | 15,585 | 0 |
+| `u_tag` | `dh_tag` | 90,402 | 11,792 | 24 |
+| `u_evict` | `dh_evict` | 46,226 | 4,470 | 36 |
+| `u_csr` | `dh_csr` | 23,669 | 4,464 | 0 |
+| `u_snp` | `dh_snp` | 21,713 | 2,020 | 0 |
+| `u_h2drx` | `dh_h2drx` | 4,536 | 639 | 0 |
+| `u_d2hreq` | `dh_d2hreq` | 690 | 73 | 0 |
+| glue of `dh_top` | | 5 | 2 | 0 |
+
+The reduced build has not been synthesized whole, because the default build fits the
+machine.
 
 ### CI time
 
