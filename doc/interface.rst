@@ -111,7 +111,8 @@ engines, the link layer and the host side must be reset together with the block.
 the release the block behaves exactly as after a power-on reset: it returns its H2D
 credits (section 5.2), starts every D2H credit counter at zero, and can accept an APB
 transfer in the first cycle after the synchronized release and an AXI address from the
-second cycle.
+second cycle. An APB read presented in the cycle in which ``rst_n`` rises completes
+within 8 cycles of the rise.
 
 The link cannot observe the synchronized release, so it must not return D2H credits
 as soon as ``rst_n`` rises. Section 5.2 gives the first cycle in which a returned D2H
@@ -157,7 +158,8 @@ Signal          Dir    Type           Fields
 =============== ====== ============== ==================================================
 
 ``prot`` is accepted and ignored. ``resp`` uses ``AxiRespOkay`` (0) and
-``AxiRespSlvErr`` (2) only.
+``AxiRespSlvErr`` (2) only. While ``bvalid`` or ``rvalid`` is high, every bit of the
+payload is 0 or 1.
 
 Supported transactions
 ----------------------
@@ -182,7 +184,8 @@ Cache            A request is allocating when ``cache[1]`` (Modifiable) is set
 Lock             Exclusive accesses (``lock`` = 1) are not supported. An
                  exclusive read is performed as a normal read and answered OKAY.
                  An exclusive write writes nothing and is answered OKAY
-                 (exclusive failure).
+                 (exclusive failure). Whether it sends the D2H request of an
+                 ordinary write of its lines is not specified.
 Atomics          ``atop`` as in the table of section 4.4. Executed in the cache
                  on a line held E or M.
 Ordering         Responses with one ID on one channel return in request order.
@@ -266,8 +269,10 @@ Bit ``e`` selects big-endian operands. ``ooo`` selects ADD (0), CLR (1), EOR (2)
 SET (3), SMAX (4), SMIN (5), UMAX (6) and UMIN (7). An atomic to a line held I or S is
 obtained with RdOwn and executed after the fill. Atomics ignore ``cache`` and always
 allocate, except in no-allocate mode (section 7), where they wait for the end of the
-flush. An atomic with another size, a length above 0, a misaligned address or a FIXED
-or WRAP burst is answered SLVERR and not performed.
+flush. An atomic of a partition whose PART_WAYMASK is 0 is performed when it hits a line
+held E or M, and the result of one that misses is not specified, so such a partition must
+not issue atomics. An atomic with another size, a length above 0, a misaligned address
+or a FIXED or WRAP burst is answered SLVERR and not performed.
 
 Host channels
 =============
@@ -276,7 +281,8 @@ Channels and messages
 ---------------------
 
 The six channels carry one message per cycle each. A message is valid for exactly one
-cycle and is consumed in that cycle, with no ready signal.
+cycle and is consumed in that cycle, with no ready signal. Every bit of a D2H message is
+0 or 1 in the cycle in which it is valid.
 
 ============================ ===== =============== ====================================
 Signal                       Dir   Type            Meaning
@@ -412,8 +418,8 @@ GO outcomes
 
 The host answers each request as in the table below. "Data" is H2D Data naming the
 tracker. A read request (RdShared, RdAny, RdCurr, RdOwn) always receives exactly one
-H2D Data message, also with GO-I and GO-Err, and its tracker is held until both GO and
-data have arrived.
+H2D Data message, also with GO-I and GO-Err, and its tracker (a read tracker) is held
+until both GO and data have arrived.
 
 ================================ ================= =========================================
 Request                          GO                Result at the engine and in the cache
@@ -452,7 +458,8 @@ or ItoMWr. On GO-I or GO-Err the primary gets its single result and requests mer
 the tracker go back to their ports as new requests (section "Secondary merges"). A GO
 state that the request does not allow is a host protocol error (see Host protocol
 errors). A read tracker with a disallowed GO state completes as if it had GO-I, so
-RdShared with GO-E returns its data once and does not cache it. For any other request
+RdShared with GO-E returns its data once and does not cache it, and RdOwn with GO-S sends
+its write again or fails its atomic as in the GO-I rows above. For any other request
 the GO is dropped, and the request waits for a GO that it allows. A read that finds no
 return slot when non-cacheable data arrives has the data discarded, its tracker freed,
 and goes back to its port as a new request, which sends a new D2H request.
@@ -490,8 +497,9 @@ After the fill the primary request is served first and the merged requests after
 each in its port's turn. A read merged into an RdOwnNoData or RdOwn tracker therefore
 returns the line with the primary's write. The tracker keeps the line until every
 merged request has been served or has gone back to its port, so one D2H request serves
-the whole group. Merged requests go back to their ports as new requests, each sending
-its own D2H request later, when:
+the whole group. Merged requests go back to their ports as new requests, which then
+send a new D2H request or merge into the new tracker of another request that went back
+with them, when:
 
 * the GO is I or Err (the primary gets its one result, OKAY data or all ones with
   SLVERR, and nothing is cached),
@@ -574,8 +582,9 @@ must discard the pulled data. In every other case ``stale`` is 0.
 Host protocol errors
 --------------------
 
-The messages in the table below are host protocol errors. Each is logged in
-``PROTO_ERR_LOG`` (first error only), counted in ``PROTO_ERR_COUNT``, and sets IRQ bit 2.
+The messages in the table below are host protocol errors. Each is counted in
+``PROTO_ERR_COUNT`` and sets IRQ bit 2, and the first one after reset is logged in
+``PROTO_ERR_LOG``, which then holds until reset.
 
 ===================== ==== ===================================================================
 ``proto_err_e``       Code Case
@@ -657,8 +666,9 @@ Offset         Name                 Reset       Fields
                                                 ECC, [2] host protocol error, [3] flush done,
                                                 [4] dirty line dropped on GO-Err
 0x024          IRQ_ENABLE           0           same bits as IRQ_STATUS
-0x030          FLUSH_CMD            0           W. [1:0] ``flush_cmd_e``, [6:4] partition.
-                                                A write starts a flush, ignored while busy
+0x030          FLUSH_CMD            0           W. [1:0] ``flush_cmd_e``, [6:4] partition
+                                                (FlushPartition only). A write starts a
+                                                flush, ignored while busy
 0x034          FLUSH_ADDR_LO        0           [31:6] ``paddr[31:6]``
 0x038          FLUSH_ADDR_HI        0           [19:0] ``paddr[51:32]``
 0x03C          FLUSH_STATUS         0           RO. [0] busy, [1] last flush done
@@ -669,7 +679,8 @@ Offset         Name                 Reset       Fields
 0x050          PROTO_ERR_COUNT      0           RO. host protocol errors, saturating
 0x054          PROTO_ERR_LOG        0           RO. first error: [2:0] ``proto_err_e``,
                                                 [27:16] ``cqid``, [31] valid
-0x058          DROP_COUNT           0           RO. DirtyEvict lines dropped on GO-Err
+0x058          DROP_COUNT           0           RO. DirtyEvict lines dropped on GO-Err,
+                                                saturating
 0x100+0x10n    PART_WAYMASK(n)      0xFF        [7:0] ways the partition may allocate
 0x104+0x10n    PART_TRK(n)          see note    [7:0] tracker reserve, [23:16] pool cap
 0x108+0x10n    PART_EVICT(n)        0           [4:0] eviction entries reserved,
@@ -687,7 +698,8 @@ value. Writes to read-only registers are ignored without an error.
 Partition settings
 ------------------
 
-Each port belongs to the partition in PORT_PART. A partition allocates lines only in the
+Each port belongs to the partition in PORT_PART, which must name a present partition (the
+result of naming another is not specified). A partition allocates lines only in the
 ways of its PART_WAYMASK (a mask of 0 makes all its accesses non-allocating). Hits are
 served in any way. A partition may hold its reserved trackers plus trackers from the
 shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. A
@@ -788,7 +800,9 @@ A flush is started by writing FLUSH_CMD while FLUSH_STATUS.busy is 0. Busy reads
 the cycle after the write until the flush ends, when ``last flush done`` and IRQ bit 3
 are set. ``last flush done`` is cleared by the next command. FLUSH_ADDR must be written
 only while busy is 0, and the result of writing it during a flush is not specified. The
-three commands are given in the table below.
+partition field of FLUSH_CMD is used by FlushPartition only, which must name a present
+partition (the result of naming another is not specified). FlushAddr and FlushAll ignore
+the field. The three commands are given in the table below.
 
 ================== ========================================================================
 Command            Behaviour
@@ -799,8 +813,8 @@ FlushAddr (1)      The line at FLUSH_ADDR is evicted if present (E and M through
 FlushPartition (2) The partition enters no-allocate mode. When the trackers that were live
                    at the start have released, every set and way is visited and each line
                    owned by the partition is evicted as for FlushAddr. The flush ends when
-                   the walk is done and its evictions have finished. No CacheFlushed is
-                   sent.
+                   the walk is done and each of its evictions has had its GO and any
+                   pull data. No CacheFlushed is sent.
 FlushAll (3)       As FlushPartition for every partition at once. When the eviction buffer
                    is empty and no line is held E or M, CacheFlushed is sent, and the
                    flush ends at its GO.
@@ -839,8 +853,8 @@ APB address at or above 0x800      PSLVERR                           none
 ================================== ================================= =======================
 
 The R data of an unsupported request answered SLVERR (FIXED burst, unsupported atomic,
-``size`` above 5 or WRAP of another length) is not defined. Every other SLVERR beat
-carries the data given above.
+``size`` above 5 or WRAP of another length) is not specified, but it holds no unknown
+bits. Every other SLVERR beat carries the data given above.
 
 Lines dropped on GO-Err
 -----------------------
@@ -909,8 +923,8 @@ finds a correctable error again. An access counts at most one correctable and on
 uncorrectable error, however many words are affected. A correctable error increments
 ECC_CE_COUNT and sets IRQ bit 1. An uncorrectable error increments ECC_UE_COUNT, sets
 IRQ bit 0 and, if ECC_UE_ADDR is not yet valid, logs the line address there. The log
-then holds until reset, and when two banks report in one cycle the lower bank's line is
-logged.
+then holds until reset. When several banks report errors in one cycle, every access is
+counted, and the lowest bank's line is logged.
 
 There is no poison path in this build. A line with an uncorrectable error that is
 forwarded to the host or written back carries the stored data, and nothing marks it.
@@ -950,6 +964,9 @@ a snoop to a line with a tracker holding a           waits for the release (fill
 cacheable GO
 a snoop to a line in the eviction buffer before its  answered from the entry, also before the eviction
 GO                                                   request is sent; later pull data stale
+a snoop and the move of its line to the eviction     answered from the line or from the entry, with the
+buffer                                               same prior state; dirty data reaches the host once
+                                                     (forwarded, or pulled without the stale flag)
 a fill and an engine access to one line              the access waits until the fill is written
 a cacheable read re-presented after its fill and a   the snoop first; the read may become a new request
 snoop waiting on the same tracker
@@ -968,6 +985,11 @@ two snoops to one line                               arrival order
 snoops to different lines                            order free
 a partition out of tracker credit                    its requests wait in the arbiter; other partitions
                                                      and snoops continue
+a partition out of eviction entries or write-pull    misses that evict its E or M lines, or its
+slots                                                non-allocating writes, wait; other partitions
+                                                     continue
+a reset and traffic in flight                        every transfer abandoned (section "Clock and
+                                                     reset")
 ==================================================== ====================================================
 
 Limits
@@ -983,7 +1005,8 @@ Idle read hit, AR handshake to first R beat    at most 10 cycles (8 nominal)
 Streaming distinct-line reads, host at 144     at least 0.8 H2D data lines per cycle (tracker loop
 cycles                                         at most 154 cycles)
 Snoop answer                                   within 40 cycles of H2D Req, or of the awaited data
-                                               and pending write, with D2H credits available
+                                               and pending write, with D2H credits available,
+                                               whatever the engines' R and B channels do
 Write-back throughput, host at 144 cycles      0.11 lines per cycle (16 eviction entries)
 Write-pull throughput, host at 144 cycles      0.22 lines per cycle (32 pull slots)
 Requests merged into one tracker               at most one per port
