@@ -1367,8 +1367,8 @@ class dh_ref_model;
             default: d.state = MesiI;
           endcase
         end
-        // An upgrade drops its S copy only when the tracker completes, so a
-        // snoop may still find the line S after GO-I or GO-Err
+        // The host counts an upgrade's S copy as gone at GO-I or GO-Err, so a
+        // snoop sent from then on must find the line I
         D2hRdOwn, D2hRdOwnNoData: begin
           if (rsp.state inside {GoE, GoM}) begin
             if (r.atomic_primary) begin
@@ -1378,7 +1378,7 @@ class dh_ref_model;
               d.state = MesiM;
               d.dirty = 1;
             end
-          end else if (d.state != MesiS) begin
+          end else begin
             d.state = MesiI;
           end
         end
