@@ -705,7 +705,9 @@ served in any way. A partition may hold its reserved trackers plus trackers from
 shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. A
 reserve is never lent to another partition, so requests within it do not wait while
 other partitions hold the whole pool. Eviction entries and write-pull slots are handed
-out the same way from their reserves and the unreserved rest. An eviction entry is
+out the same way from their reserves and the unreserved rest. The reserves of all
+partitions must not sum above ``NumTrackers`` trackers, 16 eviction entries or 32
+write-pull slots, and the result of larger reserves is not specified. An eviction entry is
 charged to the partition that owns the victim line, which is not the requester when
 partitions share ways. A cacheable miss with an E or M victim therefore waits until that
 owner can take an entry, whatever the requester holds. A write-pull slot is charged to
@@ -812,9 +814,9 @@ FlushAddr (1)      The line at FLUSH_ADDR is evicted if present (E and M through
                    line's eviction entry is released. The flush ends at the CLFlush GO.
 FlushPartition (2) The partition enters no-allocate mode. When the trackers that were live
                    at the start have released, every set and way is visited and each line
-                   owned by the partition is evicted as for FlushAddr. The flush ends when
-                   the walk is done and each of its evictions has had its GO and any
-                   pull data. No CacheFlushed is sent.
+                   owned by the partition is evicted as for FlushAddr, but with no
+                   CLFlush. The flush ends when the walk is done and each of its
+                   evictions has had its GO and any pull data. No CacheFlushed is sent.
 FlushAll (3)       As FlushPartition for every partition at once. When the eviction buffer
                    is empty and no line is held E or M, CacheFlushed is sent, and the
                    flush ends at its GO.

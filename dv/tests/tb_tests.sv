@@ -1231,6 +1231,7 @@ package dh_tb_tests_pkg;
           evictions++;
         end
       if (evictions == 0) env.model.error("flush sent no eviction");
+      if (count_of(env, D2hClFlush) != 0) env.model.error("flush walk sent CLFlush");
       if (all) begin
         pin_req cf = null;
         foreach (env.model.req_history[k])
