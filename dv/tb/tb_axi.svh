@@ -735,14 +735,16 @@ class eng_agent;
                      skipped,
                      op.burst_bytes()
                      ));
+    // only the first line is formed at the AR and held to the port's order
     if (!op.check_off)
       foreach (seen[line]) begin
+        int order_port = line == line_of(op.aw.addr) ? port : -1;
         if (seen_mask[line] != '0)
           model.judge_read(line, model.ecc_unflip(line, seen[line]), seen_mask[line], op.t_addr,
-                           op.t_end, op.name());
+                           op.t_end, op.name(), order_port);
         if (wrapped_mask[line] != '0)
           model.judge_read(line, model.ecc_unflip(line, wrapped[line]), wrapped_mask[line],
-                           op.t_addr, op.t_end, op.name());
+                           op.t_addr, op.t_end, op.name(), order_port);
       end
     model.read_close(op.read_token);
     close_lines(op, !error_beat);

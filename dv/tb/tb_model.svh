@@ -47,6 +47,7 @@ class held_read;
   longint     ts;
   longint     te;
   string      who;
+  int         port;
   int         token;
 endclass
 
@@ -667,10 +668,10 @@ class dh_ref_model;
   endfunction
 
   function void judge_read(line_addr_t line, line_t data, mask_t mask, longint ts, longint te,
-                           string who);
+                           string who, int port = -1);
     held_read r;
     if (!amo_pending(line, te)) begin
-      void'(check_bytes(line, data, mask, ts, te, 1, who));
+      void'(check_bytes(line, data, mask, ts, te, 1, who, port));
       return;
     end
     r       = new();
@@ -680,6 +681,7 @@ class dh_ref_model;
     r.ts    = ts;
     r.te    = te;
     r.who   = who;
+    r.port  = port;
     r.token = read_open(ts);
     held_reads.push_back(r);
   endfunction
@@ -693,7 +695,7 @@ class dh_ref_model;
         continue;
       end
       held_reads.delete(i);
-      void'(check_bytes(r.line, r.data, r.mask, r.ts, r.te, 1, r.who));
+      void'(check_bytes(r.line, r.data, r.mask, r.ts, r.te, 1, r.who, r.port));
       read_close(r.token);
     end
   endfunction
@@ -720,10 +722,18 @@ class dh_ref_model;
     if (open_reads.exists(token)) open_reads.delete(token);
   endfunction
 
+  // A value is visible in the window [ts, te] of a read. The first line of
+  // an engine read (port 0 or above) is formed at its AR in ts, so a write
+  // line that its own port forms after ts is performed after the read.
+  function bit visible(cand_t c, longint ts, longint te, int port);
+    if (c.start > te || c.dropped <= ts) return 0;
+    return port < 0 || int'(c.port) != port || c.start <= ts;
+  endfunction
+
   // Check bytes seen in the window [ts, te]; narrow keeps later reads to the
   // order this read chose
   function bit check_bytes(line_addr_t line, line_t data, mask_t mask, longint ts, longint te,
-                           bit narrow, string who);
+                           bit narrow, string who, int port = -1);
     line_hist h = get_hist(line);
     bit       ok = 1;
     int       only[LineBytesTb];
@@ -740,8 +750,7 @@ class dh_ref_model;
       match = 0;
       wid   = 0;
       foreach (h.byte_hist[b][i])
-      if (h.byte_hist[b][i].val === v && h.byte_hist[b][i].start <= te &&
-            h.byte_hist[b][i].dropped > ts) begin
+      if (h.byte_hist[b][i].val === v && visible(h.byte_hist[b][i], ts, te, port)) begin
         legal = 1;
         match++;
         wid = h.byte_hist[b][i].wid;
@@ -753,7 +762,7 @@ class dh_ref_model;
       if (!legal) begin
         string allowed = "";
         foreach (h.byte_hist[b][i])
-        if (h.byte_hist[b][i].start <= te && h.byte_hist[b][i].dropped > ts)
+        if (visible(h.byte_hist[b][i], ts, te, port))
           allowed = {allowed, $sformatf(" %02h", h.byte_hist[b][i].val)};
         if (trace)
           foreach (h.byte_hist[b][i])
@@ -779,9 +788,9 @@ class dh_ref_model;
         break;
       end
     end
-    if (ok) ok = whole_writes(h, line, data, mask, ts, te, only, who);
+    if (ok) ok = whole_writes(h, line, data, mask, ts, te, only, who, port);
     if (!ok || !narrow || probing) return ok;
-    narrow_writes(h, data, mask, ts, te, only);
+    narrow_writes(h, data, mask, ts, te, only, port);
     for (int b = 0; b < LineBytesTb; b++) begin
       if (!mask[b]) continue;
       foreach (h.byte_hist[b][i])
@@ -831,11 +840,12 @@ class dh_ref_model;
   endfunction
 
   // Byte b shows v in the window, and only values from before write w explain it
-  function bit shows_before(line_hist h, int b, logic [7:0] v, longint ts, longint te, cand_t w);
+  function bit shows_before(line_hist h, int b, logic [7:0] v, longint ts, longint te, cand_t w,
+                            int port);
     bit any = 0;
     foreach (h.byte_hist[b][i]) begin
       cand_t c = h.byte_hist[b][i];
-      if (c.val !== v || c.start > te || c.dropped <= ts) continue;
+      if (c.val !== v || !visible(c, ts, te, port)) continue;
       if (!before_write(c, w)) return 0;
       any = 1;
     end
@@ -843,7 +853,7 @@ class dh_ref_model;
   endfunction
 
   function bit whole_writes(line_hist h, line_addr_t line, line_t data, mask_t mask, longint ts,
-                            longint te, int only[LineBytesTb], string who);
+                            longint te, int only[LineBytesTb], string who, int port);
     bit done[int];
     for (int b = 0; b < LineBytesTb; b++) begin
       cand_t w;
@@ -853,7 +863,7 @@ class dh_ref_model;
       done[w.wid] = 1;
       for (int k = 0; k < LineBytesTb; k++) begin
         if (!mask[k] || k == b || !wrote(h, k, w.wid)) continue;
-        if (!shows_before(h, k, data[k*8+:8], ts, te, w)) continue;
+        if (!shows_before(h, k, data[k*8+:8], ts, te, w, port)) continue;
         show_candidates(h, b);
         show_candidates(h, k);
         error($sformatf(
@@ -877,7 +887,7 @@ class dh_ref_model;
   // that had ended before the window and whose older value the read shows
   // was lost with a dropped line, at all its bytes.
   function void narrow_writes(line_hist h, line_t data, mask_t mask, longint ts, longint te,
-                              int only[LineBytesTb]);
+                              int only[LineBytesTb], int port);
     cand_t shown[int];
     bit    lost[int];
     mask_t written[int];
@@ -889,7 +899,7 @@ class dh_ref_model;
         cand_t x = h.byte_hist[b][i];
         if (x.wid == 0 || x.val === data[b*8+:8] || x.fin == Never || x.fin > ts) continue;
         if (x.start > te || x.dropped <= ts) continue;
-        if (shows_before(h, b, data[b*8+:8], ts, te, x)) lost[x.wid] = 1;
+        if (shows_before(h, b, data[b*8+:8], ts, te, x, port)) lost[x.wid] = 1;
       end
     end
     if (shown.size() == 0 && lost.size() == 0) return;
