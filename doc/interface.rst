@@ -705,8 +705,8 @@ value. Writes to read-only registers are ignored without an error.
 Partition settings
 ------------------
 
-Each port belongs to the partition in PORT_PART, which must name a present partition (the
-result of naming another is not specified). A partition allocates lines only in the
+Each port belongs to the partition in PORT_PART, which must name a present partition
+(the result of naming another is not specified). A partition allocates lines only in the
 ways of its PART_WAYMASK (a mask of 0 makes all its accesses non-allocating). Hits are
 served in any way. A partition may hold its reserved trackers plus trackers from the
 shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. A
@@ -714,22 +714,28 @@ reserve is never lent to another partition, so requests within it do not wait wh
 other partitions hold the whole pool. Eviction entries and write-pull slots are handed
 out the same way from their reserves and the unreserved rest. The reserves of all
 partitions must not sum above ``NumTrackers`` trackers, 16 eviction entries or 32
-write-pull slots, and the result of larger reserves is not specified. An eviction entry is
-charged to the partition that owns the victim line, which is not the requester when
+write-pull slots, and the result of larger reserves is not specified. An eviction entry
+is charged to the partition that owns the victim line, which is not the requester when
 partitions share ways. A cacheable miss with an E or M victim therefore waits until that
 owner can take an entry, whatever the requester holds. A write-pull slot is charged to
-the requesting partition. A request with no tracker credit waits in the arbiter and
-counts one tracker-full cycle per cycle. A weight of 0 is treated as 1. Weights can be
-written under traffic and take effect for the next arbitration round. The other settings
-must be changed only while the affected ports are idle and no flush is busy, and the
-result of changing them at another time is not specified.
+the requesting partition. A request with no tracker credit waits in the arbiter. A
+weight of 0 is treated as 1. Weights can be written under traffic and take effect for
+the next arbitration round. The other settings must be changed only while the affected
+ports are idle and no flush is busy, and the result of changing them at another time is
+not specified.
 
 Counters count per partition of the requester for hits and misses, of the line's owner
 (the partition that allocated it) for snoops and evictions, and per partition for
-tracker-full cycles. An eviction is an E or M line moved to the eviction buffer, as the
-victim of a miss or by a flush, and an S line that is dropped is not counted. A miss
-that evicts a line of another partition counts the miss for the requester and the
-eviction for the owner. The counters saturate at the maximum value.
+tracker-full cycles. A line request counts one hit when it is served from the line as
+held (a read of a line held S, E or M, or a write or atomic to a line held E or M) and
+otherwise one miss, an upgrade from S included, and a miss counts nothing more when it
+is served after its fill. How a request that merges, or that waits and is presented
+again, is counted is not specified. A partition counts one tracker-full cycle in each
+cycle in which at least one of its requests waits for a tracker credit, however many
+wait. An eviction is an E or M line moved to the eviction buffer, as the victim of a
+miss or by a flush, and an S line that is dropped is not counted. A miss that evicts a
+line of another partition counts the miss for the requester and the eviction for the
+owner. The counters saturate at the maximum value.
 
 Arbitration
 -----------
@@ -818,7 +824,9 @@ Command            Behaviour
 ================== ========================================================================
 FlushAddr (1)      The line at FLUSH_ADDR is evicted if present (E and M through the
                    eviction buffer, S dropped). Then CLFlush is sent for it, after the
-                   line's eviction entry is released. The flush ends at the CLFlush GO.
+                   line's eviction entry is released and while the line is not held E
+                   or M, also when an engine has fetched it again. The flush ends at
+                   the CLFlush GO.
 FlushPartition (2) The partition enters no-allocate mode. When the trackers that were live
                    at the start have released, every set and way is visited and each line
                    owned by the partition is evicted as for FlushAddr, but with no
@@ -989,12 +997,15 @@ not yet written
 a flush beside traffic                               hits continue; the partition's misses become
                                                      non-allocating; atomics wait to the end; order free
                                                      against the walk
-flush by address and an engine access to that line   order free; the engine may fetch the line again
+flush by address and an engine access to that line   order free; the engine may fetch the line again,
+                                                     and the CLFlush then waits while it is held E or M
 a write or atomic and the eviction of its line by    performed in the line that leaves or on the line
 another request                                      fetched again; order free (section "Lines dropped
                                                      on GO-Err")
 two snoops to one line                               arrival order
 snoops to different lines                            order free
+snoops waiting for D2H credits and engine accesses   the accesses continue (section "Limits")
+to other lines
 a partition out of tracker credit                    its requests wait in the arbiter; other partitions
                                                      and snoops continue
 a partition out of eviction entries or write-pull    misses that evict its E or M lines, or its
@@ -1014,6 +1025,11 @@ The limits are the specification's.
 Item                                           Value
 ============================================== =====================================================
 Idle read hit, AR handshake to first R beat    at most 10 cycles (8 nominal)
+Read hit while 16 snoops wait for D2H Data     at most 100 cycles from ``arvalid`` to the last R
+credits                                        beat
+Write served after its fill while its port's   B within 100 cycles of the GO, and the next
+next request waits for the partition's only    request's D2H request within 100 cycles of the GO
+tracker credit
 Streaming distinct-line reads, host at 144     at least 0.8 H2D data lines per cycle (tracker loop
 cycles                                         at most 154 cycles)
 Snoop answer                                   within 40 cycles of H2D Req, or of the awaited data
