@@ -1168,7 +1168,7 @@ No.  Case                                                           Test
 ==== ============================================================== ============================
 M1   RdOwnNoData for line A fills as E and clears the pending       ``write_fill_victim``
      bit. Before the write is re-presented, a miss to line B in
-     the same set takes A's way as victim and sends CleanEvict o    f
+     the same set takes A's way as victim and sends CleanEvict of
      a line whose data was never written. Fixed by decision 1.
 M2   The check that an eviction entry holds the latest value        none (a fault of the
      also applied after the host had taken the eviction and a       model's property,
@@ -1184,7 +1184,7 @@ M5   Without the stale flag, a CleanEvict pulled after a SnpInv     ``snoop_evic
      that already invalidated it (and a DirtyEvict after a
      SnpData that forwarded it) overwrite newer memory.
 M6   Without the eviction-entry lookup, a snoop to a victim         ``snoop_evict_before_pull``
-     waiting for its GO is answered I and the dirty line is lost    .
+     waiting for its GO is answered I and the dirty line is lost.
 M7   Freeing a tracker at GO-Err before its data arrives leaves     ``go_err_rdown_write``
      the H2D Data naming an idle or reused tracker.
 M8   Keeping the S copy at the fill of an upgrade returns data      ``upgrade_snoop_race``
