@@ -240,15 +240,15 @@ line that is next in R order, so the oldest line can always leave.
 
 Within one port, at most one line request per line is in flight, and two line requests
 of the port to one line are performed in the order in which the port formed them. A
-write line is formed in the cycle in which its last beat arrives, and the first line of a
-read burst in the cycle in which its AR is accepted. A read accepted before the last beat
-of a write line to its first line, also when its AR is accepted in the cycle of the AW,
-is therefore performed first and returns none of that write's bytes. When the AR is
-accepted in the cycle of the write line's last beat, the order of the two is free. The
-later lines of a read burst are formed in the following cycles, one per cycle while the
-port has free entries, so their order against a write line of the port formed after the
-AR is free. B is sent when every line of the write burst is done, and BRESP is SLVERR
-when any line failed.
+write line is formed in the first cycle in which both its AW and its last beat have been
+accepted, and the first line of a read burst in the cycle in which its AR is accepted. A
+read accepted before a write line to its first line is formed (for example in the cycle
+of the AW, with the last beat later) is therefore performed first and returns none of
+that write's bytes. When the AR is accepted in the cycle in which the write line is
+formed, the order of the two is free. The later lines of a read burst are formed in the
+following cycles, one per cycle while the port has free entries, so their order against
+a write line of the port formed after the AR is free. B is sent when every line of the
+write burst is done, and BRESP is SLVERR when any line failed.
 
 The writes of one port to one line are therefore performed in W order, whatever their
 IDs. Once the B of the later write has been sent, no read sees the bytes of the earlier
@@ -969,8 +969,8 @@ a read and a write from two ports on one line        the read sees all bytes of 
                                                      of them; order free
 two requests of one port on one line                 one at a time, in the order the port formed them
                                                      (section "Line requests")
-an AW and an AR of one port to one line accepted in  the read first, unless the write line's last beat
-one cycle                                            arrives in that cycle, in which case order free
+an AW and an AR of one port to one line accepted in  the read first when the write line's last beat
+one cycle                                            is accepted in a later cycle, otherwise order free
 an engine access and a snoop on one line             order free, except that a snoop reaching the block
                                                      after the GO of the access's RdOwn sees the write
 GO and snoop to one line in one cycle                GO first
