@@ -111,7 +111,8 @@ engines, the link layer and the host side must be reset together with the block.
 the release the block behaves exactly as after a power-on reset: it returns its H2D
 credits (section 5.2), starts every D2H credit counter at zero, and can accept an APB
 transfer in the first cycle after the synchronized release and an AXI address from the
-second cycle.
+second cycle. An APB read presented in the cycle in which ``rst_n`` rises completes
+within 8 cycles of the rise.
 
 The link cannot observe the synchronized release, so it must not return D2H credits
 as soon as ``rst_n`` rises. Section 5.2 gives the first cycle in which a returned D2H
@@ -157,7 +158,8 @@ Signal          Dir    Type           Fields
 =============== ====== ============== ==================================================
 
 ``prot`` is accepted and ignored. ``resp`` uses ``AxiRespOkay`` (0) and
-``AxiRespSlvErr`` (2) only.
+``AxiRespSlvErr`` (2) only. While ``bvalid`` or ``rvalid`` is high, every bit of the
+payload is 0 or 1.
 
 Supported transactions
 ----------------------
@@ -182,7 +184,8 @@ Cache            A request is allocating when ``cache[1]`` (Modifiable) is set
 Lock             Exclusive accesses (``lock`` = 1) are not supported. An
                  exclusive read is performed as a normal read and answered OKAY.
                  An exclusive write writes nothing and is answered OKAY
-                 (exclusive failure).
+                 (exclusive failure). Whether it sends the D2H request of an
+                 ordinary write of its lines is not specified.
 Atomics          ``atop`` as in the table of section 4.4. Executed in the cache
                  on a line held E or M.
 Ordering         Responses with one ID on one channel return in request order.
@@ -236,14 +239,21 @@ The port returns read data through its 4 return slots. One slot is always kept f
 line that is next in R order, so the oldest line can always leave.
 
 Within one port, at most one line request per line is in flight, and two line requests
-of the port to one line are performed in the order in which the port formed them (W
-before R when an AW and an AR are accepted in the same cycle). B is sent when every line
-of the write burst is done, and BRESP is SLVERR when any line failed.
+of the port to one line are performed in the order in which the port formed them. A
+write line is formed in the first cycle in which both its AW and its last beat have been
+accepted, and the first line of a read burst in the cycle in which its AR is accepted. A
+read accepted before a write line to its first line is formed (for example in the cycle
+of the AW, with the last beat later) is therefore performed first and returns none of
+that write's bytes. When the AR is accepted in the cycle in which the write line is
+formed, the order of the two is free. The later lines of a read burst are formed in the
+following cycles, one per cycle while the port has free entries, so their order against
+a write line of the port formed after the AR is free. B is sent when every line of the
+write burst is done, and BRESP is SLVERR when any line failed.
 
-A write line is formed when its last beat has arrived, so the writes of one port to one
-line are performed in W order, whatever their IDs. Once the B of the later write has been
-sent, no read sees the bytes of the earlier write that it replaced, even while the B of
-the earlier write is still held behind older writes of its ID.
+The writes of one port to one line are therefore performed in W order, whatever their
+IDs. Once the B of the later write has been sent, no read sees the bytes of the earlier
+write that it replaced, even while the B of the earlier write is still held behind older
+writes of its ID.
 
 Atomics
 -------
@@ -266,8 +276,10 @@ Bit ``e`` selects big-endian operands. ``ooo`` selects ADD (0), CLR (1), EOR (2)
 SET (3), SMAX (4), SMIN (5), UMAX (6) and UMIN (7). An atomic to a line held I or S is
 obtained with RdOwn and executed after the fill. Atomics ignore ``cache`` and always
 allocate, except in no-allocate mode (section 7), where they wait for the end of the
-flush. An atomic with another size, a length above 0, a misaligned address or a FIXED
-or WRAP burst is answered SLVERR and not performed.
+flush. An atomic of a partition whose PART_WAYMASK is 0 is performed when it hits a line
+held E or M, and the result of one that misses is not specified, so such a partition must
+not issue atomics. An atomic with another size, a length above 0, a misaligned address
+or a FIXED or WRAP burst is answered SLVERR and not performed.
 
 Host channels
 =============
@@ -276,7 +288,8 @@ Channels and messages
 ---------------------
 
 The six channels carry one message per cycle each. A message is valid for exactly one
-cycle and is consumed in that cycle, with no ready signal.
+cycle and is consumed in that cycle, with no ready signal. Every bit of a D2H message is
+0 or 1 in the cycle in which it is valid.
 
 ============================ ===== =============== ====================================
 Signal                       Dir   Type            Meaning
@@ -412,8 +425,8 @@ GO outcomes
 
 The host answers each request as in the table below. "Data" is H2D Data naming the
 tracker. A read request (RdShared, RdAny, RdCurr, RdOwn) always receives exactly one
-H2D Data message, also with GO-I and GO-Err, and its tracker is held until both GO and
-data have arrived.
+H2D Data message, also with GO-I and GO-Err, and its tracker (a read tracker) is held
+until both GO and data have arrived.
 
 ================================ ================= =========================================
 Request                          GO                Result at the engine and in the cache
@@ -452,7 +465,8 @@ or ItoMWr. On GO-I or GO-Err the primary gets its single result and requests mer
 the tracker go back to their ports as new requests (section "Secondary merges"). A GO
 state that the request does not allow is a host protocol error (see Host protocol
 errors). A read tracker with a disallowed GO state completes as if it had GO-I, so
-RdShared with GO-E returns its data once and does not cache it. For any other request
+RdShared with GO-E returns its data once and does not cache it, and RdOwn with GO-S sends
+its write again or fails its atomic as in the GO-I rows above. For any other request
 the GO is dropped, and the request waits for a GO that it allows. A read that finds no
 return slot when non-cacheable data arrives has the data discarded, its tracker freed,
 and goes back to its port as a new request, which sends a new D2H request.
@@ -490,8 +504,9 @@ After the fill the primary request is served first and the merged requests after
 each in its port's turn. A read merged into an RdOwnNoData or RdOwn tracker therefore
 returns the line with the primary's write. The tracker keeps the line until every
 merged request has been served or has gone back to its port, so one D2H request serves
-the whole group. Merged requests go back to their ports as new requests, each sending
-its own D2H request later, when:
+the whole group. Merged requests go back to their ports as new requests, which then
+send a new D2H request or merge into the new tracker of another request that went back
+with them, when:
 
 * the GO is I or Err (the primary gets its one result, OKAY data or all ones with
   SLVERR, and nothing is cached),
@@ -574,8 +589,9 @@ must discard the pulled data. In every other case ``stale`` is 0.
 Host protocol errors
 --------------------
 
-The messages in the table below are host protocol errors. Each is logged in
-``PROTO_ERR_LOG`` (first error only), counted in ``PROTO_ERR_COUNT``, and sets IRQ bit 2.
+The messages in the table below are host protocol errors. Each is counted in
+``PROTO_ERR_COUNT`` and sets IRQ bit 2, and the first one after reset is logged in
+``PROTO_ERR_LOG``, which then holds until reset.
 
 ===================== ==== ===================================================================
 ``proto_err_e``       Code Case
@@ -657,8 +673,9 @@ Offset         Name                 Reset       Fields
                                                 ECC, [2] host protocol error, [3] flush done,
                                                 [4] dirty line dropped on GO-Err
 0x024          IRQ_ENABLE           0           same bits as IRQ_STATUS
-0x030          FLUSH_CMD            0           W. [1:0] ``flush_cmd_e``, [6:4] partition.
-                                                A write starts a flush, ignored while busy
+0x030          FLUSH_CMD            0           W. [1:0] ``flush_cmd_e``, [6:4] partition
+                                                (FlushPartition only). A write starts a
+                                                flush, ignored while busy
 0x034          FLUSH_ADDR_LO        0           [31:6] ``paddr[31:6]``
 0x038          FLUSH_ADDR_HI        0           [19:0] ``paddr[51:32]``
 0x03C          FLUSH_STATUS         0           RO. [0] busy, [1] last flush done
@@ -669,7 +686,8 @@ Offset         Name                 Reset       Fields
 0x050          PROTO_ERR_COUNT      0           RO. host protocol errors, saturating
 0x054          PROTO_ERR_LOG        0           RO. first error: [2:0] ``proto_err_e``,
                                                 [27:16] ``cqid``, [31] valid
-0x058          DROP_COUNT           0           RO. DirtyEvict lines dropped on GO-Err
+0x058          DROP_COUNT           0           RO. DirtyEvict lines dropped on GO-Err,
+                                                saturating
 0x100+0x10n    PART_WAYMASK(n)      0xFF        [7:0] ways the partition may allocate
 0x104+0x10n    PART_TRK(n)          see note    [7:0] tracker reserve, [23:16] pool cap
 0x108+0x10n    PART_EVICT(n)        0           [4:0] eviction entries reserved,
@@ -687,28 +705,37 @@ value. Writes to read-only registers are ignored without an error.
 Partition settings
 ------------------
 
-Each port belongs to the partition in PORT_PART. A partition allocates lines only in the
+Each port belongs to the partition in PORT_PART, which must name a present partition
+(the result of naming another is not specified). A partition allocates lines only in the
 ways of its PART_WAYMASK (a mask of 0 makes all its accesses non-allocating). Hits are
 served in any way. A partition may hold its reserved trackers plus trackers from the
 shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. A
 reserve is never lent to another partition, so requests within it do not wait while
 other partitions hold the whole pool. Eviction entries and write-pull slots are handed
-out the same way from their reserves and the unreserved rest. An eviction entry is
-charged to the partition that owns the victim line, which is not the requester when
+out the same way from their reserves and the unreserved rest. The reserves of all
+partitions must not sum above ``NumTrackers`` trackers, 16 eviction entries or 32
+write-pull slots, and the result of larger reserves is not specified. An eviction entry
+is charged to the partition that owns the victim line, which is not the requester when
 partitions share ways. A cacheable miss with an E or M victim therefore waits until that
 owner can take an entry, whatever the requester holds. A write-pull slot is charged to
-the requesting partition. A request with no tracker credit waits in the arbiter and
-counts one tracker-full cycle per cycle. A weight of 0 is treated as 1. Weights can be
-written under traffic and take effect for the next arbitration round. The other settings
-must be changed only while the affected ports are idle and no flush is busy, and the
-result of changing them at another time is not specified.
+the requesting partition. A request with no tracker credit waits in the arbiter. A
+weight of 0 is treated as 1. Weights can be written under traffic and take effect for
+the next arbitration round. The other settings must be changed only while the affected
+ports are idle and no flush is busy, and the result of changing them at another time is
+not specified.
 
 Counters count per partition of the requester for hits and misses, of the line's owner
 (the partition that allocated it) for snoops and evictions, and per partition for
-tracker-full cycles. An eviction is an E or M line moved to the eviction buffer, as the
-victim of a miss or by a flush, and an S line that is dropped is not counted. A miss
-that evicts a line of another partition counts the miss for the requester and the
-eviction for the owner. The counters saturate at the maximum value.
+tracker-full cycles. A line request counts one hit when it is served from the line as
+held (a read of a line held S, E or M, or a write or atomic to a line held E or M) and
+otherwise one miss, an upgrade from S included, and a miss counts nothing more when it
+is served after its fill. How a request that merges, or that waits and is presented
+again, is counted is not specified. A partition counts one tracker-full cycle in each
+cycle in which at least one of its requests waits for a tracker credit, however many
+wait. An eviction is an E or M line moved to the eviction buffer, as the victim of a
+miss or by a flush, and an S line that is dropped is not counted. A miss that evicts a
+line of another partition counts the miss for the requester and the eviction for the
+owner. The counters saturate at the maximum value.
 
 Arbitration
 -----------
@@ -788,19 +815,23 @@ A flush is started by writing FLUSH_CMD while FLUSH_STATUS.busy is 0. Busy reads
 the cycle after the write until the flush ends, when ``last flush done`` and IRQ bit 3
 are set. ``last flush done`` is cleared by the next command. FLUSH_ADDR must be written
 only while busy is 0, and the result of writing it during a flush is not specified. The
-three commands are given in the table below.
+partition field of FLUSH_CMD is used by FlushPartition only, which must name a present
+partition (the result of naming another is not specified). FlushAddr and FlushAll ignore
+the field. The three commands are given in the table below.
 
 ================== ========================================================================
 Command            Behaviour
 ================== ========================================================================
 FlushAddr (1)      The line at FLUSH_ADDR is evicted if present (E and M through the
                    eviction buffer, S dropped). Then CLFlush is sent for it, after the
-                   line's eviction entry is released. The flush ends at the CLFlush GO.
+                   line's eviction entry is released and while the line is not held E
+                   or M, also when an engine has fetched it again. The flush ends at
+                   the CLFlush GO.
 FlushPartition (2) The partition enters no-allocate mode. When the trackers that were live
                    at the start have released, every set and way is visited and each line
-                   owned by the partition is evicted as for FlushAddr. The flush ends when
-                   the walk is done and its evictions have finished. No CacheFlushed is
-                   sent.
+                   owned by the partition is evicted as for FlushAddr, but with no
+                   CLFlush. The flush ends when the walk is done and each of its
+                   evictions has had its GO and any pull data. No CacheFlushed is sent.
 FlushAll (3)       As FlushPartition for every partition at once. When the eviction buffer
                    is empty and no line is held E or M, CacheFlushed is sent, and the
                    flush ends at its GO.
@@ -839,8 +870,8 @@ APB address at or above 0x800      PSLVERR                           none
 ================================== ================================= =======================
 
 The R data of an unsupported request answered SLVERR (FIXED burst, unsupported atomic,
-``size`` above 5 or WRAP of another length) is not defined. Every other SLVERR beat
-carries the data given above.
+``size`` above 5 or WRAP of another length) is not specified, but it holds no unknown
+bits. Every other SLVERR beat carries the data given above.
 
 Lines dropped on GO-Err
 -----------------------
@@ -909,8 +940,8 @@ finds a correctable error again. An access counts at most one correctable and on
 uncorrectable error, however many words are affected. A correctable error increments
 ECC_CE_COUNT and sets IRQ bit 1. An uncorrectable error increments ECC_UE_COUNT, sets
 IRQ bit 0 and, if ECC_UE_ADDR is not yet valid, logs the line address there. The log
-then holds until reset, and when two banks report in one cycle the lower bank's line is
-logged.
+then holds until reset. When several banks report errors in one cycle, every access is
+counted, and the lowest bank's line is logged.
 
 There is no poison path in this build. A line with an uncorrectable error that is
 forwarded to the host or written back carries the stored data, and nothing marks it.
@@ -937,6 +968,9 @@ line                                                 old value and the read each
 a read and a write from two ports on one line        the read sees all bytes of the write's line or none
                                                      of them; order free
 two requests of one port on one line                 one at a time, in the order the port formed them
+                                                     (section "Line requests")
+an AW and an AR of one port to one line accepted in  the read first when the write line's last beat
+one cycle                                            is accepted in a later cycle, otherwise order free
 an engine access and a snoop on one line             order free, except that a snoop reaching the block
                                                      after the GO of the access's RdOwn sees the write
 GO and snoop to one line in one cycle                GO first
@@ -950,6 +984,9 @@ a snoop to a line with a tracker holding a           waits for the release (fill
 cacheable GO
 a snoop to a line in the eviction buffer before its  answered from the entry, also before the eviction
 GO                                                   request is sent; later pull data stale
+a snoop and the move of its line to the eviction     answered from the line or from the entry, with the
+buffer                                               same prior state; dirty data reaches the host once
+                                                     (forwarded, or pulled without the stale flag)
 a fill and an engine access to one line              the access waits until the fill is written
 a cacheable read re-presented after its fill and a   the snoop first; the read may become a new request
 snoop waiting on the same tracker
@@ -960,14 +997,22 @@ not yet written
 a flush beside traffic                               hits continue; the partition's misses become
                                                      non-allocating; atomics wait to the end; order free
                                                      against the walk
-flush by address and an engine access to that line   order free; the engine may fetch the line again
+flush by address and an engine access to that line   order free; the engine may fetch the line again,
+                                                     and the CLFlush then waits while it is held E or M
 a write or atomic and the eviction of its line by    performed in the line that leaves or on the line
 another request                                      fetched again; order free (section "Lines dropped
                                                      on GO-Err")
 two snoops to one line                               arrival order
 snoops to different lines                            order free
+snoops waiting for D2H credits and engine accesses   the accesses continue (section "Limits")
+to other lines
 a partition out of tracker credit                    its requests wait in the arbiter; other partitions
                                                      and snoops continue
+a partition out of eviction entries or write-pull    misses that evict its E or M lines, or its
+slots                                                non-allocating writes, wait; other partitions
+                                                     continue
+a reset and traffic in flight                        every transfer abandoned (section "Clock and
+                                                     reset")
 ==================================================== ====================================================
 
 Limits
@@ -980,10 +1025,16 @@ The limits are the specification's.
 Item                                           Value
 ============================================== =====================================================
 Idle read hit, AR handshake to first R beat    at most 10 cycles (8 nominal)
+Read hit while 16 snoops wait for D2H Data     at most 100 cycles from ``arvalid`` to the last R
+credits                                        beat
+Write served after its fill while its port's   B within 100 cycles of the GO, and the next
+next request waits for the partition's only    request's D2H request within 100 cycles of the GO
+tracker credit
 Streaming distinct-line reads, host at 144     at least 0.8 H2D data lines per cycle (tracker loop
 cycles                                         at most 154 cycles)
 Snoop answer                                   within 40 cycles of H2D Req, or of the awaited data
-                                               and pending write, with D2H credits available
+                                               and pending write, with D2H credits available,
+                                               whatever the engines' R and B channels do
 Write-back throughput, host at 144 cycles      0.11 lines per cycle (16 eviction entries)
 Write-pull throughput, host at 144 cycles      0.22 lines per cycle (32 pull slots)
 Requests merged into one tracker               at most one per port
@@ -1117,7 +1168,7 @@ No.  Case                                                           Test
 ==== ============================================================== ============================
 M1   RdOwnNoData for line A fills as E and clears the pending       ``write_fill_victim``
      bit. Before the write is re-presented, a miss to line B in
-     the same set takes A's way as victim and sends CleanEvict o    f
+     the same set takes A's way as victim and sends CleanEvict of
      a line whose data was never written. Fixed by decision 1.
 M2   The check that an eviction entry holds the latest value        none (a fault of the
      also applied after the host had taken the eviction and a       model's property,
@@ -1133,7 +1184,7 @@ M5   Without the stale flag, a CleanEvict pulled after a SnpInv     ``snoop_evic
      that already invalidated it (and a DirtyEvict after a
      SnpData that forwarded it) overwrite newer memory.
 M6   Without the eviction-entry lookup, a snoop to a victim         ``snoop_evict_before_pull``
-     waiting for its GO is answered I and the dirty line is lost    .
+     waiting for its GO is answered I and the dirty line is lost.
 M7   Freeing a tracker at GO-Err before its data arrives leaves     ``go_err_rdown_write``
      the H2D Data naming an idle or reused tracker.
 M8   Keeping the S copy at the fill of an upgrade returns data      ``upgrade_snoop_race``
