@@ -417,10 +417,6 @@ been run on the design as it now stands.
 The items below are open in release 1.0. Every test named as failing is listed in
 `dv/tests/known_fail.txt`.
 
-- When an AW and an AR of one line are accepted in the same cycle, the port forms the
-  read at once and the write only at its last W beat. The read is then performed first
-  and returns the line without the write, whereas the specification orders the write
-  first. `port_pair_order` fails.
 - The port ready table of the interface specification is checked cycle by cycle only
   by `ready_after_pair`, which covers the rows for an AR and an AW accepted together, a
   split read and an AW queued behind W beats. No test checks the rows for a full port, a
@@ -460,7 +456,9 @@ The items below are open in release 1.0. Every test named as failing is listed i
   stated for a flush by address, but the arbitration section of the specification says
   a flush progresses in every round. `starve_flush_partial` fails.
 - An atomic that misses in a partition whose way mask is zero sends no host request and
-  is never answered. The specification states no outcome for this case.
+  is never answered, and the port's later responses of that ID wait behind it. The
+  specification leaves the result of such an atomic open and says that such a partition
+  must not issue atomics, but an engine that does so should still get an answer.
   `atomic_no_ways` fails.
 - Write-backs reach 0.100 lines per cycle (`writeback_rate`) against the specification's
   stated limit of 0.11. An eviction entry is reused about 9.9 cycles after its pull data,
