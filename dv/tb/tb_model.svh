@@ -1493,8 +1493,10 @@ class dh_ref_model;
       if (s.req.opcode == SnpInv) d.ev_inv = 1;
       d.ev_state = (rsp.final_state == MesiI) ? MesiI : rsp.final_state;
     end else if (!(d.ev_live && d.ev_go)) begin
-      // an entry may be snooped more than once before its request shows
-      if (!d.snooped) begin
+      // An entry may be snooped more than once before its request shows. The
+      // marks restart after a snoop that left the line E (SnpCur), because an
+      // engine write can make the line M before a later snoop finds its entry.
+      if (!d.snooped || d.snooped_final == MesiE) begin
         d.snooped       = 1;
         d.snooped_prior = rsp.prior_state;
         d.snooped_fwd   = 0;
