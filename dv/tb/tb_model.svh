@@ -1523,8 +1523,10 @@ class dh_ref_model;
       else rsp_count[key] = 1;
     end
     s.ref_time = (d.last_fill > s.time_sent) ? d.last_fill : s.time_sent;
-    // a snoop held for a fill also waits for the write that the fill serves
-    if (d.last_fill > s.time_sent && last_write_done.exists(
+    // A snoop held for a fill also waits for the write that the fill serves. A
+    // fill completed in the snoop's own cycle counts as well, because a GO and a
+    // snoop of one cycle are ordered GO first.
+    if (d.last_fill >= s.time_sent && last_write_done.exists(
             s.req.addr
         ) && last_write_done[s.req.addr] > s.ref_time)
       s.ref_time = last_write_done[s.req.addr];
