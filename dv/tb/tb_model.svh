@@ -1503,8 +1503,10 @@ class dh_ref_model;
       if (s.req.opcode == SnpInv) d.ev_inv = 1;
       d.ev_state = (rsp.final_state == MesiI) ? MesiI : rsp.final_state;
     end else if (!(d.ev_live && d.ev_go)) begin
-      // an entry may be snooped more than once before its request shows
-      if (!d.snooped) begin
+      // An entry may be snooped more than once before its request shows. The
+      // marks restart after a snoop that left the line E (SnpCur), because an
+      // engine write can make the line M before a later snoop finds its entry.
+      if (!d.snooped || d.snooped_final == MesiE) begin
         d.snooped       = 1;
         d.snooped_prior = rsp.prior_state;
         d.snooped_fwd   = 0;
@@ -1531,8 +1533,10 @@ class dh_ref_model;
       else rsp_count[key] = 1;
     end
     s.ref_time = (d.last_fill > s.time_sent) ? d.last_fill : s.time_sent;
-    // a snoop held for a fill also waits for the write that the fill serves
-    if (d.last_fill > s.time_sent && last_write_done.exists(
+    // A snoop held for a fill also waits for the write that the fill serves. A
+    // fill completed in the snoop's own cycle counts as well, because a GO and a
+    // snoop of one cycle are ordered GO first.
+    if (d.last_fill >= s.time_sent && last_write_done.exists(
             s.req.addr
         ) && last_write_done[s.req.addr] > s.ref_time)
       s.ref_time = last_write_done[s.req.addr];

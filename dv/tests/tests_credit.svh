@@ -11,14 +11,25 @@
 
   // First read and write after a release, each needing a D2H Req credit
   static task automatic credit_first_ops(tb_env env, line_addr_t line, string what);
-    eng_op read_op;
-    eng_op write_op;
+    eng_op       read_op;
+    eng_op       write_op;
+    int unsigned err_pct = env.cfg.go_err_pct;
+    int unsigned err_own_pct = env.cfg.go_err_own_pct;
+    int unsigned err_wr_pct = env.cfg.go_err_wr_pct;
+
+    // A GO-Err on these two would end them SLVERR, so the host draws none
+    env.cfg.go_err_pct     = 0;
+    env.cfg.go_err_own_pct = 0;
+    env.cfg.go_err_wr_pct  = 0;
     read_op  = env.port_agent(0).read_line(line, 1, 8'h61);
     write_op = env.port_agent(1).write_bytes(line + 1, tb_rand::line(), 64'hff00, 1, 8'h62);
     env.port_agent(0).push(read_op);
     env.port_agent(1).push(write_op);
     env.wait_op(read_op, 4000);
     env.wait_op(write_op, 4000);
+    env.cfg.go_err_pct     = err_pct;
+    env.cfg.go_err_own_pct = err_own_pct;
+    env.cfg.go_err_wr_pct  = err_wr_pct;
     expect_resp(env, read_op, AxiRespOkay, what);
     expect_resp(env, write_op, AxiRespOkay, what);
   endtask
