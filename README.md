@@ -444,10 +444,11 @@ The items below are open in release 1.0. Every test named as failing is listed i
   delivered to the entry being freed and is not reported as ProtoPullIdle. No data is
   sent for it. The entry status carries no dirty bit, so `dh_h2drx` cannot tell that the
   GO-I ended the entry. The `h2drx` unit test fails.
-- The A2 snoop answer has no margin. Over seeds 1 to 20 of `a2_snoop_latency` the worst
-  answer is exactly 40 cycles (seed 17). A tracker holding a parked snoop takes the
-  urgent fill entry ahead of its bank's fill queue, and the checker bounds its wait for
-  F2 at 24 cycles.
+- A SnpInv that arrives in the cycle of the H2D Data completing its line's RdShared is
+  answered after 52 cycles, beyond the 40-cycle A2 bound. No bound checker reports it,
+  so the tracker appears not to take the urgent fill entry when a snoop parks in the
+  cycle its data arrives. `a2_snoop_latency` seed 4 fails. A sweep of seeds 1 to 41
+  found no other answer above 40 cycles.
 - While partial-line write hits of both way groups stream to one bank at one per cycle,
   a snoop to another line of that bank is not answered until the writes stop (2,129
   cycles against the 40-cycle bound). `starve_snoop_partial` fails.
