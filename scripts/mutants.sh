@@ -170,8 +170,8 @@ run() {
   local killed survived other
   killed=$(grep -c "killed by" "$out")
   survived=$(grep -c "SURVIVED" "$out")
-  other=$(grep -c -e "does not build" -e ": gone" -e "undecided" "$out")
-  echo "mutants: $killed killed, $survived survived, $(grep -c waived "$out") waived, $(grep -c "equivalent by eqy" "$out") equivalent, $other not built, gone or undecided"
+  other=$(grep -c -e "does not build" -e ": gone" -e "undecided" -e "not joined" "$out")
+  echo "mutants: $killed killed, $survived survived, $(grep -c waived "$out") waived, $(grep -c "equivalent by eqy" "$out") equivalent, $other not built, gone, undecided or not joined"
   [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
 }
 
