@@ -5,8 +5,8 @@ The rows of `table.tsv` are deliberate test bugs: one-line faults drawn with `sh
 a copy of the tree, never to the product, and run against the test named in its row by
 `scripts/mutants.sh run` (also `make mutants`). A row whose test fails is killed. A
 survivor needs a new test or a proof of equivalence, and `waived.txt` may name at most
-two survivors, each with its reason. `joined.txt` names the unit tests whose rows run in
-CI.
+two survivors, each with its reason. `joined.txt` names the tests whose rows run. A
+selected row whose test it does not name is reported as not joined and fails the run.
 
 `scripts/mutants.sh draw N UNIT` draws from the files of one unit only, its submodules
 included (the ECC coders count for `dh_data`), with the same seed and operators. An odd
@@ -23,7 +23,15 @@ a build in `dv/tests/params.txt`. Row 22 runs in the five-port build because Ver
 reads a bit select past the end of a vector at the index modulo a power-of-two width,
 where the language gives X. In an eight-port build its wrapped round-robin index
 therefore still names the right port, and only a non-power-of-two port count shows the
-fault.
+fault. Row 101 runs in the one-partition build for a like reason. With eight partitions
+every value of the three-bit partition field of FLUSH_CMD names a partition, so the
+mutated start condition of a flush can only differ where the field names an absent one.
+`review_flush_addr_part` starts a flush by address naming partition 7 and expects it to
+run.
+
+Row 101 is placed by hand on the flush start condition of `dh_csr`, with the first
+operator of the draw's list. The draw takes that line for a data line, and a data line
+holding only control operators gives no row.
 
 A row follows its line when the line moves. Where a unit is split or edited above the
 line, the row's file and line number are updated and its fault stays as drawn.
