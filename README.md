@@ -233,36 +233,72 @@ bin and fails on a zero one. All 206 were hit.
 
 `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test bugs, one-line
 faults on copies of the tree, most drawn by `scripts/mutants.sh`) and runs its test. The
-table holds 77 rows. In the two-core `.ci/run` described under CI time, 72 were killed,
-rows 2 and 30 are waived, each with a reason in `dv/mutants/waived.txt` that holds for
-every input, and rows 58 and 61 were proved equivalent by eqy (`dv/mutants/m58.eqy` and
-`m61.eqy`, run in the same stage). Row 76 survived its test there. It now runs against
-`random_partitions`, which kills it (`MUTANT_IDS=76 scripts/mutants.sh run`).
+table holds 94 rows. Rows 2 and 30 are waived, each with a reason in
+`dv/mutants/waived.txt` that holds for every input, and rows 58 and 61 are proved
+equivalent by eqy (`dv/mutants/m58.eqy` and `m61.eqy`, run in the same stage).
+The whole table runs in `.ci/run`, which has not been run on this design.
 
-Rows 74 to 76 are written by hand, one for each outcome that the reference model used
-to accept and no longer does: a later full-line write that does not hide an earlier
-write of the same port (killed by `model_full_line_after_partial`), a write lost with a
+On this design 22 rows were run with `MUTANT_IDS` (`scripts/mutants.sh run`): rows 65 and
+73, which moved with their lines, the new rows 93 to 101, and the rows on lines changed
+by the last changes to `dh_mshr`, `dh_port`, `dh_h2drx` and `dh_csr` (23, 30, 74 and 85 to
+92). Their results are listed below.
+
+| Rows | Test | Result |
+| --- | --- | --- |
+| 23, 65, 90, 97, 98, 100 | `unit:port` | killed |
+| 73, 85 to 88, 93 to 95 | `unit:mshr` | killed |
+| 89 | `unit:port_review` | killed |
+| 92 | `unit:csr` | killed |
+| 74 | `model_full_line_after_partial` | killed |
+| 91 | `review_second_pull_evict` | killed |
+| 101 | `review_flush_addr_part` in the one-partition build | killed |
+| 30 | `unit:csr` | survived, waived |
+| 96 | `unit:mshr` | survived, eqy proof not finished |
+| 99 | `unit:port` | survived |
+
+Row 101 first ran against `unit:csr`, where it survives because every value of the
+partition field names one of eight partitions. Its test is now the one-partition run,
+which kills it. Row 96 also passed `credit_full`, `credit_order`, `credit_single`,
+`random_partitions` and `random_mixed` with all their seeds. It only changes the
+partition of a returned credit in cycles without a credit, and `dv/mutants/m96.eqy`
+compares it with its consumer `dh_arb_credit`. That proof had not finished within the
+stage's 30-minute limit on this machine, so the row still counts as a survivor.
+
+Row 99 survives and is neither waived nor proved. It makes the free-running tick of the
+port's park-on-set wait count down instead of up. The tick keeps its period of eight
+cycles and only falls on another cycle of it, so a request parked on its set still
+leaves after one to two periods when no tracker release comes first. No test checks
+the cycle on which such a request re-enters the pipeline, and `victim_rmw_busy`,
+`way_group_retry` and `random_mixed` (four seeds) also pass with it.
+
+Rows 74 to 76 are written by hand, one for each outcome that the reference model used to
+accept and no longer does: a later full-line write that does not hide an earlier write
+of the same port (killed by `model_full_line_after_partial`), a write lost with a
 dropped line that shows on the line fetched again (killed by `model_dropped_write`), and
 an atomic that returns an older line instead of the value it read (killed by
-`random_partitions`). Rows 71 to 73 and 79 to 84 sit on the new logic of `dh_mshr`,
-`dh_port` and `dh_h2drx` (the snoop park record, the room flag and burst counts, the
-error backlog), and those of them that a draw did not place there are written by hand.
-Row 44 left the table with its line. Every unit has at least four rows, as listed
-below.
+`random_partitions`). Rows 71 to 73, 79 to 92, 96, 100 and 101 sit on new or changed
+logic of `dh_mshr`, `dh_port`, `dh_h2drx` and `dh_csr`, among them the held write, the
+link of a finished write, the second pull of an eviction entry, the end of a partition
+flush, the credit return and the flush start. Those that a draw did not place there are
+written by hand. Rows 93 to 100 were drawn four from `dh_mshr_release` and four from
+`dh_port_table`, the fourth of each landing on changed logic. The named widths of
+`dh_mshr_cam` and the new connections of `dh_mshr` change no logic and have no row of
+their own. Row 44 left the table with its line. Every unit has at least four rows, as
+listed below.
 
 | Unit | Rows |
 | --- | --- |
-| `dh_port` | 18 |
+| `dh_port` | 24 |
 | `dh_arb` | 4 |
 | `dh_tag` | 7 |
 | `dh_data` | 4 |
-| `dh_mshr` | 10 |
+| `dh_mshr` | 18 |
 | `dh_d2hreq` | 4 |
-| `dh_h2drx` | 5 |
+| `dh_h2drx` | 6 |
 | `dh_snp` | 4 |
 | `dh_evict` | 4 |
 | `dh_amo` | 6 |
-| `dh_csr` | 11 |
+| `dh_csr` | 13 |
 
 ### Models
 
