@@ -253,16 +253,17 @@ by the last changes to `dh_mshr`, `dh_port`, `dh_h2drx` and `dh_csr` (23, 30, 74
 | 91 | `review_second_pull_evict` | killed |
 | 101 | `review_flush_addr_part` in the one-partition build | killed |
 | 30 | `unit:csr` | survived, waived |
-| 96 | `unit:mshr` | survived, eqy proof not finished |
+| 96 | `unit:mshr` | survived |
 | 99 | `unit:port` | survived |
 
 Row 101 first ran against `unit:csr`, where it survives because every value of the
 partition field names one of eight partitions. Its test is now the one-partition run,
 which kills it. Row 96 also passed `credit_full`, `credit_order`, `credit_single`,
 `random_partitions` and `random_mixed` with all their seeds. It only changes the
-partition of a returned credit in cycles without a credit, and `dv/mutants/m96.eqy`
-compares it with its consumer `dh_arb_credit`. That proof had not finished within the
-stage's 30-minute limit on this machine, so the row still counts as a survivor.
+partition of a returned credit in cycles without a credit, and `dh_arb_credit` counts a
+returned credit only under its valid bit. An eqy comparison of the two modules together
+did not prove it, because the valid flops it matches are cut from the partition flops
+they qualify, so the row survives.
 
 Row 99 survives and is neither waived nor proved. It makes the free-running tick of the
 port's park-on-set wait count down instead of up. The tick keeps its period of eight

@@ -50,15 +50,6 @@ and done flag, and every flop that takes them loads only when `r_load` and
 holds too. `m61.eqy` proves this with the R stage's flops and its take and load terms
 in one partition.
 
-Row 96 loads the partition of a bank's returned credit (`mshr_arb_credit`) whenever the
-replay free is valid or carries its credit bit, not only when both hold. The partition
-then differs only in cycles that return no credit, and `dh_arb_credit` counts a return
-only under its valid bit, as do the checkers that read it. `m96.eqy` compares
-`dh_mshr_release` and `dh_arb_credit` together through the wrapper `m96_credit.sv`, with
-the returned credits left unmatched, so the counters, permits and full flags are what is
-compared. Its partitions are many and small, and on a loaded machine the proof can run
-past the 30-minute limit of the run.
-
 Rows 74 to 76 are written by hand, one for each outcome that the reference model used to
 accept: the bytes of a write still read after a later full-line write of the same port
 (row 74 lets a new write skip its wait for an older entry of the same line), a write lost
