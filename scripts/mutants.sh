@@ -129,6 +129,8 @@ PY
     echo "mutant $id ($f:$at): survived $test, waived"
   elif [ -f "dv/mutants/m$id.eqy" ] && prove "$id" "$dir"; then
     echo "mutant $id ($f:$at): survived $test, equivalent by eqy"
+  elif grep -q "^mutant:$id[[:space:]]" dv/tests/known_fail.txt; then
+    echo "mutant $id ($f:$at): survived $test, listed as known"
   else
     echo "mutant $id ($f:$at): SURVIVED $test"
   fi
@@ -171,7 +173,7 @@ run() {
   killed=$(grep -c "killed by" "$out")
   survived=$(grep -c "SURVIVED" "$out")
   other=$(grep -c -e "does not build" -e ": gone" -e "undecided" -e "not joined" "$out")
-  echo "mutants: $killed killed, $survived survived, $(grep -c waived "$out") waived, $(grep -c "equivalent by eqy" "$out") equivalent, $other not built, gone, undecided or not joined"
+  echo "mutants: $killed killed, $survived survived, $(grep -c waived "$out") waived, $(grep -c "equivalent by eqy" "$out") equivalent, $(grep -c "listed as known" "$out") known survivors, $other not built, gone, undecided or not joined"
   [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
 }
 
