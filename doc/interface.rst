@@ -199,10 +199,14 @@ Outstanding      Up to 32 line requests per port in flight. ``wready`` can be
 ================ ===============================================================
 
 A port is full while it holds 32 or more line requests. A burst holds one line request
-for each line it touches, and a WRAP read burst that starts inside a line holds one
-more, from its address handshake until the line request is done and its responses are
-sent. A burst accepted while the port is not full can take the count past 32, and its
-later lines then wait for earlier line requests to finish.
+for each line it touches, from its address handshake until the line request is done and
+its responses are sent. Every line request of a write burst is answered by the burst's B
+and counts until that B is sent. A WRAP read burst that starts inside a line and whose
+wrap window is larger than a line comes back to its first line after its other lines. It
+holds one more line request for the wrapped beats, until they are sent. A WRAP read
+burst whose window is one line or less never leaves its line and holds one line request.
+A burst accepted while the port is not full can take the count past 32, and its later
+lines then wait for earlier line requests to finish.
 
 Once the port takes AXI addresses after reset (section 3), ``arready`` and ``awready``
 are high except in the cycles given in the table below.
@@ -220,7 +224,8 @@ Ready low                    Cycles
                              refused W beat
 ``arready``                  the cycle after a W beat is refused once its AW has
                              been accepted
-``arready``                  while a WRAP read burst holds its first line
+``arready``                  while a WRAP read burst that comes back to its
+                             first line has not yet sent the beats of that line
                              (section 4.3)
 ``awready``                  from the cycle after an AW is accepted through the
                              cycle of the last W beat of the burst before it
@@ -231,8 +236,9 @@ Line requests
 
 A burst is split into line requests, one per line it touches, issued in address order.
 A WRAP write burst that starts inside a line is the exception. Its first line is issued
-last, together with the wrapped beats, and ``arready`` stays low while a WRAP read
-burst that starts inside a line has not yet sent the beats of its first line.
+last, together with the wrapped beats. A WRAP read burst that starts inside a line and
+whose window is larger than a line issues its first line first, and ``arready`` stays
+low until the beats of that first line have been sent.
 A write line is assembled with its byte mask before it is issued, so a line request
 never waits for the engine's W channel. A read burst returns its beats in burst order.
 The port returns read data through its 4 return slots. One slot is always kept for the

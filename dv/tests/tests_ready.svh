@@ -260,14 +260,14 @@
   // ===========================================================================
   // Line requests of a burst
   // ===========================================================================
-  // A WRAP read that starts inside a line comes back to it and holds one more
-  // line request. Shapes for which the two readings of that rule differ (a
-  // start on a line boundary but off the wrap boundary, or a start on the
-  // boundary of a wrap window smaller than a line) are not driven.
+  // A WRAP read whose window is larger than a line and that starts inside a
+  // line comes back to its first line and holds one more line request. A
+  // window of one line or less never leaves its line. Starts on a line
+  // boundary off the wrap boundary are not driven.
   static function automatic bit ready_wraps_back(eng_op op);
     int unsigned window = int'(op.beats()) << op.aw.size;
-    return !op.is_write && op.aw.burst == AxiBurstWrap && op.aw.addr[5:0] != 0 &&
-        (op.aw.addr & PaddrWidth'(window - 1)) != 0;
+    return !op.is_write && op.aw.burst == AxiBurstWrap && window > LineBytesTb &&
+        op.aw.addr[5:0] != 0;
   endfunction
 
   static function automatic int ready_entries(eng_op op);
@@ -738,12 +738,14 @@
   // ===========================================================================
   // WRAP read
   // ===========================================================================
-  // WRAP reads that start inside a line, with windows of half a line to eight
-  // lines, each sent as a miss, as a hit, and as a hit whose R is held for 40
-  // cycles. arready must stay low from the cycle after the AR through the
-  // last beat of the first line and be high again at most one cycle later. A
-  // one-line read waits on AR behind it, and a one-line write sent during the
-  // row must find awready high.
+  // WRAP reads that start inside a line, with windows of one to eight lines,
+  // each sent as a miss, as a hit, and as a hit whose R is held for 40 cycles.
+  // For a window larger than a line, arready must stay low from the cycle
+  // after the AR through the last beat of the first line and be high again at
+  // most one cycle later. A window of one line is an ordinary one-line read,
+  // and arready must be high in the cycle after its AR. A one-line read waits
+  // on AR behind each WRAP read, and a one-line write sent during the row must
+  // find awready high.
   static task automatic t_ready_wrap_read(tb_env env);
     int         sizes[7] = '{5, 4, 2, 3, 5, 5, 5};
     int         lengths[7] = '{1, 3, 15, 15, 3, 7, 15};
@@ -791,7 +793,7 @@
           agent.hold_r = 0;
         end
         ready_round_end(env, ops, what);
-        ready_expect_row(env, 4, what);
+        if (ready_wraps_back(wrap)) ready_expect_row(env, 4, what);
       end
     end
     env.finish();
