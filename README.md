@@ -454,10 +454,12 @@ been run on the design as it now stands.
 The items below are open in release 1.0. Every test named as failing is listed in
 `dv/tests/known_fail.txt`.
 
-- The port ready table of the interface specification is checked cycle by cycle only
-  by `ready_after_pair`, which covers the rows for an AR and an AW accepted together, a
-  split read and an AW queued behind W beats. No test checks the rows for a full port, a
-  refused W beat or a WRAP read holding its first line, and no test checks `wready`.
+- A port raises `arready` while it holds 32 or more line requests when write lines whose
+  B has not been sent are among them, so an AR is accepted on a full port (`ready_full`,
+  `ready_wready` fail). With R held, a WRAP read whose window spans more than one line
+  and starts inside a line lets the next AR in 11 cycles after its own, before any beat
+  of its first line is sent (`ready_wrap_read` fails). No test drives W beats ahead of
+  their AW.
 - A kept credit permit can be dropped after a second credit request has been accepted
   behind the head of a port's request stage, and the port's replay is then refused until
   the head gets a credit. When the credits are held by trackers that wait for that
@@ -512,6 +514,12 @@ The items below are open in release 1.0. Every test named as failing is listed i
 - The random generator skips an atomic whose own bytes the reference model still holds
   open after a line dropped on GO-Err, so those bytes see fewer atomics until a later drop
   settles them.
+- Mutant rows 96 and 99 survive and are listed in `dv/tests/known_fail.txt`, so
+  `make mutants` reports them without failing. Row 96 loads a returned credit's
+  partition without its valid bit, which the credit unit reads only with the bit set,
+  but an eqy comparison with that consumer did not prove it. Row 99 makes the port's
+  park tick count down, which moves its phase after reset, and no test checks that
+  phase.
 - Mutant row 76 (an atomic's old value kept out of its return slot) is not killed by its
   directed test `model_atomic_dropped_line`, because the atomics of that test follow a
   read of the same line. `random_partitions` kills it.
