@@ -343,40 +343,65 @@ but did not finish its liveness check within the five-minute limit.
 
 ### Timing
 
-Per-unit timing at the slow corner against the 1739 ps period was measured with
-`make unit-timing UNIT=<unit>` (the OpenROAD flow to floorplan with timing repair, 30% of
-the period as maximum input and output delay). Rows marked `NETLIST=1` were taken from
-the netlist of `make synth`, mapped with one round of the flow's speed recipe and its
-fanout buffering, and their cell counts are those of that netlist. The other rows used
-the flow's own synthesis. Each row was measured after the unit's last change to its
-logic. The Verible reformat of the RTL changed layout only (the files are equal with all
-white space removed), so it did not count as a change here.
+Each unit was timed at the slow corner against the 1739 ps period with
+`make unit-timing UNIT=<unit> NETLIST=top`, which takes the unit's netlist (its first
+instance) out of the whole-design synthesis below and runs the OpenROAD flow to
+floorplan with timing repair, with 30% of the period as maximum input and output delay.
+Every row of that column was measured on the present RTL. The last column gives the
+earlier run of each unit on the same logic in another form, the flow's own synthesis or
+`NETLIST=1` (the netlist of `make synth` for that unit alone), where one exists. The two
+forms differ by up to 643 ps on one unit (`dh_data`), because the mapping differs.
 
-| Unit | Cells | Worst setup slack | Target |
+| Unit | Cells | `NETLIST=top` worst setup slack | Run time | Earlier form, same logic |
+| --- | --- | --- | --- | --- |
+| `dh_data` (24 macros) | 162,846 | +99.0 ps | 6 min 12 s | +742 ps, flow synthesis |
+| `dh_h2drx` (128 trackers) | 4,536 | +594.8 ps | 39 s | none |
+| `dh_csr` | 23,669 | +368.2 ps | 55 s | none |
+| `dh_snp` | 21,713 | +323.3 ps | 1 min 11 s | +323 ps, flow synthesis |
+| `dh_d2hreq` | 690 | +108.1 ps | 42 s | +237 ps, flow synthesis |
+| `dh_arb` | 150,541 | +17.8 ps | 3 min 22 s | -6.8 ps on 1 endpoint, `NETLIST=1` |
+| `dh_evict` (36 macros) | 46,226 | -1.9 ps on 1 endpoint (fails) | 2 min 58 s | +2 ps, flow synthesis |
+| `dh_port` (one of eight, 9 macros) | 106,329 | -37.1 ps on 8 endpoints (fails) | 7 min 36 s | none |
+| `dh_tag` (24 macros) | 90,402 | -42.5 ps on 80 endpoints (fails) | 5 min 42 s | +1 ps, flow synthesis |
+| `dh_mshr` (128 trackers, 20 macros) | 347,357 | -108.6 ps on 935 endpoints (fails) | 29 min 0 s | none |
+
+`dh_amo` is synthesized inside `dh_data`, so it has no netlist of its own in the
+whole-design synthesis. Its own run with the flow's synthesis, on its present logic,
+meets with +457 ps (`make unit-timing UNIT=dh_amo`).
+
+The worst `dh_mshr` paths run from the `port_mshr_cpl_ready` input into the tracker
+release and free logic (-109 ps), and from the `h2drx_mshr_go` input through a chain of
+twelve fanout buffers and the tracker compare to the `mshr_tag_lookup_t2` output
+(-105 ps). The worst `dh_port` and `dh_tag` paths are register to register inside the
+unit. The fanout buffers of the synthesis recipe are placed as chains of about ten loads
+each rather than as trees, and the floorplan repair keeps them. The units ran on an
+eight-core machine shared with test builds.
+
+`make top-timing` times the whole-design netlist of the default build with OpenSTA at
+the slow corner against the constraints of `dh_top`, on data pins only. It leaves out
+placement, wire parasitics and the clock tree (the clock is ideal), the timing repair
+that the unit runs make, and the asynchronous set and reset pins. On the present RTL it
+took 9 min 20 s with a peak of 7.7 GB and found a worst setup slack of -810.1 ps, with
+18,200 of 352,729 endpoints violating. Of the 131 pairs of units (or top-level inputs and
+outputs) with a path between them, 23 miss 575 MHz. The table below gives each failing
+boundary with its worst path.
+
+| From | To | Worst slack | Path |
 | --- | --- | --- | --- |
-| `dh_data` (24 macros) | 171,460 | +742 ps | `make unit-timing UNIT=dh_data` |
-| `dh_h2drx` (128 trackers) | not timed after its last change | not measured | `make unit-timing UNIT=dh_h2drx` |
-| `dh_csr` | not timed after its last change | not measured | `make unit-timing UNIT=dh_csr` |
-| `dh_amo` | 11,213 | +457 ps | `make unit-timing UNIT=dh_amo` |
-| `dh_snp` | 20,795 | +323 ps | `make unit-timing UNIT=dh_snp` |
-| `dh_d2hreq` | 790 | +237 ps | `make unit-timing UNIT=dh_d2hreq` |
-| `dh_evict` (36 macros) | 45,148 | +2 ps | `make unit-timing UNIT=dh_evict` |
-| `dh_tag` (24 macros) | 91,740 | +1 ps | `make unit-timing UNIT=dh_tag` |
-| `dh_arb` | 152,140 | -6.8 ps, 1 endpoint (fails) | `make unit-timing UNIT=dh_arb NETLIST=1` |
-| `dh_mshr` (128 trackers, 20 macros) | not timed after its last change | not measured | `make unit-timing UNIT=dh_mshr NETLIST=1` |
-| `dh_port` (one of eight, 9 macros) | not timed after its last change | not measured | `make unit-timing UNIT=dh_port NETLIST=1` |
+| each `dh_port` | `dh_mshr` | -665.2 to -810.1 ps | `port_mshr_cpl_ready`, produced at 70% of the period against the 50% of the architecture's budget, into the tracker free and release |
+| `dh_h2drx` | `dh_evict` | -796.9 ps | `h2drx_mshr_go` through the tracker search to `mshr_tag_lookup_t2`, the T2 decision to `tag_mshr_alloc_t2` and the pull offer of `dh_evict` |
+| `dh_mshr` | `dh_evict` | -677.2 ps | `mshr_tag_member_t2`, the T2 decision and the pull offer |
+| `dh_tag` | `dh_evict` | -662.5 ps | `tag_mshr_alloc_t2`, produced at 84% of the period against 75%, into the pull offer |
+| `dh_h2drx` | `dh_mshr` | -359.9 ps | the T2 chain above, ending in the tracker table |
+| top-level AR inputs | each `dh_port` | -90.6 to -267.3 ps | `eng_ar` through the burst decode into the return slot free count |
+| `dh_arb` | `dh_mshr` | -250.3 ps | `arb_port_req_ready` through the port's pick to `port_mshr_cpl_ready` |
+| `dh_tag` | `dh_mshr` | -156.7 ps | `tag_mshr_alloc_t2` into the tracker table |
+| `dh_evict` | `dh_mshr` | -9.7 ps | `evict_tag_lookup_t2`, the T2 decision and `tag_mshr_alloc_t2` |
 
-`dh_mshr`, `dh_port`, `dh_h2drx` and `dh_csr` changed after their last timing runs and
-have no figure here. Their last runs, on the earlier logic, were: `dh_mshr` -2.2 ps on
-39 endpoints, `dh_h2drx` +624 ps, `dh_csr` +468 ps, and `dh_port` -58.2 ps on 5 endpoints
-(`NETLIST=1`, on the port before its finished write's line match was registered). H2D Rsp and H2D Data are decoded from the input pins without a register stage,
-because `dh_h2drx` keeps its slack through its tracker-status multiplexer with the full
-input delay.
-
-No run has timed the paths between units yet. `make top-timing` is written for that
-(OpenSTA on the whole-design netlist at the slow corner, with no placement, no wire
-parasitics and an ideal clock), and the unit boundary rule and its same-cycle
-exceptions are given in the architecture's physical design section.
+Every other boundary meets, the closest being `dh_h2drx` to `dh_data` with +27.1 ps. The
+failing paths are the same-cycle exceptions of the unit boundary rule (the
+architecture's physical design section), which each unit run times only against the
+30% budget of its ports.
 
 ### Layout
 
@@ -535,21 +560,22 @@ The items below are open in release 1.0. Every test named as failing is listed i
 - The Verible flags remove the column alignment of `localparam` lines in packages and
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
-- The paths between units have not been timed. The whole-design synthesis of the default
-  build has not been run to its end (see Synthesis), so `make top-timing` has not run on
-  a real netlist, and the same-cycle exceptions to the unit boundary rule of the
-  architecture have unmeasured budgets. A reading of the RTL found the deepest same-cycle
-  chain to be the tracker search of `dh_mshr`, the T2 decision of `dh_tag` and the
-  eviction and pull offers of `dh_evict` in one cycle.
-- `dh_port`, `dh_mshr`, `dh_h2drx` and `dh_csr` have not been timed since their last
-  changes. Their last runs, on earlier logic, are given under Timing. `dh_port` and
-  `dh_mshr` failed 575 MHz there, and the failing path of `dh_mshr` ran from
-  `port_mshr_back` into the tracker table.
-- `dh_arb` misses 575 MHz by 6.8 ps on one endpoint (`make unit-timing UNIT=dh_arb
-  NETLIST=1`). The path runs from the `snp_arb_op` input through the snoop slot's
-  same-line compare to the `arb_snp_ready` output, which is one of the same-cycle
-  exceptions of the unit boundary rule.
-- `dh_tag` meets 575 MHz by 1 ps and `dh_evict` by 2 ps, so neither has margin for a
-  later change or for the whole-design flow.
+- The block does not meet 575 MHz across its unit boundaries. `make top-timing` finds
+  -810.1 ps at worst and 23 failing boundaries (see Timing). The deepest are the
+  return-slot grant `port_mshr_cpl_ready` into the tracker release (-810 ps) and the T2
+  chain from the H2D GO through the tracker search, the T2 decision of `dh_tag` and the
+  pull offer of `dh_evict` (-797 ps). Both are same-cycle exceptions of the unit
+  boundary rule, and each needs a register on the boundary or a decision prepared a
+  cycle ahead, which is a change of the pipeline. The figure comes from the netlist
+  before placement and without timing repair.
+- `dh_mshr` misses 575 MHz by 108.6 ps on 935 endpoints, `dh_tag` by 42.5 ps on 80,
+  `dh_port` by 37.1 ps on 8 and `dh_evict` by 1.9 ps on 1 (`make unit-timing
+  UNIT=<unit> NETLIST=top`). `dh_mshr`, `dh_port` and `dh_arb` have had two earlier
+  structural attempts each at their failing paths. `dh_tag` and `dh_evict` meet in the
+  flow's own synthesis (+1 ps and +2 ps), so neither has margin.
+- The fanout buffering of the synthesis recipe builds chains of buffers with about ten
+  loads each instead of trees (twelve levels on `h2drx_mshr_go` inside `dh_mshr`), and
+  the floorplan repair keeps them. This lengthens every high-fanout path of the
+  `NETLIST=top` and `NETLIST=1` runs and of `make top-timing`.
 - `dh_snp`, `dh_csr` and `dh_evict` have not been routed with `make pnr`, and the route
   of `dh_h2drx` predates its error backlog.
