@@ -187,16 +187,13 @@ run.
 | `dh_arb_credit_wide` | 6 ports, 2 partitions, 8 trackers | as above, with more ports in a partition than banks | proved (k-induction, depth 8) |
 | `dh_arb_credit_pool` | 2 ports, 2 partitions, 4 trackers | credits held beyond their reserves by all partitions together never above the trackers less every reserve | proved (k-induction, depth 5) |
 
-The wide credit proof first failed with a counterexample: a partition with more ports
-than banks granted a permit to every port while its room covered one take per bank, and
-the unpicked ports kept their permits. The credit unit now drops a kept permit in any
-cycle that finds its partition or the pool short of the permits outstanding. The same
-assertion in the bound checker had fired in `a1_stream`, `writeback_rate` and
-`a4_fairness` (partition 0 holding 129 credits against 128). The pool-wide proof fails
-its induction step at depth 4 without a counterexample and holds at depth 5. With the
-second half of the pool sum removed from the credit unit, a bounded run finds a
-counterexample at step 9, so the property is not vacuous. A six-port form of it was still
-undecided after ten minutes and is not part of `make formal`.
+The wide credit proof covers a partition with more ports than banks, in which the
+credit unit must drop a kept permit in any cycle that finds its partition or the pool
+short of the permits outstanding. The pool-wide proof fails its induction step at depth
+4 without a counterexample and holds at depth 5. With the second half of the pool sum
+removed from the credit unit, a bounded run finds a counterexample at step 9, so the
+property is not vacuous. A six-port form of it was undecided after ten minutes and is
+not part of `make formal`.
 
 ### Coverage
 
@@ -338,8 +335,8 @@ The state count of `msg_set` differs from run to run by a few percent, because t
 bounded search runs on three threads. Each of the pipeline model's rules P1 to P10 was
 removed once from the present model, on a copy, and each removal gives a counterexample
 (the architecture's table of the rules lists the forms used, from 657 to 40,184 states).
-In an earlier run on a heavily loaded machine `pipe` passed its state search in 149 s
-but did not finish its liveness check within the five-minute limit.
+On a heavily loaded machine `pipe` can pass its state search and still not finish its
+liveness check within the five-minute limit.
 
 ### Timing
 
