@@ -131,34 +131,34 @@ reported but does not fail the run. Every such entry is in the known-issues list
 ## Measured results
 
 Each figure in the table below was read from the log of the top-level test named in its
-last column, run by `make test` in the default build with seed 1 (`make top TEST=<test>`
-runs the same test alone). The A2 row also gives seeds 2 to 20. Of those, `make test` runs
-seed 7 only, and the others are in no test list and are run by no make target. Each target
-is the figure of the requirements or of the specification.
+last column, as run by `make test` within one `.ci/run` of the present design, in the
+default build with seed 1 unless the row names other seeds (`make top TEST=<test>` runs
+the same test alone). Each target is the figure of the requirements or of the
+specification.
 
 | Figure | Target | Measured | Test |
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
 | A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.807 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1 to 20: at most 40 cycles (seed 17), seed 7 30 cycles | `a2_snoop_latency` |
-| Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
-| Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 7 cycles | `snoop_data_parked` |
-| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 loss 0%, bandwidth loss 0.87% | `a3_isolation` |
-| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.46% (misses at 4:2:1:1); equal weights 0.01% | `a4_fairness` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | seed 1 23 cycles, seed 7 27, seed 27 19, seed 4 52 (fails, see Known issues) | `a2_snoop_latency` |
+| Snoop answer while a partition's quota is exhausted | at most 40 cycles | 26 cycles | `quota_snoops` |
+| Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles (31 after the data alone) | `snoop_data_parked` |
+| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 loss 0%, bandwidth loss 0.70% | `a3_isolation` |
+| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.62% (misses at 4:2:1:1), at most 0.03% in the other three phases | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.26% | `credit_order` |
 | Write-backs per cycle, 144-cycle host | 0.11 (stated limit) | 0.100 | `writeback_rate` |
-| Write pulls per cycle, 144-cycle host | 0.22 (stated limit) | 0.206 | `pull_rate` |
-| Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle (3,636 evictions; up to 206 cycles after the miss request while credits were withheld) | `bound_evict_request` |
-| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | p99 170, worst 215 cycles (4,134 writes) | `bound_interlock` |
-| Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 3 (195 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
+| Write pulls per cycle, 144-cycle host | 0.22 (stated limit) | 0.205 | `pull_rate` |
+| Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle (3,676 evictions, up to 193 cycles after the miss request while credits were withheld) | `bound_evict_request` |
+| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | p99 179, worst 232 cycles (4,101 writes) | `bound_interlock` |
+| Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 5 (232 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 211 MB, as Verilator reports it | `a4_fairness` |
 
-`make test` runs 195 simulations: the 17 unit tests of `dv/unit/`, the 137 top-level runs
-of `dv/tests/list.txt` in the default build (115 tests, some of them with several seeds),
-31 of those runs again in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and
-10 in a wide build (5 ports, 96 trackers, 256 KiB, 3 partitions). Seven of the 195 are
-listed in `dv/tests/known_fail.txt`. The reference model checks every read value, every
+`make test` runs 213 simulations: the 17 unit tests of `dv/unit/`, the 154 top-level runs
+of `dv/tests/list.txt` in the default build (123 tests, some of them with several seeds),
+32 of those runs again in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and
+10 in a wide build (5 ports, 96 trackers, 256 KiB, 3 partitions). In the `.ci/run` of the
+present design 198 passed and the 15 listed in `dv/tests/known_fail.txt` failed as listed. The reference model checks every read value, every
 beat of every burst (wrapped beats included, each byte counted against the burst's size),
 every D2H message and every snoop answer, and the bound checkers hold the AXI, APB and
 host-channel handshakes and credits and the proved properties below. Data errors are
