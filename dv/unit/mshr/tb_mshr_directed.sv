@@ -220,21 +220,28 @@ module tb_mshr_directed #(
   // ===========================================================================
   // Request helpers
   // ===========================================================================
+  // A port request on every way group, as the request stage presents it
+  function automatic pipe_op_t port_op(op_kind_e kind, line_addr_t addr, int port, int slot);
+    pipe_op_t op;
+    op        = '0;
+    op.valid  = 1'b1;
+    op.src    = SrcPort;
+    op.kind   = kind;
+    op.addr   = addr;
+    op.port   = port_idx_t'(port);
+    op.slot   = port_slot_t'(slot);
+    op.groups = '1;
+    return op;
+  endfunction
+
   // A new request of port `port` at I in cycle `at`, allocated at T2
   task automatic plan_new(longint at, int tag, line_addr_t addr, trk_kind_e kind, op_kind_e primary,
                           int port, int slot);
     pipe_op_t    op;
     alloc_plan_t a;
-    op            = '0;
-    op.valid      = 1'b1;
-    op.src        = SrcPort;
-    op.kind       = primary;
-    op.addr       = addr;
-    op.port       = port_idx_t'(port);
-    op.slot       = port_slot_t'(slot);
-    op.alloc      = 1'b1;
-    op.credit     = 1'b1;
-    op.groups     = '1;
+    op        = port_op(primary, addr, port, slot);
+    op.alloc  = 1'b1;
+    op.credit = 1'b1;
     plan_op[at].push_back(op);
     a.alloc              = '0;
     a.alloc.valid        = 1'b1;
@@ -255,16 +262,9 @@ module tb_mshr_directed #(
                              int slot);
     pipe_op_t op;
     outcome_t out;
-    op         = '0;
-    op.valid   = 1'b1;
-    op.src     = SrcPort;
-    op.kind    = primary;
-    op.addr    = addr;
-    op.port    = port_idx_t'(port);
-    op.slot    = port_slot_t'(slot);
-    op.replay  = 1'b1;
-    op.trk     = trk_of[tag];
-    op.groups  = '1;
+    op        = port_op(primary, addr, port, slot);
+    op.replay = 1'b1;
+    op.trk    = trk_of[tag];
     plan_op[at].push_back(op);
     out         = '0;
     out.valid   = 1'b1;
@@ -450,15 +450,9 @@ module tb_mshr_directed #(
     begin
       pipe_op_t    op;
       alloc_plan_t a;
-      op        = '0;
-      op.valid  = 1'b1;
-      op.src    = SrcPort;
-      op.kind   = OpWrite;
-      op.addr   = line_of(0, 40, 4);
-      op.port   = port_idx_t'(2);
+      op        = port_op(OpWrite, line_of(0, 40, 4), 2, 0);
       op.replay = 1'b1;
       op.trk    = reissued;
-      op.groups = '1;
       plan_op[cyc+4].push_back(op);
       a.alloc              = '0;
       a.alloc.valid        = 1'b1;
