@@ -405,23 +405,32 @@ architecture's physical design section), which each unit run times only against 
 
 ### Layout
 
-`make pnr UNIT=<unit>` takes one unit through detailed route with the same flow setup
-and constraints, and `syn/pnr_summary.py` reads its reports. The whole block is laid out
+`make pnr UNIT=<unit> NETLIST=top` takes one unit, with the netlist of its instance in
+the whole-design synthesis, through detailed route with the same flow setup and
+constraints, and `syn/pnr_summary.py` reads its reports. The whole block is laid out
 unit by unit, because about 60,000 ASAP7 cells already take 18 GB of the machines'
-24 GB. `dh_port` (106,198 cells each), `dh_arb` (152,140), `dh_tag` (91,740),
-`dh_data` (171,460) and `dh_mshr` (349,055) are timed to floorplan only, for the same
-reason. The routed units are listed below.
+24 GB. `dh_port` (about 107,000 cells each), `dh_arb` (150,541), `dh_tag` (90,402),
+`dh_data` (162,846) and `dh_mshr` (347,357) are timed to floorplan only, for the same
+reason. The routed units are listed below, each routed on its present logic.
 
-| Unit | Cell area | Die area | Utilization | Setup slack, slow corner | Hold slack, fast corner | DRC errors | Run time, peak memory |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `dh_d2hreq` | 136.5 um² | 385.8 um² | 44.2% | +134.0 ps | +54.2 ps | 0 | 25 min 41 s, 2.1 GB |
-| `dh_h2drx` | 800.0 um² | 5,898.9 um² | 14.4% | +248.5 ps | +35.2 ps | 0 | 38 min 4 s, 4.4 GB |
-| `dh_amo` | 1,268.0 um² | 3,689.7 um² | 36.9% | +236.8 ps | +42.5 ps | 0 | 33 min 30 s, 5.5 GB |
+| Unit | Cell area | Die area | Utilization | Setup slack, slow corner | Hold slack, fast corner | DRC errors | Run time, peak memory | Target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `dh_d2hreq` | 127.0 um² | 348.0 um² | 46.5% | +84.2 ps | +51.1 ps | 0 | 3 min 38 s, 1.9 GB | `make pnr UNIT=dh_d2hreq NETLIST=top` |
+| `dh_h2drx` | 828.3 um² | 6,145.9 um² | 14.2% | +359.6 ps | +33.6 ps | 0 | 7 min 24 s, 5.3 GB | `make pnr UNIT=dh_h2drx NETLIST=top` |
+| `dh_snp` | 2,805.0 um² | 7,968.4 um² | 37.0% | +163.7 ps | +37.9 ps | 0 | 31 min 4 s, 9.3 GB | `make pnr UNIT=dh_snp NETLIST=top` |
+| `dh_csr` | 4,085.6 um² | 10,361.8 um² | 41.1% | +235.1 ps | +28.5 ps | 0 | 27 min 21 s, 10.8 GB | `make pnr UNIT=dh_csr NETLIST=top` |
+| `dh_amo` | 1,268.0 um² | 3,689.7 um² | 36.9% | +236.8 ps | +42.5 ps | 0 | 33 min 30 s, 5.5 GB | `make pnr UNIT=dh_amo` (flow synthesis) |
 
-The `dh_h2drx` route was made before its protocol error backlog was added and has not
-been run again. `dh_h2drx` is placed at 10% core utilization because its 2,080 pins do
-not fit the edge of a 35% core. Every run shared the machine with other builds.
-`dh_snp`, `dh_csr` and `dh_evict` have not been routed.
+`dh_h2drx` is placed at 10% core utilization because its 2,080 pins do not fit the edge
+of a 35% core. Every run shared the machine with other builds.
+
+`dh_evict` (46,226 cells and 36 register-file macros) was not routed. In its first run of
+`make pnr UNIT=dh_evict NETLIST=top` the hold repair of clock tree synthesis found 6,081
+endpoints with hold violations, down to -455 ps at the data inputs of the register-file
+macros, and stopped when it reached its buffer limit after 11,362 buffers. The second
+run skipped that repair (`SKIP_CTS_REPAIR_TIMING=1`) and stopped in global routing with
+4,748 overflowed edges, mostly on M3 to M7, after 57 min with a peak of 1.8 GB. Its best
+figure is therefore the floorplan timing of the Timing table (-1.9 ps).
 
 ### Synthesis
 
@@ -572,5 +581,9 @@ The items below are open in release 1.0. Every test named as failing is listed i
   loads each instead of trees (twelve levels on `h2drx_mshr_go` inside `dh_mshr`), and
   the floorplan repair keeps them. This lengthens every high-fanout path of the
   `NETLIST=top` and `NETLIST=1` runs and of `make top-timing`.
-- `dh_snp`, `dh_csr` and `dh_evict` have not been routed with `make pnr`, and the route
-  of `dh_h2drx` predates its error backlog.
+- `dh_evict` could not be routed in two attempts with `make pnr UNIT=dh_evict
+  NETLIST=top`. Clock tree synthesis leaves hold violations down to -455 ps at the data
+  inputs of its register-file macros, more than the hold repair's buffer limit allows,
+  and without that repair global routing ends with 4,748 overflowed edges (see Layout).
+  The macro placement, the clock skew to the macro clock pins and the routing around
+  them need work before the unit can be routed.
