@@ -1094,8 +1094,8 @@ Unit          Layout
 ``dh_d2hreq`` detailed route
 ``dh_h2drx``  detailed route
 ``dh_amo``    detailed route
-``dh_snp``    floorplan with timing repair
-``dh_csr``    floorplan with timing repair
+``dh_snp``    detailed route
+``dh_csr``    detailed route
 ``dh_evict``  floorplan with timing repair
 ``dh_tag``    floorplan with timing repair
 ``dh_port``   floorplan with timing repair
