@@ -120,9 +120,9 @@ changed, and a mutant's test stops at its first failing seed.
 | `make coverage` | line, branch and functional coverage of the full test list in the three builds, per unit (outside CI) |
 | `make model` | the rumur message and bank pipeline models in `dv/model/` (outside CI) |
 | `make synth` | Yosys synthesis of every unit at full default size on its own, with cells, flops and macros per unit and a netlist for the flow (outside CI); `SYNTH_UNITS=dh_top` takes the whole design with one row per unit instance |
-| `make unit-timing UNIT=name` | one unit through the OpenROAD flow to floorplan with timing repair, with its worst paths; `NETLIST=1` hands the flow the netlist of `make synth` (outside CI) |
+| `make unit-timing UNIT=name` | one unit through the OpenROAD flow to floorplan with timing repair, with its worst paths; `NETLIST=1` hands the flow the netlist of `make synth` for that unit, and `NETLIST=top` the netlist of its first instance in the whole-design synthesis (outside CI) |
 | `make top-timing` | OpenSTA on the whole-design netlist of `make synth SYNTH_UNITS=dh_top` at the slow corner, with the worst slack, the violating endpoints and the worst path between every pair of unit instances (outside CI) |
-| `make pnr UNIT=name` | one unit through detailed route, closing with area, utilization, setup slack at the slow corner, hold slack at the fast corner and the DRC count (outside CI) |
+| `make pnr UNIT=name` | one unit through detailed route, with `NETLIST` as above, closing with area, utilization, setup slack at the slow corner, hold slack at the fast corner and the DRC count (outside CI) |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree |
 
 A test or proof listed in `dv/tests/known_fail.txt` runs as usual, and its failure is
