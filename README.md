@@ -530,7 +530,7 @@ The items below are open in release 1.0. Every test named as failing is listed i
   must not issue atomics, but an engine that does so should still get an answer.
   `atomic_no_ways` fails.
 - Write-backs reach 0.100 lines per cycle (`writeback_rate`) against the specification's
-  stated limit of 0.11. An eviction entry is reused about 9.9 cycles after its pull data,
+  stated limit of 0.11. An eviction entry is reused about 9.8 cycles after its pull data,
   most of that time queued for the eviction table's single request register.
 - The return-slot grants of the port table count a slot for the pick whenever any eligible
   entry needs one, whichever entry is picked. `port_mshr_cpl_ready` is therefore low in
