@@ -129,7 +129,7 @@ PY
     echo "mutant $id ($f:$at): survived $test, waived"
   elif [ -f "dv/mutants/m$id.eqy" ] && prove "$id" "$dir"; then
     echo "mutant $id ($f:$at): survived $test, equivalent by eqy"
-  elif grep -q "^mutant:$id[[:space:]]" dv/tests/known_fail.txt; then
+  elif grep -qx "mutant:$id" <(sed 's/[[:space:]]*#.*//' dv/tests/known_fail.txt); then
     echo "mutant $id ($f:$at): survived $test, listed as known"
   else
     echo "mutant $id ($f:$at): SURVIVED $test"
