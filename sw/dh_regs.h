@@ -78,6 +78,9 @@
 /* =============================================================================
  * Ports and arbitration
  * ========================================================================== */
+/* Fields of absent ports read 0 and ignore writes. The weight resets are
+ * those of eight ports, and a 2-port build reads WRR_WEIGHT_LO as 0x00000101
+ * and WRR_WEIGHT_HI as 0 after reset. */
 #define DH_PORT_PART_SHIFT(p)          (4u * (unsigned)(p))
 #define DH_PORT_PART_MASK(p)           (0x7u << DH_PORT_PART_SHIFT(p))
 #define DH_PORT_PART_RESET             0x00000000u
