@@ -40,7 +40,7 @@ Parameter          Default    Range         Effect
 ================== ========== ============= ==========================================
 ``NumPorts``       8          2 to 8        AXI5 engine ports
 ``NumTrackers``    128        32 to 128     outstanding requests to the host
-``CapacityKib``    128        32 to 256     cache size; sets per bank = CapacityKib/8
+``CapacityKib``    128        32 to 256     cache size; sets per bank = CapacityKib/2
 ``NumPartitions``  8          1 to 8        partitions with their own registers
 ================== ========== ============= ==========================================
 
@@ -81,8 +81,8 @@ Signal      Dir    Description
                    two-flop synchronizer inside the block
 =========== ====== =====================================================================
 
-While reset is asserted and until the synchronized release, the outputs hold the values
-in the table below, so no port accepts a transfer.
+While ``rst_n`` is low, and after its rise until the first cycle given below, the
+outputs hold the values in the table below, so no port accepts a transfer.
 
 ========================================= =============================================
 Output                                    Value in reset
@@ -109,10 +109,10 @@ A reset in the middle of traffic abandons every transfer in flight on every port
 transactions in flight get no response, and host messages in flight are lost, so the
 engines, the link layer and the host side must be reset together with the block. After
 the release the block behaves exactly as after a power-on reset: it returns its H2D
-credits (section 5.2), starts every D2H credit counter at zero, and can accept an APB
-transfer in the first cycle after the synchronized release and an AXI address from the
-second cycle. An APB read presented in the cycle in which ``rst_n`` rises completes
-within 8 cycles of the rise.
+credits (section 5.2) and starts every D2H credit counter at zero. The first cycles are
+counted from the cycle in which ``rst_n`` rises. An APB transfer, an AR and an AW
+presented in that cycle are all taken in the third cycle after it, and the first H2D
+credit returns are raised in that third cycle. Nothing is taken or returned earlier.
 
 The link cannot observe the synchronized release, so it must not return D2H credits
 as soon as ``rst_n`` rises. Section 5.2 gives the first cycle in which a returned D2H
@@ -120,10 +120,10 @@ credit counts, and a credit returned before it is lost.
 
 The reset tests are: reset alone with no traffic, reset asserted in the middle of mixed
 traffic on every port and channel, an AXI read, an AXI write and an APB access each
-presented in the first cycle after the release, the H2D credit returns that follow it, and a host
-holding one credit, and one holding 64 credits, on every D2H channel that returns them
-from the first cycle in which they count, both after power-on and after a reset in the
-middle of traffic.
+presented in the cycle in which ``rst_n`` rises, the H2D credit returns that follow it,
+and a host holding one credit, and one holding 64 credits, on every D2H channel that
+returns them from the first cycle in which they count, both after power-on and after a
+reset in the middle of traffic.
 
 Engine ports
 ============
@@ -199,14 +199,20 @@ Outstanding      Up to 32 line requests per port in flight. ``wready`` can be
 ================ ===============================================================
 
 A port is full while it holds 32 or more line requests. A burst holds one line request
-for each line it touches, from its address handshake until the line request is done and
-its responses are sent. Every line request of a write burst is answered by the burst's B
-and counts until that B is sent. A WRAP read burst that starts inside a line and whose
-wrap window is larger than a line comes back to its first line after its other lines. It
-holds one more line request for the wrapped beats, until they are sent. A WRAP read
-burst whose window is one line or less never leaves its line and holds one line request.
-A burst accepted while the port is not full can take the count past 32, and its later
-lines then wait for earlier line requests to finish.
+for each line it touches, and every line request of a write burst is answered by the
+burst's B. An unsupported burst (section "Errors") and an exclusive write hold one line
+request each, whatever lines they touch. A WRAP read burst that starts inside a line and
+whose wrap window is larger than a line comes back to its first line after its other
+lines. It holds one more line request for the wrapped beats. A WRAP read burst whose
+window is one line or less never leaves its line and holds one line request.
+
+A line request is counted from the cycle after the address handshake of its burst. It is
+counted through the cycle after the handshake of its last response, which is the last R
+beat of the line request or the burst's B, and one cycle longer for the first line of a
+WRAP read burst that comes back to it. A port can therefore still be full in the cycle
+after the response that takes it below 32 line requests. A burst accepted while the port
+is not full can take the count past 32, and its later lines then wait for earlier line
+requests to finish.
 
 Once the port takes AXI addresses after reset (section 3), ``arready`` and ``awready``
 are high except in the cycles given in the table below.
@@ -238,7 +244,8 @@ A burst is split into line requests, one per line it touches, issued in address 
 A WRAP write burst that starts inside a line is the exception. Its first line is issued
 last, together with the wrapped beats. A WRAP read burst that starts inside a line and
 whose window is larger than a line issues its first line first, and ``arready`` stays
-low until the beats of that first line have been sent.
+low until the beats of that first line have been sent. The wrapped beats return the data
+of the first access to that line.
 A write line is assembled with its byte mask before it is issued, so a line request
 never waits for the engine's W channel. A read burst returns its beats in burst order.
 The port returns read data through its 4 return slots. One slot is always kept for the
@@ -264,8 +271,10 @@ writes of its ID.
 Atomics
 -------
 
-Atomics are single-beat INCR transactions (``len`` = 0) aligned to their data size and
-contained in one line. ``atop`` is decoded as in the table below.
+Atomics are single-beat INCR transactions (``len`` = 0) contained in one line.
+AtomicStore, AtomicLoad and AtomicSwap are aligned to their data size. An AtomicCompare
+is aligned to its inbound size (half the outbound), and its compare value lies in the
+lanes of its address, as AXI5 defines. ``atop`` is decoded as in the table below.
 
 ============ ========================= ==================== =========================
 ``atop``     Operation                 Sizes (bytes)        Response
@@ -287,7 +296,8 @@ held E or M. One that finds its line I or S has no way to install it in, so it i
 answered SLVERR (R and B where the operation returns data) without a host request and
 leaves the line as it is. Such a partition should therefore not issue atomics. An atomic
 with another size, a length above 0, a misaligned address or a FIXED or WRAP burst is
-answered SLVERR and not performed.
+answered SLVERR and not performed. Where the operation returns data, it gets one R beat,
+with SLVERR and RLAST, whatever its length.
 
 Host channels
 =============
@@ -297,7 +307,9 @@ Channels and messages
 
 The six channels carry one message per cycle each. A message is valid for exactly one
 cycle and is consumed in that cycle, with no ready signal. Every bit of a D2H message is
-0 or 1 in the cycle in which it is valid.
+0 or 1 in the cycle in which it is valid. D2H Req, D2H Rsp and D2H Data are not ordered
+against each other, so a request for a line can reach the host before the answer to an
+earlier snoop of that line.
 
 ============================ ===== =============== ====================================
 Signal                       Dir   Type            Meaning
@@ -374,19 +386,22 @@ unchanged. The link must not return a credit that would take a counter above 64.
 Each H2D channel has a buffer in the block: 16 entries for H2D Req, 4 for H2D Rsp and 4
 for H2D Data. After reset the block raises ``*_credit_return`` for one cycle at a time,
 in consecutive cycles, until it has returned its whole buffer depth, and then once for
-every entry freed. The host sends a message only when it holds a credit. H2D Rsp and H2D
-Data are always drained within a few cycles, whatever the engines do. An H2D Req entry
-is held until the snoop's D2H Rsp has been sent and its forwarded data, if any, has left
-on D2H Data. While the host withholds D2H Data credits, H2D Req credits therefore stop
-once 16 snoops are waiting, and no snoop data is lost.
+every entry freed. The host sends a message only when it holds a credit. Each H2D Rsp
+and H2D Data credit is returned within 2 cycles of its message, whatever the engines do.
+The one exception is a host that sends on the channel in every cycle from the first
+cycle in which it holds a credit after reset. Its credits are returned 3 cycles after
+their messages until it leaves a cycle without a message. An H2D Req entry is held until
+the snoop's D2H Rsp has been sent and its forwarded data, if any, has left on D2H Data.
+While the host withholds D2H Data credits, H2D Req credits therefore stop once 16 snoops
+are waiting, and no snoop data is lost.
 
 After a reset the link returns D2H credits only from the first cycle in which the block
 raises any of ``h2d_req_credit_return``, ``h2d_rsp_credit_return`` and
 ``h2d_data_credit_return``, and it may return them in that cycle. The block raises them
-in the cycles after its synchronized release, as described above. A D2H credit returned
-before that cycle, including every one returned while ``rst_n`` is low, is ignored. The
-block does not count it and does not log it, so the credit is lost, and the return is a
-link protocol error.
+from the cycle given in section "Clock and reset". A D2H credit returned before that
+cycle, including every one returned while ``rst_n`` is low, is ignored. The block does
+not count it and does not log it, so the credit is lost, and the return is a link
+protocol error.
 
 Requests to the host
 --------------------
@@ -467,6 +482,10 @@ CleanEvict, DirtyEvict           Err               no data sent, entry freed; a 
                                                    ``DROP_COUNT`` and IRQ bit 4
 CLFlush, CacheFlushed            I or Err          flush command ends
 ================================ ================= =========================================
+
+A GO_WritePull with state Err sends no data and is otherwise a GO-Err. DROP_COUNT counts
+every DirtyEvict answered GO-Err whose pull data has not been sent, also when a snoop has
+forwarded the line. An atomic leaves its line M, also when its compare fails.
 
 A write re-issued after GO-I is not cached, and its second GO is a normal GO for a WrInv
 or ItoMWr. On GO-I or GO-Err the primary gets its single result and requests merged into
@@ -586,8 +605,8 @@ Write data reaches the host only on a pull (WritePull or GO_WritePull), as a D2H
 message that carries the pull's ``uqid``. Non-allocating write data waits in one of 32
 write-pull slots, and victim lines wait in one of 16 eviction entries. Each entry and
 slot is held for the host's round trip, from the D2H request to the pull data (and the
-GO for an eviction), so their number limits the write-back and write-pull throughput to
-the figures in the Limits section.
+GO for an eviction), so their number sets the ceilings of the write-back and write-pull
+throughput given in section "Limits".
 
 The ``stale`` flag is set on the pull data of an eviction entry that a snoop reached
 before the entry's GO, when that snoop forwarded the data or left the entry in state I.
@@ -655,8 +674,9 @@ Signal            Dir   Description
 ``apb_pwdata``    in    write data
 ``apb_pstrb``     in    byte strobes; a register byte is written only with its strobe
 ``apb_pprot``     in    ignored
-``apb_pready``    out   transfer done; 0 until the synchronized release of reset,
-                        then 1 in the access phase (no wait states)
+``apb_pready``    out   transfer done; 0 in reset and until the first cycle given
+                        in section "Clock and reset", then 1 in the access phase
+                        (no wait states)
 ``apb_prdata``    out   read data
 ``apb_pslverr``   out   1 for an address at or above 0x800
 ``irq``           out   level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
@@ -668,7 +688,7 @@ Register map
 The registers are 32 bits wide. Unlisted addresses below 0x800 read 0 and ignore
 writes. Addresses from 0x800 up read 0, ignore writes and answer PSLVERR. ``n`` is a
 partition (0 to ``NumPartitions``-1) and ``p`` a port. Registers of absent partitions
-read 0.
+read 0. Fields of absent ports read 0 and ignore writes.
 
 ============== ==================== =========== ============================================
 Offset         Name                 Reset       Fields
@@ -710,9 +730,11 @@ Offset         Name                 Reset       Fields
                                                 [31:0] at +0, [47:32] in [15:0] at +4
 ============== ==================== =========== ============================================
 
-PART_TRK resets to reserve 0 and pool cap ``NumTrackers``. A reading of a counter's low
-word latches its high word, so a read of +0 followed by +4 gives one consistent 48-bit
-value. Writes to read-only registers are ignored without an error.
+PART_TRK resets to reserve 0 and pool cap ``NumTrackers``. The reset values of
+WRR_WEIGHT_LO and WRR_WEIGHT_HI are those of an eight-port build. A 2-port build reads
+WRR_WEIGHT_LO as 0x00000101 and WRR_WEIGHT_HI as 0 after reset. A reading of a counter's
+low word latches its high word, so a read of +0 followed by +4 gives one consistent
+48-bit value. Writes to read-only registers are ignored without an error.
 
 Partition settings
 ------------------
@@ -723,31 +745,46 @@ ways of its PART_WAYMASK (a mask of 0 makes all its accesses non-allocating). Hi
 served in any way. A partition may hold its reserved trackers plus trackers from the
 shared pool (``NumTrackers`` minus the sum of all reserves) up to its pool cap. A
 reserve is never lent to another partition, so requests within it do not wait while
-other partitions hold the whole pool. Eviction entries and write-pull slots are handed
-out the same way from their reserves and the unreserved rest. The reserves of all
-partitions must not sum above ``NumTrackers`` trackers, 16 eviction entries or 32
-write-pull slots, and the result of larger reserves is not specified. An eviction entry
-is charged to the partition that owns the victim line, which is not the requester when
-partitions share ways. A cacheable miss with an E or M victim therefore waits until that
-owner can take an entry, whatever the requester holds. A write-pull slot is charged to
-the requesting partition. A request with no tracker credit waits in the arbiter. A
-weight of 0 is treated as 1. Weights can be written under traffic and take effect for
-the next arbitration round. The other settings must be changed only while the affected
-ports are idle and no flush is busy, and the result of changing them at another time is
-not specified.
+other partitions hold the whole pool. Every new engine request takes a tracker credit of
+its partition to enter the pipeline, hits included, and one that needs no tracker gives
+the credit back at its outcome. The hits of a partition therefore wait while another
+partition's misses hold the whole pool, and only a tracker reserve, or pool caps that
+leave the partition part of the pool, keep them apart. Eviction entries and write-pull
+slots are handed out the same way from their reserves and the unreserved rest. The
+reserves of all partitions must not sum above ``NumTrackers`` trackers, 16 eviction
+entries or 32 write-pull slots, and the result of larger reserves is not specified.
+A partition needs trackers for all its requests, eviction entries for the E and M lines
+it owns, and write-pull slots for its non-allocating writes. A setting that leaves a
+partition none of a kind it needs, from its reserve or from the unreserved rest, is not
+allowed, because those requests would wait without end. Examples are a reserve of 0
+while the other partitions' reserves of that kind sum to the total, and a tracker
+reserve and pool cap both 0.
+
+An eviction entry is charged to the partition
+that owns the victim line, which is not the requester when partitions share ways. A
+cacheable miss with an E or M victim therefore waits until that owner can take an entry,
+whatever the requester holds. A write-pull slot is charged to the requesting partition.
+A request with no tracker credit waits in the arbiter. A weight of 0 is treated as 1.
+Weights can be written under traffic and take effect for the next arbitration round. The
+other settings must be changed only while the affected ports are idle and no flush is
+busy, and the result of changing them at another time is not specified.
 
 Counters count per partition of the requester for hits and misses, of the line's owner
 (the partition that allocated it) for snoops and evictions, and per partition for
-tracker-full cycles. A line request counts one hit when it is served from the line as
-held (a read of a line held S, E or M, or a write or atomic to a line held E or M) and
-otherwise one miss, an upgrade from S included, and a miss counts nothing more when it
-is served after its fill. How a request that merges, or that waits and is presented
-again, is counted is not specified. A partition counts one tracker-full cycle in each
-cycle in which at least one of its requests waits for a tracker credit, however many
-wait. An eviction is an E or M line moved to the eviction buffer, as the victim of a
-miss or by a flush, and an S line that is dropped is not counted. A miss that evicts a
-line of another partition counts the miss for the requester and the eviction for the
-owner. The counters saturate at the maximum value.
+tracker-full cycles. A snoop counts for the owner only when it finds the line in a way
+of the cache, installed or waiting for its fill, and a snoop that waits for a tracker
+counts once, when it is answered. A snoop of an absent line, of a line in the eviction
+buffer, or of a line whose tracker has had GO-I or GO-Err is not counted. A line request
+counts one hit when it is served from the line as held (a read of a line held S, E or M,
+or a write or atomic to a line held E or M) and otherwise one miss, an upgrade from S
+included, and a miss counts nothing more when it is served after its fill. How a request
+that merges, or that waits and is presented again, is counted is not specified. A
+partition counts one tracker-full cycle in each cycle in which at least one of its
+requests waits for a tracker credit, however many wait. An eviction is an E or M line
+moved to the eviction buffer, as the victim of a miss or by a flush, and an S line that
+is dropped is not counted. A miss that evicts a line of another partition counts the
+miss for the requester and the eviction for the owner. The counters saturate at the
+maximum value.
 
 Arbitration
 -----------
@@ -789,14 +826,15 @@ Partition isolation and fair sharing are measured with the setups in the table b
 ================= ========================================================================
 Run               Setup and bound
 ================= ========================================================================
-Isolation (A3)    Partition B is ports 6 and 7 with way mask 0xF0 and weight 4 each,
-                  reading 16 resident lines (four per bank) with at most eight reads
-                  outstanding per port. Partition A is ports 0 to 5 with way mask 0x0F
-                  and weight 1. B is measured alone, then while ports 0 to 3 stream
-                  distinct-line misses and ports 4 and 5 run the false-sharing ping-pong
-                  on two lines against the host CPU. The weights are the same in both
-                  runs. B's p99 read latency and its completed reads per cycle must stay
-                  within 10% of the figures measured alone.
+Isolation (A3)    Partition B, with way mask 0xF0 and a tracker reserve of 8, is ports 6
+                  and 7 at weight 4, reading 16 resident lines (four per bank) with at
+                  most eight reads outstanding per port. Partition A is ports 0 to 5
+                  with way mask 0x0F and weight 1. B is measured alone, then while ports
+                  0 to 3 stream distinct-line misses and ports 4 and 5 run the
+                  false-sharing ping-pong on two lines against the host CPU. The
+                  settings are the same in both runs. B's p99 read latency and its
+                  completed reads per cycle must stay within 10% of the figures measured
+                  alone.
 Fairness (A4)     Eight ports at weight 1, then ports 0 to 3 at 4:2:1:1, each once with
                   distinct-line misses in one partition capped at 48 trackers (host
                   answering in 144 cycles) and once with partial-line write hits to 32
@@ -893,8 +931,10 @@ APB address at or above 0x800      PSLVERR                           none
 ================================== ================================= =======================
 
 The R data of an unsupported request answered SLVERR (FIXED burst, unsupported atomic,
-``size`` above 5 or WRAP of another length) is not specified, but it holds no unknown
-bits. Every other SLVERR beat carries the data given above.
+``size`` above 5 or WRAP of another length), of an atomic answered SLVERR after GO-I or
+GO-Err of its RdOwn, and of an atomic that finds no way to install its line in (section
+"Atomics") is not specified, but it holds no unknown bits. Every other SLVERR beat
+carries the data given above.
 
 Lines dropped on GO-Err
 -----------------------
@@ -1044,24 +1084,32 @@ Limits
 ======
 
 The figures that verification measures or relies on are collected in the table below.
-The limits are the specification's.
+The limits are the specification's. A bound of N cycles is met when the answer is valid
+no later than N cycles after the cycle of the message or handshake that it answers.
 
 ============================================== =====================================================
 Item                                           Value
 ============================================== =====================================================
-Idle read hit, AR handshake to first R beat    at most 10 cycles (8 nominal)
+Idle read hit, AR handshake to first R beat    at most 10 cycles
 Read hit while 16 snoops wait for D2H Data     at most 100 cycles from ``arvalid`` to the last R
 credits                                        beat
 Write served after its fill while its port's   B within 100 cycles of the GO, and the next
 next request waits for the partition's only    request's D2H request within 100 cycles of the GO
 tracker credit
-Streaming distinct-line reads, host at 144     at least 0.8 H2D data lines per cycle (tracker loop
-cycles                                         at most 154 cycles)
+Streaming distinct-line reads, host at 144     at least 0.8 H2D data lines per cycle in the default
+cycles                                         build. The 154-cycle tracker loop holds for an
+                                               uncontended tracker, and streaming lengthens it.
 Snoop answer                                   within 40 cycles of H2D Req, or of the awaited data
                                                and pending write, with D2H credits available,
                                                whatever the engines' R and B channels do
-Write-back throughput, host at 144 cycles      0.11 lines per cycle (16 eviction entries)
-Write-pull throughput, host at 144 cycles      0.22 lines per cycle (32 pull slots)
+Write-back throughput, dirty victims of        at most 0.11 lines per cycle, the ceiling of 16
+allocating full-line writes, GO_WritePull      eviction entries over the round trip. The block
+144 cycles after each request                  sustains 0.100 in the default build and in the
+                                               2-port, 32-tracker build.
+Write-pull throughput, non-allocating          at most 0.22 lines per cycle, the ceiling of 32
+full-line writes, GO_WritePull 144 cycles      pull slots over the round trip. The block sustains
+after each request                             0.205 in the default build and 0.196 in the
+                                               2-port, 32-tracker build.
 Requests merged into one tracker               at most one per port
 Poison                                         none; a line with an uncorrectable error is sent
                                                with its stored data
