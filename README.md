@@ -152,12 +152,16 @@ specification.
 | A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 loss 3.2% (31 to 32 cycles), bandwidth loss 0.78% | `a3_isolation` |
 | A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.51% (misses at 4:2:1:1), at most 0.02% in the other three phases | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.26% | `credit_order` |
-| Write-backs per cycle, 144-cycle host | 0.11 (stated limit) | 0.100 | `writeback_rate` |
-| Write pulls per cycle, 144-cycle host | 0.22 (stated limit) | 0.205 | `pull_rate` |
+| Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.100, and 0.100 in the reduced build (seeds 1 to 3) | `writeback_rate` |
+| Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205, and 0.196 in the reduced build (seeds 1 to 3) | `pull_rate` |
 | Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle (3,805 evictions, up to 211 cycles after the miss request) | `bound_evict_request` |
 | Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | p99 179, worst 232 cycles (4,101 writes) | `bound_interlock` |
 | Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 5 (221 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 212 MB, as Verilator reports it | `a4_fairness` |
+
+The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/params.txt`,
+so their reduced-build figures were read from its simulator, built by
+`scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
 `make test` runs 253 simulations: the 17 unit tests of `dv/unit/`, the 186 top-level runs
 of `dv/tests/list.txt` in the default build (131 tests, some of them with several seeds),
@@ -562,9 +566,13 @@ The items below are open. Every test named as failing is listed in
 - `credit_replay_deadlock` fills a partition's credits with trackers that wait for one
   port's replays and runs to completion, but it did not reach the dropped permit from the
   pins on the unfixed design. The fault is reached only by the `arb_permit` unit test.
-- Write-backs reach 0.100 lines per cycle (`writeback_rate`) against the specification's
-  stated limit of 0.11. An eviction entry is reused about 9.8 cycles after its pull data,
-  most of that time queued for the eviction table's single request register.
+- Write-backs sustain 0.100 lines per cycle and write pulls 0.205 (0.196 in the reduced
+  build), below the ceilings of 0.11 and 0.22 that 16 eviction entries and 32 pull slots
+  give over the 144-cycle round trip. An eviction entry is reused about 9.9 cycles after
+  its pull data, most of that time queued for the eviction table's single request
+  register. `writeback_rate` and `pull_rate` accept figures down to 10% below the
+  ceiling. The reduced build's 0.196 pulls per cycle is below the 0.198 that `pull_rate`
+  accepts, and that build's test list does not include `pull_rate`.
 - The return-slot grant of a merge wake counts a slot for the pick whenever any eligible
   entry needs one, whichever entry is picked, so merged reads go back to their ports more
   often than the slots in use require. Completions from `dh_mshr` are no longer affected,
