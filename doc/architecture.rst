@@ -172,7 +172,8 @@ return slot, and the line starts from the slot one cycle later.
 
 The port counts the line requests it holds. An accepted burst counts every entry it will
 take from its address handshake on, one per line it touches and one more for the wrapped
-beats of a WRAP read that starts inside a line. An entry is freed only after the engine
+beats of a WRAP read that starts inside a line. An unsupported burst and an exclusive
+write take one entry each. An entry is freed only after the engine
 has taken its last R beat and its B, because a beat or B that waits in the response
 register still belongs to its line request. A burst answered on R (a read, or an atomic
 that returns data) leaves the count entry by entry as they are freed. A burst answered by
@@ -590,8 +591,10 @@ Budget
 ------
 
 The tracker loop, from credit take at P to the credit being usable again, must stay
-within 154 cycles with a 144-cycle host, so that 128 trackers carry 0.83 lines per cycle
-against the 0.8 target. The budget is split as in the table below.
+within 154 cycles with a 144-cycle host when the tracker meets no contention, which lets
+128 trackers carry up to 0.83 lines per cycle against the 0.8 target. Under streaming
+the loop grows by the waits for lookups and return slots, and the measured rate is
+0.807. The budget is split as in the table below.
 
 =============================================== =========
 Segment                                         Cycles
@@ -708,8 +711,8 @@ takes the new line and the victim's data travels D3 to the eviction entry. The e
 sends CleanEvict or DirtyEvict and keeps the line until its GO and, where pulled, the
 pull. A new miss to the line parks on the entry. Non-allocating writes keep their data
 in a pull slot until WritePull or GO_WritePull. Because every entry and slot is held for
-a host round trip, 16 entries carry 0.11 write-backs per cycle and 32 slots carry 0.22
-non-allocating writes per cycle at a 144-cycle host. S victims are dropped without a
+a host round trip, 16 entries carry at most 0.11 write-backs per cycle and 32 slots at
+most 0.22 non-allocating writes per cycle at a 144-cycle host. S victims are dropped without a
 message, because a streaming load would otherwise need two D2H requests per fill.
 
 ``dh_h2drx`` finds a second pull of an eviction entry or a write tracker from the

@@ -9,6 +9,7 @@
   localparam int FairnessBound = 5;
   localparam int IsolationPorts = 8;
   localparam logic [7:0] IsolationWeight = 8'd4;
+  localparam int IsolationReserve = 8;
   localparam line_addr_t IsolationBase = line_addr_t'(46'h200_0000);
 
   // ===========================================================================
@@ -91,7 +92,8 @@
   endtask
 
   // Partition A on ports 0 to 5 in way group 0, partition B on ports 6 and 7 in
-  // way group 1, B's ports at the isolation weight
+  // way group 1, B's ports at the isolation weight. B's hits take tracker
+  // credits too, so B keeps a reserve against A's misses.
   static task automatic isolation_setup(tb_env env);
     logic [7:0] weights[8];
     for (int p = 0; p < 8; p++) weights[p] = (p >= 6) ? IsolationWeight : 8'd1;
@@ -100,6 +102,7 @@
     env.set_port_part(7, 1);
     env.set_way_mask(0, 8'h0f);
     env.set_way_mask(1, 8'hf0);
+    env.set_trackers(1, IsolationReserve, int'(env.cfg.num_trackers));
     env.set_weights(weights);
   endtask
 
