@@ -149,17 +149,17 @@ specification.
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles (31 after the data alone) | `snoop_data_parked` |
 | Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 14 cycles | `starve_snoop_partial` |
 | Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 149 and 167 cycles (seeds 1 and 2) | `starve_flush_partial` |
-| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 loss 3.2% (31 to 32 cycles), bandwidth loss 0.78% | `a3_isolation` |
+| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 loss 0% (31 to 31 cycles), bandwidth loss 0.60% | `a3_isolation` |
 | A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.51% (misses at 4:2:1:1), at most 0.02% in the other three phases | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.26% | `credit_order` |
 | Write-backs per cycle, 144-cycle host | 0.11 (stated limit) | 0.100 | `writeback_rate` |
 | Write pulls per cycle, 144-cycle host | 0.22 (stated limit) | 0.205 | `pull_rate` |
 | Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle (3,805 evictions, up to 211 cycles after the miss request) | `bound_evict_request` |
-| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | p99 179, worst 232 cycles (4,101 writes) | `bound_interlock` |
+| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | seed 1: p99 135, worst 153 cycles (4,097 writes); seeds 303, 307, 309 and 313: worst 153, 153, 153 and 158 cycles | `bound_interlock` |
 | Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 5 (221 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 212 MB, as Verilator reports it | `a4_fairness` |
 
-`make test` runs 253 simulations: the 17 unit tests of `dv/unit/`, the 186 top-level runs
+`make test` runs 254 simulations: the 17 unit tests of `dv/unit/`, the 187 top-level runs
 of `dv/tests/list.txt` in the default build (131 tests, some of them with several seeds),
 37 of those runs again in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and
 13 in a wide build (5 ports, 96 trackers, 256 KiB, 3 partitions). In the `.ci/run` of the
@@ -537,13 +537,6 @@ The items below are open. Every test named as failing is listed in
   cannot be read at the pins, and the model does not yet observe when the write is
   performed. Another write of that port in the same run took 33 cycles from its fill to
   its B.
-- `bound_interlock` fails on seeds 303, 307 and 309, whose slowest interlocked writes
-  take 242, 259 and 242 cycles from AW handshake to B against the 240 cycles that the
-  specification gives for 8 ports, N = 1 and W = 8. On seed 307 the write is a partial
-  write of port 1 (ID 0x11, line 0x7a24) accepted in cycle 18978, whose B is sent in
-  cycle 19237. The design before the registered unit boundaries gives the same three
-  figures on these seeds, so the fault is older than that change. Seeds 301, 302, 304 to
-  306 and 308 to 312 stay within the bound, with 206 to 233 cycles.
 - A WritePull that follows a GO-Err is still delivered while its DirtyEvict entry or
   write tracker is live. No data is sent for it, but it is not logged as a host protocol
   error.
