@@ -163,9 +163,10 @@ package dh_mshr_pkg;
     endcase
   endfunction
 
-  // Reads whose disallowed GO is delivered as GO-I
+  // Read trackers, whose disallowed GO is delivered as GO-I. RdOwnNoData
+  // takes no data and RdCurr no GO, so theirs is dropped.
   function automatic logic go_demotes(trk_kind_e kind);
-    return kind inside {TrkRdShared, TrkRdAny, TrkRdOwn, TrkRdOwnNoData};
+    return kind inside {TrkRdShared, TrkRdAny, TrkRdOwn};
   endfunction
 
   // Everything the tracker waits for has arrived

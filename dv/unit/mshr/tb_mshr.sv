@@ -242,6 +242,8 @@ module tb_mshr;
     CovSettleClear,
     CovUrgentFill,
     CovUrgentSkip,
+    CovNoDataGoS,
+    CovOwnGoS,
     NumCov
   } cov_e;
 
@@ -1981,12 +1983,24 @@ module tb_mshr;
                                error_kind: ProtoGoState, real_go: 1'b0});
         end
       end
-      TrkRdOwn, TrkRdOwnNoData: begin
+      TrkRdOwn: begin
+        // GO-S is not allowed for RdOwn, which is a read tracker, so it is
+        // delivered as GO-I
+        go = pick < 40 ? GoE : pick < 80 ? GoM : pick < 86 ? GoI : pick < 90 ? GoS : GoErr;
+        if (!random_mode && go == GoS) go = GoI;
+        tm[t].go_plan = go == GoS ? GoI : go;
+        plan_rsp(cyc + host_delay(), make_rsp(H2dGo, go, cqid), go == GoS, ProtoGoState, go != GoS);
+        plan_data(cyc + host_delay(), t);
+      end
+      TrkRdOwnNoData: begin
         go = pick < 40 ? GoE : pick < 80 ? GoM : pick < 90 ? GoI : GoErr;
         tm[t].go_plan = go;
         plan_rsp(cyc + host_delay(), make_rsp(H2dGo, go, cqid), 1'b0, ProtoGoIdle, 1'b1);
-        if (tm[t].kind == TrkRdOwn) begin
-          plan_data(cyc + host_delay(), t);
+        // RdOwnNoData takes no data and is no read tracker, so a GO-S is
+        // dropped and the request keeps waiting for its GO
+        if (random_mode && chance(10)) begin
+          rsp_urgent.push_back('{due: cyc + 1, rsp: make_rsp(H2dGo, GoS, cqid), error: 1'b1,
+                               error_kind: ProtoGoState, real_go: 1'b0});
         end
       end
       TrkItoMWr, TrkWrCur, TrkWrInv: begin
@@ -2147,6 +2161,13 @@ module tb_mshr;
         h2d_rsp_valid <= 1'b1;
         h2d_rsp       <= rsp_item.rsp;
         if (rsp_item.error) begin
+          cqid_fields_t named;
+          named = cqid_fields_t'(rsp_item.rsp.cqid);
+          if (rsp_item.error_kind == ProtoGoState && named.kind == CqidTracker &&
+              int'(named.index) < NumTrackers && tm[int'(named.index)].live) begin
+            if (tm[int'(named.index)].kind == TrkRdOwnNoData) cov[CovNoDataGoS]++;
+            if (tm[int'(named.index)].kind == TrkRdOwn) cov[CovOwnGoS]++;
+          end
           proto_exp.push_back('{kind: rsp_item.error_kind, cqid: rsp_item.rsp.cqid, cyc: next});
           errors_injected++;
           last_error_cyc = next;
