@@ -19,6 +19,7 @@ module dh_mshr_fill
     input  logic           [  NumTrackers-1:0] table_has_merged,
     input  logic           [  NumTrackers-1:0] table_parked_fill,
     input  logic           [  NumTrackers-1:0] table_wake_pending,
+    input  logic           [  NumTrackers-1:0] table_reserved,
     input  logic           [  NumTrackers-1:0] table_snoop,
     input  outcome_t                           tag_outcome_t3        [NumBanks],
     input  trk_entry_t                         table_entry           [NumTrackers],
@@ -95,6 +96,7 @@ module dh_mshr_fill
     logic                 tag_update;
     logic                 pending_only;
     mesi_e                tag_state;
+    logic                 keep;
     logic                 replay;
     set_idx_t             set;
     way_idx_t             way;
@@ -557,6 +559,9 @@ module dh_mshr_fill
     f2_d.tag_update = fill_f1_entry.cacheable;
     f2_d.pending_only = 1'b0;
     f2_d.tag_state = cacheable_go ? go_to_mesi(go) : MesiI;
+    // Every installed line stays pending. A read freed here leaves the bit to
+    // its re-presented read, so that no other allocation can take the line first.
+    f2_d.keep = fill_f1_entry.cacheable && cacheable_go;
     f2_d.replay         = (fill_f1_entry.cacheable && cacheable_go &&
                            fill_f1_entry.primary_kind inside {OpWrite, OpAtomic}) ||
                           held_read || reissue;
@@ -582,11 +587,14 @@ module dh_mshr_fill
     f2_d.urgent = f2_d.replay && !held_read && !reissue;
 
     // A settled tracker gives back its address and credit, and clears the
-    // pending bit of a line it installed
+    // pending bit of a line it installed, unless the bit is left to the read
+    // primary of a reserve settle
     if (f1_q.settle) begin
       f2_d.ram_write      = 1'b0;
-      f2_d.tag_update     = fill_f1_entry.cacheable && cacheable_go;
+      f2_d.tag_update     = fill_f1_entry.cacheable && cacheable_go &&
+                            !table_reserved[f1_q.trk[RamAddrWidth-1:0]];
       f2_d.pending_only   = 1'b1;
+      f2_d.keep           = 1'b0;
       f2_d.replay         = 1'b0;
       f2_d.wake_fill      = 1'b0;
       f2_d.cpl_valid      = 1'b0;
@@ -731,7 +739,7 @@ module dh_mshr_fill
       mshr_tag_fill_f2[b].set          = f2_q.set;
       mshr_tag_fill_f2[b].way          = f2_q.way;
       mshr_tag_fill_f2[b].state        = f2_q.tag_state;
-      mshr_tag_fill_f2[b].keep         = f2_q.replay && f2_q.tag_state != MesiI;
+      mshr_tag_fill_f2[b].keep         = f2_q.keep;
       mshr_tag_fill_f2[b].pending_only = f2_q.pending_only;
     end
   end
