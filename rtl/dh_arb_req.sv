@@ -22,6 +22,8 @@ module dh_arb_req
     output logic   head_urgent,
     input  logic   head_permit,
     input  logic   head_take,
+    // any held entry needs a credit
+    output logic   stage_credit,
     // held entries, and the flags that make them urgent
     output logic   spare_valid,
     output entry_t spare_entry,
@@ -146,6 +148,8 @@ module dh_arb_req
     end
   end
 
+  assign stage_credit = (head_valid_q && head_q.credit) || (spare_valid_q && spare_q.credit) ||
+                        (aside_valid_q && aside_q.credit);
   assign head_valid  = head_valid_q;
   assign head_entry  = head_q.entry;
   assign head_credit = head_q.credit;

@@ -15,6 +15,7 @@ module dh_arb_req_chk #(
     input logic                  head_credit,
     input logic                  head_permit,
     input logic                  head_take,
+    input logic                  stage_credit,
     input logic                  spare_valid,
     input logic                  spare_credit,
     input logic [EntryWidth-1:0] spare_entry,
@@ -58,6 +59,7 @@ module dh_arb_req_chk #(
   logic  [1:0] stage_count;
   logic  [1:0] shadow_count;
   logic        stage_free;
+  logic        shadow_credit;
 
   assign accept = in_valid && in_ready;
   assign head   = '{credit: head_credit, entry: head_entry};
@@ -106,6 +108,13 @@ module dh_arb_req_chk #(
   assign shadow_count = 2'(shadow_valid_q[0]) + 2'(shadow_valid_q[1]) + 2'(shadow_valid_q[2]);
   assign stage_free   = (head_valid && !head_credit) || (spare_valid && !spare_credit) ||
                         aside_valid;
+
+  always_comb begin
+    shadow_credit = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      shadow_credit |= shadow_valid_q[k] && shadow_q[k].credit;
+    end
+  end
 
   // ===========================================================================
   // No request lost or duplicated
@@ -166,6 +175,12 @@ module dh_arb_req_chk #(
                    in_valid && !in_credit && !in_ready |-> stage_free)
   else $error("dh_arb_req: replay refused behind credit requests only");
 
+  // A port waits for a credit while any request it has handed over needs one,
+  // wherever the request sits in the stage
+  a_stage_credit :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) stage_credit == shadow_credit)
+  else $error("dh_arb_req: credit need of the stage differs from its requests");
+
 endmodule
 
 bind dh_arb_req dh_arb_req_chk #(
@@ -182,6 +197,7 @@ bind dh_arb_req dh_arb_req_chk #(
     .head_credit (head_credit),
     .head_permit (head_permit),
     .head_take   (head_take),
+    .stage_credit(stage_credit),
     .spare_valid (spare_valid_q),
     .spare_credit(spare_q.credit),
     .spare_entry (spare_q.entry),

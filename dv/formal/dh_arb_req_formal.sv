@@ -43,6 +43,7 @@ module dh_arb_req_formal #(
   entry_t head_entry;
   logic   head_credit;
   logic   head_urgent;
+  logic   stage_credit;
   logic   spare_valid;
   entry_t spare_entry;
   logic   aside_valid;
@@ -64,6 +65,7 @@ module dh_arb_req_formal #(
       .head_urgent(head_urgent),
       .head_permit(head_permit),
       .head_take  (head_take),
+      .stage_credit(stage_credit),
       .spare_valid(spare_valid),
       .spare_entry(spare_entry),
       .aside_valid(aside_valid),
@@ -101,6 +103,7 @@ module dh_arb_req_formal #(
   logic  [1:0]     stage_count;
   logic  [1:0]     shadow_count;
   logic            stage_free;
+  logic            shadow_credit;
 
   assign accept      = in_valid && in_ready;
   assign head        = '{credit: head_credit, entry: head_entry};
@@ -145,6 +148,13 @@ module dh_arb_req_formal #(
   assign stage_free   = (head_valid && !head_credit) || (spare_valid && !spare.credit) ||
                         aside_valid;
 
+  always_comb begin
+    shadow_credit = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      shadow_credit |= shadow_valid_q[k] && shadow_q[k].credit;
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -179,6 +189,7 @@ module dh_arb_req_formal #(
       if (in_valid && !in_credit && !in_ready) begin
         a_replay_room : assert (stage_free);
       end
+      a_stage_credit : assert (stage_credit == shadow_credit);
     end
   end
 
