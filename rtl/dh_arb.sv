@@ -55,6 +55,7 @@ module dh_arb
   logic       [NumPorts-1:0] port_accept;
   logic       [NumPorts-1:0] port_permit;
   logic       [NumPorts-1:0] port_needs_credit;
+  logic       [NumPorts-1:0] port_stage_credit;
   logic                      flush_valid;
   pipe_op_t                  flush_q;
   logic                      flush_take;
@@ -125,6 +126,7 @@ module dh_arb
         .head_urgent(head_urgent),
         .head_permit(port_permit[p]),
         .head_take  (port_accept[p]),
+        .stage_credit(port_stage_credit[p]),
         .spare_valid(spare_valid),
         .spare_entry(spare_entry),
         .aside_valid(aside_valid),
@@ -157,6 +159,7 @@ module dh_arb
       .head_urgent(),
       .head_permit(1'b0),
       .head_take  (flush_take),
+      .stage_credit(),
       .spare_valid(),
       .spare_entry(),
       .aside_valid(),
@@ -233,13 +236,32 @@ module dh_arb
   // Credits
   // ===========================================================================
   logic [NumPorts-1:0] port_wait;
+  logic [NumPorts-1:0] port_wait_last_q;
   logic [NumPorts-1:0] port_take;
   logic [NumPorts-1:0] port_credit_ok;
   logic [NumPorts-1:0] port_hold;
 
+  // A port waits while any entry of its stage needs a credit, so a replay
+  // swapped ahead of its credit request keeps the port's place and share in
+  // the credit order. It also waits for one cycle after its stage held a
+  // credit request or it presented one, which covers the cycle between the
+  // take of one request and the arrival of the next behind a replay. The
+  // presented request is registered first, so every wait term starts from
+  // flops and the permit logic behind it stays off the port inputs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_wait_last_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        port_wait_last_q[p] <= port_stage_credit[p] ||
+            (port_arb_req_valid[p] && needs_credit(port_arb_req[p].kind, port_arb_req[p].replay));
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_wait[p]      = req_valid[p] && port_needs_credit[p];
+      port_wait[p]      = port_stage_credit[p] || port_wait_last_q[p];
       port_take[p]      = port_accept[p] && port_needs_credit[p];
       port_credit_ok[p] = !port_needs_credit[p] || port_permit[p];
       port_hold[p]      = req_valid[p] && port_credit_ok[p];

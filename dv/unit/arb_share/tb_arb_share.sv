@@ -1,0 +1,371 @@
+// -----------------------------------------------------------------------------
+// tb_arb_share.sv : tracker credit shares of a credit-short partition
+// -----------------------------------------------------------------------------
+module tb_arb_share;
+  import dh_pkg::*;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+  // Ports 0 and 1 share partition 0 and each keep 32 distinct-line reads
+  // outstanding. A take comes back LoopCycles later as a returned credit, and
+  // the read is presented again as a replay ReplayDelay cycles after that. The
+  // served replay completes the read, and the port starts a new one. Each
+  // setup runs once with these fixed delays and once with up to LoopJitter
+  // cycles added to the first and 1 to ReplayJitter cycles for the second.
+  localparam int NumPorts = DefaultPorts;
+  localparam int NumPartitions = DefaultPartitions;
+  localparam int NumTrackers = DefaultTrackers;
+  localparam int Members = 2;
+  localparam int Outstanding = 32;
+  localparam int LoopCycles = 150;
+  localparam int LoopJitter = 12;
+  localparam int ReplayDelay = 2;
+  localparam int ReplayJitter = 4;
+  localparam int Seed = 7;
+  localparam int WarmCycles = 3000;
+  localparam int WindowCycles = 20000;
+  localparam real Bound = 5.0;
+  localparam int MaxCycles = 400000;
+
+  // ===========================================================================
+  // Clock and reset
+  // ===========================================================================
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > MaxCycles) begin
+        $fatal(1, "watchdog: %0d cycles", cycle);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                 port_arb_req_valid [     NumPorts];
+  port_req_t            port_arb_req       [     NumPorts];
+  line_data_t           port_arb_req_wdata [     NumPorts];
+  line_strb_t           port_arb_req_wstrb [     NumPorts];
+  logic                 arb_port_req_ready [     NumPorts];
+  pipe_op_t             snp_arb_op         [     NumBanks];
+  logic                 arb_snp_ready      [     NumBanks];
+  pipe_op_t             csr_arb_flush_op;
+  logic                 arb_csr_flush_ready;
+  logic                 mshr_arb_fill_req  [     NumBanks];
+  logic                 mshr_arb_fill_group[     NumBanks];
+  logic                 arb_mshr_fill_grant[     NumBanks];
+  pipe_op_t             arb_tag_op_i       [     NumBanks];
+  line_data_t           arb_data_wdata_i   [     NumBanks];
+  line_strb_t           arb_data_wstrb_i   [     NumBanks];
+  outcome_t             tag_outcome_t3     [     NumBanks];
+  credit_return_t       mshr_arb_credit    [   NumBanks+1];
+  part_idx_t            csr_arb_port_part  [     NumPorts];
+  logic           [7:0] csr_arb_port_weight[     NumPorts];
+  part_cfg_t            part_cfg           [NumPartitions];
+  logic                 arb_csr_trk_full   [NumPartitions];
+
+  dh_arb #(
+      .NumPorts     (NumPorts),
+      .NumPartitions(NumPartitions),
+      .NumTrackers  (NumTrackers)
+  ) u_arb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .port_arb_req_valid (port_arb_req_valid),
+      .port_arb_req       (port_arb_req),
+      .port_arb_req_wdata (port_arb_req_wdata),
+      .port_arb_req_wstrb (port_arb_req_wstrb),
+      .arb_port_req_ready (arb_port_req_ready),
+      .snp_arb_op         (snp_arb_op),
+      .arb_snp_ready      (arb_snp_ready),
+      .csr_arb_flush_op   (csr_arb_flush_op),
+      .arb_csr_flush_ready(arb_csr_flush_ready),
+      .mshr_arb_fill_req  (mshr_arb_fill_req),
+      .mshr_arb_fill_group(mshr_arb_fill_group),
+      .arb_mshr_fill_grant(arb_mshr_fill_grant),
+      .arb_tag_op_i       (arb_tag_op_i),
+      .arb_data_wdata_i   (arb_data_wdata_i),
+      .arb_data_wstrb_i   (arb_data_wstrb_i),
+      .tag_outcome_t3     (tag_outcome_t3),
+      .mshr_arb_credit    (mshr_arb_credit),
+      .csr_arb_port_part  (csr_arb_port_part),
+      .csr_arb_port_weight(csr_arb_port_weight),
+      .csr_arb_part_cfg   (part_cfg),
+      .arb_csr_trk_full   (arb_csr_trk_full)
+  );
+
+  // ===========================================================================
+  // Port and tracker model
+  // ===========================================================================
+  // A replay goes ahead of the port's new reads and displaces a presented
+  // read that was not yet accepted, as the port's presentation does.
+  port_req_t  queue        [NumPorts] [$];
+  int         line_next    [NumPorts];
+  longint     taken        [NumPorts];
+  longint     full_cycles;
+  int         credit_due;
+  bit         jitter;
+  longint     event_cycle  [$];
+  int         event_port   [$];
+  line_addr_t event_addr   [$];
+  longint     replay_cycle [$];
+  int         replay_port  [$];
+  line_addr_t replay_addr  [$];
+
+  function automatic line_addr_t make_line(int port, int index);
+    line_addr_t line;
+    line                = '0;
+    line[BankWidth-1:0] = BankWidth'(index);
+    line[BankWidth+:16] = 16'(index >> BankWidth);
+    line[BankWidth+16+:4] = 4'(port);
+    return line;
+  endfunction
+
+  function automatic port_req_t read_req(int port);
+    port_req_t req;
+    req       = '0;
+    req.kind  = OpRead;
+    req.addr  = make_line(port, line_next[port]);
+    req.alloc = 1'b1;
+    req.slot  = port_slot_t'(line_next[port]);
+    line_next[port]++;
+    return req;
+  endfunction
+
+  function automatic longint loop_delay();
+    return longint'(LoopCycles) + (jitter ? longint'($urandom_range(LoopJitter)) : 0);
+  endfunction
+
+  function automatic longint replay_delay();
+    return jitter ? longint'($urandom_range(ReplayJitter, 1)) : longint'(ReplayDelay);
+  endfunction
+
+  // Accepts, takes and replays, sampled on the clock edge that makes them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_arb_req_valid[p] && arb_port_req_ready[p]) begin
+          void'(queue[p].pop_front());
+        end
+      end
+      for (int b = 0; b < NumBanks; b++) begin
+        if (arb_tag_op_i[b].valid && (arb_tag_op_i[b].src == SrcPort)) begin
+          int p;
+          p = int'(arb_tag_op_i[b].port);
+          if (arb_tag_op_i[b].credit) begin
+            taken[p]++;
+            event_cycle.push_back(longint'(cycle) + loop_delay());
+            event_port.push_back(p);
+            event_addr.push_back(arb_tag_op_i[b].addr);
+          end else if (arb_tag_op_i[b].replay) begin
+            queue[p].push_back(read_req(p));
+          end
+        end
+      end
+      if (arb_csr_trk_full[0]) begin
+        full_cycles++;
+      end
+    end
+  end
+
+  // Credit returns, replays and the presentation of each queue head
+  always @(negedge clk) begin
+    for (int r = 0; r <= NumBanks; r++) begin
+      mshr_arb_credit[r] = '0;
+    end
+    if (rst_n) begin
+      for (int i = event_cycle.size() - 1; i >= 0; i--) begin
+        if (event_cycle[i] <= longint'(cycle)) begin
+          credit_due++;
+          replay_cycle.push_back(event_cycle[i] + replay_delay());
+          replay_port.push_back(event_port[i]);
+          replay_addr.push_back(event_addr[i]);
+          event_cycle.delete(i);
+          event_port.delete(i);
+          event_addr.delete(i);
+        end
+      end
+      for (int r = 0; (r <= NumBanks) && (credit_due > 0); r++) begin
+        mshr_arb_credit[r].valid = 1'b1;
+        mshr_arb_credit[r].part  = part_idx_t'(0);
+        credit_due--;
+      end
+      for (int i = replay_cycle.size() - 1; i >= 0; i--) begin
+        if (replay_cycle[i] <= longint'(cycle)) begin
+          port_req_t replay;
+          replay        = '0;
+          replay.kind   = OpRead;
+          replay.addr   = replay_addr[i];
+          replay.alloc  = 1'b1;
+          replay.replay = 1'b1;
+          replay.trk    = trk_idx_t'(replay_addr[i]);
+          queue[replay_port[i]].push_front(replay);
+          replay_cycle.delete(i);
+          replay_port.delete(i);
+          replay_addr.delete(i);
+        end
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_arb_req_valid[p] = rst_n && (queue[p].size() != 0);
+      port_arb_req[p]       = (queue[p].size() != 0) ? queue[p][0] : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  task automatic idle_inputs();
+    for (int p = 0; p < NumPorts; p++) begin
+      port_arb_req_valid[p]  = 1'b0;
+      port_arb_req[p]        = '0;
+      port_arb_req_wdata[p]  = '0;
+      port_arb_req_wstrb[p]  = '0;
+      csr_arb_port_part[p]   = (p < Members) ? part_idx_t'(0) : part_idx_t'(1);
+      csr_arb_port_weight[p] = 8'd1;
+      queue[p].delete();
+      line_next[p] = 0;
+      taken[p]     = 0;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      snp_arb_op[b]          = '0;
+      mshr_arb_fill_req[b]   = 1'b0;
+      mshr_arb_fill_group[b] = 1'b0;
+      tag_outcome_t3[b]      = '0;
+    end
+    for (int r = 0; r <= NumBanks; r++) begin
+      mshr_arb_credit[r] = '0;
+    end
+    for (int n = 0; n < NumPartitions; n++) begin
+      part_cfg[n]          = '0;
+      part_cfg[n].way_mask = '1;
+    end
+    csr_arb_flush_op = '0;
+    full_cycles      = 0;
+    credit_due       = 0;
+    event_cycle.delete();
+    event_port.delete();
+    event_addr.delete();
+    replay_cycle.delete();
+    replay_port.delete();
+    replay_addr.delete();
+  endtask
+
+  task automatic fail(string message);
+    $display("[%0d] FAIL: %s", cycle, message);
+    $fatal(1, "tb_arb_share failed");
+  endtask
+
+  // One setup from reset: weights before and after the warm-up, partition 0's
+  // reserve and cap, and partition 1's reserve, which sets the shared pool
+  task automatic run_case(string name, logic [7:0] warm_weight[Members],
+                          logic [7:0] weight[Members], int cap, int other_reserve,
+                          output real worst);
+    longint start[Members];
+    longint counts[Members];
+    longint full_start;
+    string  label;
+    real    total;
+    real    weight_sum;
+
+    label = name;
+    if (jitter) begin
+      label = {name, ", varied delays"};
+    end
+    rst_n = 1'b0;
+    idle_inputs();
+    for (int p = 0; p < Members; p++) begin
+      csr_arb_port_weight[p] = warm_weight[p];
+    end
+    part_cfg[0].trk_pool_cap = 8'(cap);
+    part_cfg[1].trk_reserve  = 8'(other_reserve);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    for (int p = 0; p < Members; p++) begin
+      for (int k = 0; k < Outstanding; k++) begin
+        queue[p].push_back(read_req(p));
+      end
+    end
+
+    repeat (WarmCycles) @(negedge clk);
+    for (int p = 0; p < Members; p++) begin
+      csr_arb_port_weight[p] = weight[p];
+      start[p]               = taken[p];
+    end
+    full_start = full_cycles;
+    repeat (WindowCycles) @(negedge clk);
+
+    total      = 0.0;
+    weight_sum = 0.0;
+    for (int p = 0; p < Members; p++) begin
+      counts[p] = taken[p] - start[p];
+      total += real'(counts[p]);
+      weight_sum += real'((weight[p] == 8'd0) ? 8'd1 : weight[p]);
+    end
+    worst = 0.0;
+    for (int p = 0; p < Members; p++) begin
+      real share;
+      real dev;
+      share = total * real'((weight[p] == 8'd0) ? 8'd1 : weight[p]) / weight_sum;
+      dev   = (real'(counts[p]) - share) / share * 100.0;
+      $display(
+          "%s: port %0d weight %0d takes %0d (%0.1f%% of %0.0f), share %0.1f, deviation %0.2f%%",
+          label, p, weight[p], counts[p], real'(counts[p]) * 100.0 / total, total, share, dev);
+      if ((dev > worst) || (-dev > worst)) begin
+        worst = (dev < 0.0) ? -dev : dev;
+      end
+    end
+    $display("%s: tracker-full cycles %0d of %0d", label, full_cycles - full_start, WindowCycles);
+    if (full_cycles == full_start) begin
+      fail($sformatf("%s: the partition never ran short of credits", label));
+    end
+  endtask
+
+  initial begin
+    logic [7:0] zero[Members];
+    logic [7:0] three_one[Members];
+    logic [7:0] equal[Members];
+    real        dev[8];
+    real        worst;
+
+    void'($urandom(Seed));
+    zero      = '{8'd0, 8'd0};
+    three_one = '{8'd3, 8'd1};
+    equal     = '{8'd1, 8'd1};
+
+    for (int k = 0; k < 2; k++) begin
+      jitter = (k == 1);
+      run_case("cap 16 at 3:1", three_one, three_one, 16, 0, dev[4*k]);
+      run_case("pool 16 at 3:1", three_one, three_one, 255, NumTrackers - 16, dev[4*k+1]);
+      run_case("cap 16 from 0:0 to 3:1", zero, three_one, 16, 0, dev[4*k+2]);
+      run_case("cap 16 at 1:1", equal, equal, 16, 0, dev[4*k+3]);
+    end
+
+    worst = 0.0;
+    foreach (dev[i]) begin
+      if (dev[i] > worst) begin
+        worst = dev[i];
+      end
+    end
+    $display("worst deviation %0.2f%% against %0.1f%%", worst, Bound);
+    if (worst > Bound) begin
+      fail($sformatf("a port was %0.2f%% off its credit share", worst));
+    end
+    $display("TEST PASSED arb_share");
+    $finish;
+  end
+
+endmodule
