@@ -497,6 +497,26 @@ module dh_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) park_flush_now |-> (flush_done_q == '0))
   else $error("atomic parked on a flush that has ended");
 
+  // An atomic that returns data keeps the return slot of its first pick until
+  // its line leaves on R, so its replay never waits for a slot and a snoop
+  // parked on its tracker never waits for the R channel
+  logic atomic_slot_lost;
+
+  always_comb begin
+    atomic_slot_lost = 1'b0;
+    for (int unsigned e = 0; e < PortOutstanding; e++) begin
+      atomic_slot_lost |= (ent[e].kind == OpAtomic) && ent[e].needs_slot && !ent[e].has_slot &&
+                          ((ent[e].state inside {EntPresent, EntIssued, EntOwned, EntParkTrk,
+                                                 EntParkEvict, EntParkSet, EntParkFlush,
+                                                 EntDone}) ||
+                           ((ent[e].state == EntWait) && ent[e].replay));
+    end
+  end
+
+  a_atomic_keeps_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !atomic_slot_lost)
+  else $error("atomic that returns data without its return slot");
+
   a_merge_found :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_mine |-> (|merge_hit) || back_trk_q[mshr_port_merge_wake.trk] ||

@@ -8,6 +8,7 @@ module tb_port;
   localparam int unsigned PortIndex = 3;
   localparam longint WatchdogCycles = 600000;
   localparam int LatencyLimit = 10;
+  localparam int UrgentLimit = 4;
   localparam int RandomTxns = 3000;
   localparam int ParkSetWait = 8;
 
@@ -121,6 +122,10 @@ module tb_port;
   bit          err_lines_on;
   bit          noise_on;
   bit          park_set_quiet;
+  bit          urgent_wakes;
+  longint      urgent_wake_cycle;
+  longint      urgent_accept_cycle;
+  int unsigned urgent_free_slots;
   outcome_e    forced_outcome[          $];
   int          forced_action [          $];
   int          forced_delay  [          $];
@@ -785,6 +790,9 @@ module tb_port;
     end else begin
       line_accepts[op.req.addr] = 1;
     end
+    if (op.req.replay && (op.req.kind == OpAtomic) && (urgent_accept_cycle < 0)) begin
+      urgent_accept_cycle = cycle;
+    end
     if (op.req.replay) begin
       if (!replay_due.exists(slot) || (replay_due[slot] != op.req.trk)) begin
         $fatal(1, "replay without wake, slot %0d", slot);
@@ -955,10 +963,10 @@ module tb_port;
           act.retry = (action >= 70) || ((op.req.kind == OpAtomic) && (action >= 40));
           // A third of the owned requests are merged into a tracker and woken
           // by it, and some are still owned when their tracker releases the line
-          if ($urandom_range(2) == 0) begin
+          if (($urandom_range(2) == 0) && !urgent_wakes) begin
             act.kind = EvMergeWake;
           end
-          if ($urandom_range(7) == 0) begin
+          if (($urandom_range(7) == 0) && !urgent_wakes) begin
             act.kind = EvOwnedRelease;
             post(free_rel_cycle(bank, cycle + longint'(delay)), act);
           end else begin
@@ -1074,8 +1082,12 @@ module tb_port;
             slot: ev.op.req.slot,
             trk: ev.trk,
             retry: ev.retry,
-            urgent: !ev.retry && ($urandom_range(3) == 0)
+            urgent: !ev.retry && (urgent_wakes || ($urandom_range(3) == 0))
         };
+        if (urgent_wakes) begin
+          urgent_wake_cycle = cycle;
+          urgent_free_slots = $countones(dut.u_table.u_slot.slot_free_q);
+        end
         if (!ev.retry) begin
           replay_due[int'(ev.op.req.slot)] = ev.trk;
         end
@@ -1369,6 +1381,7 @@ module tb_port;
     hits_only     = 1'b0;
     noise_on      = 1'b1;
     park_set_quiet = 1'b0;
+    urgent_wakes  = 1'b0;
   endtask
 
   function automatic void force_next(outcome_e kind, int action, int delay);
@@ -1561,6 +1574,56 @@ module tb_port;
     issue(make_atomic(8'hA0, base + 52'h300, 1, 6'b00_0_011));
     wait_all("atomics");
     $display("atomics: AtomicStore, AtomicLoad, AtomicSwap, AtomicCompare and illegal forms: done");
+  endtask
+
+  // An atomic that returns data is woken as urgent while the engine holds R
+  // low and every other return slot holds a line. The atomic keeps the slot
+  // of its first pick, so its replay is presented at once.
+  task automatic directed_urgent_atomic();
+    paddr_t base;
+    int     waited;
+    base                = BaseHigh + 52'h8000;
+    arb_ready_pct       = 100;
+    rready_mode         = 0;
+    noise_on            = 1'b0;
+    valid_gap_pct       = 0;
+    urgent_wakes        = 1'b1;
+    urgent_wake_cycle   = -1;
+    urgent_accept_cycle = -1;
+    force_next(OutOwned, 0, 80);
+    for (int k = 0; k < 3; k++) begin
+      force_next(OutDone, 0, 0);
+    end
+    issue(make_atomic(8'hA4, base + 52'h08, 3, 6'b10_0_000));
+    for (int k = 0; k < 3; k++) begin
+      issue(make_txn(
+            1'b0, axi_id_t'(32'hB0 + k), base + 52'h40 + paddr_t'(k * 64), 1, 5, AxiBurstIncr));
+    end
+    waited = 0;
+    while ((urgent_accept_cycle < 0) && (waited < 400)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (urgent_wake_cycle < 0 || urgent_accept_cycle < 0) begin
+      $fatal(1, "urgent atomic replay not presented with R held (wake at %0d)", urgent_wake_cycle);
+    end
+    if (urgent_free_slots != 0) begin
+      $fatal(1, "urgent atomic: %0d return slots free at the wake, none expected",
+             urgent_free_slots);
+    end
+    if (urgent_accept_cycle - urgent_wake_cycle > longint'(UrgentLimit)) begin
+      $fatal(1, "urgent atomic replay taken %0d cycles after its wake, limit %0d",
+             urgent_accept_cycle - urgent_wake_cycle, UrgentLimit);
+    end
+    $display("urgent atomic replay with R held and no free slot: taken %0d cycles after its wake",
+             urgent_accept_cycle - urgent_wake_cycle);
+    urgent_wakes = 1'b0;
+    rready_mode  = 1;
+    wait_all("urgent atomic", 5000);
+    forced_outcome.delete();
+    forced_action.delete();
+    forced_delay.delete();
+    default_controls();
   endtask
 
   task automatic random_phase(int count);
@@ -1823,6 +1886,7 @@ module tb_port;
     directed_bursts();
     directed_wrap_lines();
     directed_atomics();
+    directed_urgent_atomic();
     directed_park_set();
     directed_port_full();
     directed_mid_reset();
