@@ -860,8 +860,11 @@ port's deficit like any other pick but leaves the rotation pointer where it was,
 port whose turn it took is still served next. The flag is cleared by the replay's
 outcome. A write woken by the release itself, such as a partial write parked on the
 same tracker, is not urgent and keeps its place behind the snoop. A write replay needs
-no return slot, so no slot or completion credit holds it back. An atomic replay that
-returns data takes a return slot at its pick like any other entry.
+no return slot. An atomic that returns data takes its return slot at its first pick and
+keeps it through its parks, its tracker's fill and its replay until its line leaves on
+R, because the port drops a slot on a park or an owned outcome only for a read. No slot
+or completion credit therefore holds back an urgent replay, and ``dh_port_chk`` asserts
+that such an atomic never lacks its slot.
 
 A snoop and a flush op both need the data ports of both way groups at P+3, which the
 writes of partial writes and atomics at P+8 can keep reserved in every cycle when the
@@ -937,12 +940,20 @@ Each partition holds at most its reserve plus its pool cap, and the credits that
 partitions hold beyond their reserves never exceed the pool. Both limits are checked
 by assertions in simulation and proved for two partitions.
 
+A port waits for a credit while any entry of its request stage needs one, wherever the
+entry sits, and for one cycle after its stage held such an entry or its presented
+request needed one. A replay swapped ahead of a credit request therefore leaves the
+port's place in the credit order, its permit and its deficit as they were. The extra
+cycle covers the take of one request followed by a replay that reaches the head before
+the next credit request has entered the stage. The presented request is registered
+before it joins the wait, so the permit logic starts from flops.
+
 Each port has a second 10-bit signed counter, its credit deficit, which is decremented
 by every credit take, including takes made while the partition has ample credits. The
 counters of a partition are reloaded when none of its waiting ports has credit deficit
 left, and the port weight is added to every counter. A counter saturates at twice the
-weight, so a port that presented a replay or no request at the reload keeps the rest
-of its share. Takes within a partition therefore follow the weights over time, and a
+weight, so a port that had no credit request at the reload keeps the rest of its
+share. Takes within a partition therefore follow the weights over time, and a
 port that holds a permit also holds the lookup reload like a ready port.
 
 The flush sequencer puts the flushed partition (every partition for flush-all) into

@@ -303,9 +303,9 @@ module dh_arb_credit
 
   // Every take is charged, so a port that takes while credits are plentiful
   // goes below zero and gets that much less after its partition's next reload.
-  // Deficit left at a reload is kept up to one weight, because a port that
-  // presents a replay or no request then is not waiting and would otherwise
-  // lose the rest of its share.
+  // Deficit left at a reload is kept up to one weight, because a port with no
+  // credit request at that moment is not waiting and would otherwise lose the
+  // rest of its share.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       credit_weight[p] = deficit_weight(csr_arb_port_weight[p]);
