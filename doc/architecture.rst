@@ -946,7 +946,9 @@ request needed one. A replay swapped ahead of a credit request therefore leaves 
 port's place in the credit order, its permit and its deficit as they were. The extra
 cycle covers the take of one request followed by a replay that reaches the head before
 the next credit request has entered the stage. The presented request is registered
-before it joins the wait, so the permit logic starts from flops.
+before it joins the wait, so the permit logic starts from flops. A tracker-full cycle is
+counted from the requests of the cycle itself (any stage entry or presented request
+that needs a credit), without the extra cycle.
 
 Each port has a second 10-bit signed counter, its credit deficit, which is decremented
 by every credit take, including takes made while the partition has ample credits. The

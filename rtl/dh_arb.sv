@@ -235,6 +235,7 @@ module dh_arb
   // ===========================================================================
   // Credits
   // ===========================================================================
+  logic [NumPorts-1:0] port_need;
   logic [NumPorts-1:0] port_wait;
   logic [NumPorts-1:0] port_wait_last_q;
   logic [NumPorts-1:0] port_take;
@@ -246,21 +247,22 @@ module dh_arb
   // the credit order. It also waits for one cycle after its stage held a
   // credit request or it presented one, which covers the cycle between the
   // take of one request and the arrival of the next behind a replay. The
-  // presented request is registered first, so every wait term starts from
-  // flops and the permit logic behind it stays off the port inputs.
+  // presented request reaches the wait only through that register, so the
+  // permit logic stays off the port inputs. Tracker-full cycles count the
+  // requests of the cycle itself.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_wait_last_q <= '0;
     end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        port_wait_last_q[p] <= port_stage_credit[p] ||
-            (port_arb_req_valid[p] && needs_credit(port_arb_req[p].kind, port_arb_req[p].replay));
-      end
+      port_wait_last_q <= port_need;
     end
   end
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
+      port_need[p]      = port_stage_credit[p] ||
+                          (port_arb_req_valid[p] &&
+                           needs_credit(port_arb_req[p].kind, port_arb_req[p].replay));
       port_wait[p]      = port_stage_credit[p] || port_wait_last_q[p];
       port_take[p]      = port_accept[p] && port_needs_credit[p];
       port_credit_ok[p] = !port_needs_credit[p] || port_permit[p];
@@ -276,6 +278,7 @@ module dh_arb
       .clk                (clk),
       .rst_n              (rst_n),
       .port_wait          (port_wait),
+      .port_need          (port_need),
       .port_part          (port_part),
       .csr_arb_port_weight(csr_arb_port_weight),
       .port_take          (port_take),

@@ -12,6 +12,8 @@ module dh_arb_credit
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic           [NumPorts-1:0] port_wait,
+    // a credit request held or presented in this cycle
+    input  logic           [NumPorts-1:0] port_need,
     input  part_idx_t                     port_part          [     NumPorts],
     input  logic           [         7:0] csr_arb_port_weight[     NumPorts],
     input  logic           [NumPorts-1:0] port_take,
@@ -173,7 +175,7 @@ module dh_arb_credit
     for (int n = 0; n < NumPartitions; n++) begin
       wait_count[n] = '0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (port_wait[p] && PartWidth'(port_part[p]) == PartWidth'(n)) begin
+        if (port_need[p] && PartWidth'(port_part[p]) == PartWidth'(n)) begin
           wait_count[n] = wait_count[n] + WaitWidth'(1);
         end
       end

@@ -13,6 +13,7 @@ module dh_arb_credit_formal
 ) (
     input logic                          clk,
     input logic           [NumPorts-1:0] port_wait,
+    input logic           [NumPorts-1:0] port_need,
     input part_idx_t                     port_part          [     NumPorts],
     input logic           [         7:0] csr_arb_port_weight[     NumPorts],
     input logic           [NumPorts-1:0] port_take,
@@ -80,6 +81,7 @@ module dh_arb_credit_formal
       .clk                (clk),
       .rst_n              (rst_n),
       .port_wait          (port_wait),
+      .port_need          (port_need),
       .port_part          (port_part),
       .csr_arb_port_weight(csr_arb_port_weight),
       .port_take          (port_take),
