@@ -12,6 +12,8 @@ module dh_arb_credit
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic           [NumPorts-1:0] port_wait,
+    // a credit request held or presented in this cycle
+    input  logic           [NumPorts-1:0] port_need,
     input  part_idx_t                     port_part          [     NumPorts],
     input  logic           [         7:0] csr_arb_port_weight[     NumPorts],
     input  logic           [NumPorts-1:0] port_take,
@@ -173,7 +175,7 @@ module dh_arb_credit
     for (int n = 0; n < NumPartitions; n++) begin
       wait_count[n] = '0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (port_wait[p] && PartWidth'(port_part[p]) == PartWidth'(n)) begin
+        if (port_need[p] && PartWidth'(port_part[p]) == PartWidth'(n)) begin
           wait_count[n] = wait_count[n] + WaitWidth'(1);
         end
       end
@@ -303,9 +305,9 @@ module dh_arb_credit
 
   // Every take is charged, so a port that takes while credits are plentiful
   // goes below zero and gets that much less after its partition's next reload.
-  // Deficit left at a reload is kept up to one weight, because a port that
-  // presents a replay or no request then is not waiting and would otherwise
-  // lose the rest of its share.
+  // Deficit left at a reload is kept up to one weight, because a port with no
+  // credit request at that moment is not waiting and would otherwise lose the
+  // rest of its share.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       credit_weight[p] = deficit_weight(csr_arb_port_weight[p]);
