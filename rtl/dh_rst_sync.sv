@@ -8,10 +8,7 @@ module dh_rst_sync (
 );
 
   logic meta_q;
-  // The bound checkers also sample the synchronized reset in disable iff
-  /* verilator lint_off SYNCASYNCNET */
   logic sync_q;
-  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin

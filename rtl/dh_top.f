@@ -46,6 +46,7 @@ rtl/dh_port_table.sv
 rtl/dh_port_wr.sv
 rtl/dh_ram_1r1w.sv
 rtl/dh_ram_sp.sv
+rtl/dh_rst_stage.sv
 rtl/dh_rst_sync.sv
 rtl/dh_snp.sv
 rtl/dh_tag.sv

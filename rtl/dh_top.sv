@@ -90,6 +90,84 @@ module dh_top
       .rst_n_sync (rst_n_sync)
   );
 
+  // unit reset stages
+  // Each unit instance takes its reset from a flop of its own, cleared by the
+  // synchronizer. The release then starts at one flop per unit and reaches
+  // the unit's reset tree one cycle after the synchronizer, on a path that the
+  // unit's own run times with recovery and removal checks.
+  logic rst_n_port  [NumPorts];
+  logic rst_n_arb;
+  logic rst_n_tag;
+  logic rst_n_data;
+  logic rst_n_mshr;
+  logic rst_n_d2hreq;
+  logic rst_n_h2drx;
+  logic rst_n_snp;
+  logic rst_n_evict;
+  logic rst_n_csr;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_rst_port
+    dh_rst_stage u_rst_stage (
+        .clk       (clk),
+        .rst_n_sync(rst_n_sync),
+        .rst_n_unit(rst_n_port[p])
+    );
+  end
+
+  dh_rst_stage u_rst_arb (
+      .clk       (clk),
+      .rst_n_sync(rst_n_sync),
+      .rst_n_unit(rst_n_arb)
+  );
+
+  dh_rst_stage u_rst_tag (
+      .clk       (clk),
+      .rst_n_sync(rst_n_sync),
+      .rst_n_unit(rst_n_tag)
+  );
+
+  dh_rst_stage u_rst_data (
+      .clk       (clk),
+      .rst_n_sync(rst_n_sync),
+      .rst_n_unit(rst_n_data)
+  );
+
+  dh_rst_stage u_rst_mshr (
+      .clk       (clk),
+      .rst_n_sync(rst_n_sync),
+      .rst_n_unit(rst_n_mshr)
+  );
+
+  dh_rst_stage u_rst_d2hreq (
+      .clk       (clk),
+      .rst_n_sync(rst_n_sync),
+      .rst_n_unit(rst_n_d2hreq)
+  );
+
+  dh_rst_stage u_rst_h2drx (
+      .clk       (clk),
+      .rst_n_sync(rst_n_sync),
+      .rst_n_unit(rst_n_h2drx)
+  );
+
+  dh_rst_stage u_rst_snp (
+      .clk       (clk),
+      .rst_n_sync(rst_n_sync),
+      .rst_n_unit(rst_n_snp)
+  );
+
+  dh_rst_stage u_rst_evict (
+      .clk       (clk),
+      .rst_n_sync(rst_n_sync),
+      .rst_n_unit(rst_n_evict)
+  );
+
+  dh_rst_stage u_rst_csr (
+      .clk       (clk),
+      .rst_n_sync(rst_n_sync),
+      .rst_n_unit(rst_n_csr)
+  );
+
   // ===========================================================================
   // Unit interconnect
   // ===========================================================================
@@ -193,7 +271,7 @@ module dh_top
         .PortIndex(p)
     ) u_port (
         .clk                (clk),
-        .rst_n              (rst_n_sync),
+        .rst_n              (rst_n_port[p]),
         .eng_awvalid        (eng_awvalid[p]),
         .eng_awready        (eng_awready[p]),
         .eng_aw             (eng_aw[p]),
@@ -238,7 +316,7 @@ module dh_top
       .NumTrackers  (NumTrackers)
   ) u_arb (
       .clk                (clk),
-      .rst_n              (rst_n_sync),
+      .rst_n              (rst_n_arb),
       .port_arb_req_valid (port_arb_req_valid),
       .port_arb_req       (port_arb_req),
       .port_arb_req_wdata (port_arb_req_wdata),
@@ -270,7 +348,7 @@ module dh_top
       .CapacityKib  (CapacityKib)
   ) u_tag (
       .clk                 (clk),
-      .rst_n               (rst_n_sync),
+      .rst_n               (rst_n_tag),
       .arb_tag_op_i        (arb_tag_op_i),
       .csr_tag_part_cfg    (csr_part_cfg),
       .csr_tag_flush_hold  (csr_tag_flush_hold),
@@ -298,7 +376,7 @@ module dh_top
       .CapacityKib(CapacityKib)
   ) u_data (
       .clk                   (clk),
-      .rst_n                 (rst_n_sync),
+      .rst_n                 (rst_n_data),
       .arb_data_wdata_i      (arb_data_wdata_i),
       .arb_data_wstrb_i      (arb_data_wstrb_i),
       .tag_data_op_t2        (tag_data_op_t2),
@@ -322,7 +400,7 @@ module dh_top
       .CapacityKib  (CapacityKib)
   ) u_mshr (
       .clk                   (clk),
-      .rst_n                 (rst_n_sync),
+      .rst_n                 (rst_n_mshr),
       .arb_tag_op_i          (arb_tag_op_i),
       .mshr_tag_lookup_t2    (mshr_tag_lookup_t2),
       .mshr_tag_offer        (mshr_tag_offer),
@@ -363,7 +441,7 @@ module dh_top
   // ===========================================================================
   dh_d2hreq u_d2hreq (
       .clk                  (clk),
-      .rst_n                (rst_n_sync),
+      .rst_n                (rst_n_d2hreq),
       .mshr_d2h_req_valid   (mshr_d2h_req_valid),
       .mshr_d2h_req         (mshr_d2h_req),
       .d2h_mshr_req_ready   (d2h_mshr_req_ready),
@@ -382,7 +460,7 @@ module dh_top
       .NumTrackers(NumTrackers)
   ) u_h2drx (
       .clk                   (clk),
-      .rst_n                 (rst_n_sync),
+      .rst_n                 (rst_n_h2drx),
       .h2d_rsp_valid         (h2d_rsp_valid),
       .h2d_rsp               (h2d_rsp),
       .h2d_data_valid        (h2d_data_valid),
@@ -406,7 +484,7 @@ module dh_top
 
   dh_snp u_snp (
       .clk                  (clk),
-      .rst_n                (rst_n_sync),
+      .rst_n                (rst_n_snp),
       .h2d_req_valid        (h2d_req_valid),
       .h2d_req              (h2d_req),
       .h2d_req_credit_return(h2d_req_credit_return),
@@ -428,7 +506,7 @@ module dh_top
       .NumPartitions(NumPartitions)
   ) u_evict (
       .clk                   (clk),
-      .rst_n                 (rst_n_sync),
+      .rst_n                 (rst_n_evict),
       .evict_tag_lookup_t2   (evict_tag_lookup_t2),
       .evict_tag_offer       (evict_tag_offer),
       .evict_tag_pull_offer  (evict_tag_pull_offer),
@@ -468,7 +546,7 @@ module dh_top
       .CapacityKib  (CapacityKib)
   ) u_csr (
       .clk                (clk),
-      .rst_n              (rst_n_sync),
+      .rst_n              (rst_n_csr),
       .apb_psel           (apb_psel),
       .apb_penable        (apb_penable),
       .apb_pwrite         (apb_pwrite),
