@@ -370,6 +370,7 @@ module dh_evict_table
 
       evict_h2drx_status[e].live = live_q[e];
       evict_h2drx_status[e].go_seen = go_seen_q[e];
+      evict_h2drx_status[e].go_err = go_err_q[e];
       evict_h2drx_status[e].pulled = pulled_q[e];
       evict_h2drx_status[e].dirty = dirty_q[e];
     end

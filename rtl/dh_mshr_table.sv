@@ -651,6 +651,7 @@ module dh_mshr_table
       mshr_h2drx_status[t].live      = state_q[t] != TrkIdle;
       mshr_h2drx_status[t].kind      = entry_q[t].kind;
       mshr_h2drx_status[t].go_seen   = go_seen_q[t];
+      mshr_h2drx_status[t].go_err    = go_seen_q[t] && go_state_q[t] == GoErr;
       mshr_h2drx_status[t].data_seen = data_seen_q[t];
       mshr_h2drx_status[t].pulled    = pulled_q[t];
       mshr_csr_trk_live[t]           = state_q[t] != TrkIdle;

@@ -608,10 +608,12 @@ package dh_pkg;
     host_id_t        uqid;
   } evict_rsp_t;
 
+  // go_err: the GO recorded is GO-Err, which ends the request
   typedef struct packed {
     logic      live;
     trk_kind_e kind;
     logic      go_seen;
+    logic      go_err;
     logic      data_seen;
     logic      pulled;
   } trk_status_t;
@@ -619,6 +621,7 @@ package dh_pkg;
   typedef struct packed {
     logic  live;
     logic  go_seen;
+    logic  go_err;
     logic  pulled;
     logic  dirty;
   } evict_status_t;
