@@ -69,12 +69,14 @@ module dh_h2drx
   trk_kind_e    rsp_kind;
   logic         rsp_go_seen;
   logic         rsp_pulled;
+  logic         rsp_go_err;
   logic         data_live;
   trk_kind_e    data_kind;
   logic         data_seen;
   logic         evict_live;
   logic         evict_go_seen;
   logic         evict_pulled;
+  logic         evict_go_err;
   logic         evict_ended;
 
   assign rsp_cqid = cqid_fields_t'(h2d_rsp.cqid);
@@ -94,6 +96,9 @@ module dh_h2drx
   assign rsp_pulled = mshr_h2drx_status[rsp_trk[RowWidth-1:0]].pulled ||
                       (h2drx_evict_rsp.valid && h2drx_evict_rsp.to_tracker &&
                        h2drx_evict_rsp.trk == rsp_trk);
+  assign rsp_go_err = mshr_h2drx_status[rsp_trk[RowWidth-1:0]].go_err ||
+                      (h2drx_mshr_go.valid && h2drx_mshr_go.trk == rsp_trk &&
+                       h2drx_mshr_go.state == GoErr);
   assign data_live = mshr_h2drx_status[data_trk[RowWidth-1:0]].live && data_trk_range;
   assign data_kind = mshr_h2drx_status[data_trk[RowWidth-1:0]].kind;
   assign data_seen   = mshr_h2drx_status[data_trk[RowWidth-1:0]].data_seen ||
@@ -107,10 +112,15 @@ module dh_h2drx
                         (h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
                          h2drx_evict_rsp.opcode != H2dGo &&
                          h2drx_evict_rsp.evict == rsp_evict);
+  assign evict_go_err = evict_h2drx_status[rsp_evict].go_err ||
+                        (h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
+                         h2drx_evict_rsp.opcode != H2dWritePull &&
+                         h2drx_evict_rsp.state == GoErr &&
+                         h2drx_evict_rsp.evict == rsp_evict);
 
-  // A GO without a pull ends a clean entry, also while the entry still waits
-  // for its victim line
-  assign evict_ended = evict_go_seen && !evict_h2drx_status[rsp_evict].dirty;
+  // A GO without a pull ends a clean entry, and GO-Err ends a dirty one, also
+  // while the entry still waits for its victim line
+  assign evict_ended = evict_go_seen && (!evict_h2drx_status[rsp_evict].dirty || evict_go_err);
 
   trk_go_t    go_d;
   evict_rsp_t evict_d;
@@ -188,7 +198,8 @@ module dh_h2drx
         end else if (has_go && rsp_go_seen) begin
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoGoTwice;
-        end else if (rsp_pulled) begin
+        end else if (rsp_pulled || rsp_go_err) begin
+          // a second pull, or a pull after GO-Err has ended the write
           rsp_err.valid = 1'b1;
           rsp_err.kind  = ProtoPullIdle;
         end else if (has_go && !go_allowed(rsp_kind, h2d_rsp.state)) begin

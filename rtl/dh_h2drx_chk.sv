@@ -129,14 +129,21 @@ module dh_h2drx_chk
                    h2drx_evict_rsp.valid && !h2drx_evict_rsp.to_tracker &&
                    h2drx_evict_rsp.opcode != H2dGo |->
                    !evict_h2drx_status[h2drx_evict_rsp.evict].go_seen ||
-                   evict_h2drx_status[h2drx_evict_rsp.evict].dirty)
-  else $error("dh_h2drx: pull delivered to a clean eviction entry after its GO");
+                   (evict_h2drx_status[h2drx_evict_rsp.evict].dirty &&
+                    !evict_h2drx_status[h2drx_evict_rsp.evict].go_err))
+  else $error("dh_h2drx: pull delivered to an eviction entry after its GO-Err or its clean GO");
 
   a_pull_once :
   assert property (@(posedge clk) disable iff (!check_q)
                    h2drx_evict_rsp.valid && h2drx_evict_rsp.to_tracker |->
                    !mshr_h2drx_status[h2drx_evict_rsp.trk[RowWidth-1:0]].pulled)
   else $error("dh_h2drx: second pull delivered to a tracker");
+
+  a_pull_go_err :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   h2drx_evict_rsp.valid && h2drx_evict_rsp.to_tracker |->
+                   !mshr_h2drx_status[h2drx_evict_rsp.trk[RowWidth-1:0]].go_err)
+  else $error("dh_h2drx: pull delivered to a tracker after its GO-Err");
 
   a_pull_write :
   assert property (@(posedge clk) disable iff (!check_q)
