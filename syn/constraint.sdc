@@ -15,8 +15,12 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 # =============================================================================
 # Port delays (fractions of the period)
 # =============================================================================
+# The minimum input delay is 0, so every hold check of a unit input is closed
+# by the receiving unit on its own, against a driver that can change right at
+# the clock edge. A driving unit then owes no hold margin at its outputs and
+# keeps its whole output budget for setup.
 set input_max_pct  0.30
-set input_min_pct  0.05
+set input_min_pct  0.00
 set output_max_pct 0.30
 set output_min_pct 0.00
 
@@ -44,7 +48,10 @@ set_output_delay -max [expr {$clk_period * $output_max_pct}] -clock $clk_name {*
 set_output_delay -min [expr {$clk_period * $output_min_pct}] -clock $clk_name {*}$port_reference \
   [all_outputs]
 
-# rst_n is cut. At dh_top it only reaches the reset synchronizer. In a unit it
-# is the synchronized reset, which stays unbuffered until placement, so the
-# unit runs time data pins only and make no reset recovery or removal check.
-set_false_path -from [get_ports rst_n]
+# At dh_top rst_n reaches only the two flops of the reset synchronizer, which
+# take it asynchronously, so it is cut there. A unit's rst_n is driven by its
+# reset stage flop in dh_top and is timed as an input, with the recovery and
+# removal checks of the unit's reset tree.
+if {$::env(DESIGN_NAME) eq "dh_top"} {
+  set_false_path -from [get_ports rst_n]
+}

@@ -15,6 +15,7 @@ HOLD_CORNER = "BC"
 UNCONSTRAINED = 1e20
 
 CORNER_LINE = re.compile(r"corner (\S+) +setup +(\S+) +hold +(\S+)$")
+RESET_LINE = re.compile(r"reset (\S+) +recovery +(\S+) +removal +(\S+)$")
 
 
 class RunError(Exception):
@@ -62,6 +63,28 @@ def corner_slacks(path):
     return slacks
 
 
+# Recovery and removal slacks by corner, None for a unit without reset pins
+def reset_slacks(path):
+    slacks = {}
+    for line in path.read_text().splitlines():
+        if not line.startswith("reset "):
+            continue
+        match = RESET_LINE.match(line.strip())
+        if not match:
+            raise RunError(f"{path}: cannot parse '{line}'")
+        values = []
+        for text in (match[2], match[3]):
+            try:
+                values.append(None if text == "none" else float(text))
+            except ValueError as error:
+                raise RunError(f"{path}: cannot parse '{line}'") from error
+        slacks[match[1]] = tuple(values)
+    for corner in (SETUP_CORNER, HOLD_CORNER):
+        if corner not in slacks:
+            raise RunError(f"{path}: no recovery and removal slacks for corner {corner}")
+    return slacks
+
+
 def drc_entries(path):
     if not path.exists():
         raise RunError(f"missing {path}")
@@ -88,6 +111,10 @@ def summarize(run):
     row["setup"] = slacks[SETUP_CORNER][0]
     row["hold"] = slacks[HOLD_CORNER][1]
     row["corners"] = slacks
+    resets = reset_slacks(run / "report.txt")
+    row["recovery"] = resets[SETUP_CORNER][0]
+    row["removal"] = resets[HOLD_CORNER][1]
+    row["resets"] = resets
 
     # Detailed route violations
     route_path = logs / "5_2_route.json"
@@ -106,9 +133,18 @@ def violations(row):
             found.append(f"{row['unit']}: setup slack {setup:.1f} ps at {corner}")
         if hold < 0:
             found.append(f"{row['unit']}: hold slack {hold:.1f} ps at {corner}")
+    for corner, (recovery, removal) in sorted(row["resets"].items()):
+        if recovery is not None and recovery < 0:
+            found.append(f"{row['unit']}: recovery slack {recovery:.1f} ps at {corner}")
+        if removal is not None and removal < 0:
+            found.append(f"{row['unit']}: removal slack {removal:.1f} ps at {corner}")
     if row["drc"]:
         found.append(f"{row['unit']}: {row['drc']} DRC errors after detailed route")
     return found
+
+
+def slack_text(slack):
+    return "none" if slack is None else f"{slack:.1f}"
 
 
 def main():
@@ -126,12 +162,14 @@ def main():
             problems.append(str(error))
 
     header = (f"{'unit':<10} {'area um2':>9} {'die um2':>9} {'util %':>6} "
-              f"{'setup WC ps':>11} {'hold BC ps':>10} {'DRC':>5}")
+              f"{'setup WC ps':>11} {'hold BC ps':>10} {'recovery WC ps':>14} "
+              f"{'removal BC ps':>13} {'DRC':>5}")
     print(header)
     print("-" * len(header))
     for row in rows:
         print(f"{row['unit']:<10} {row['area']:>9.1f} {row['die']:>9.1f} {row['utilization']:>6.1f} "
-              f"{row['setup']:>11.1f} {row['hold']:>10.1f} {row['drc']:>5}")
+              f"{row['setup']:>11.1f} {row['hold']:>10.1f} {slack_text(row['recovery']):>14} "
+              f"{slack_text(row['removal']):>13} {row['drc']:>5}")
         problems.extend(violations(row))
 
     for problem in problems:
