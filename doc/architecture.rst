@@ -716,10 +716,13 @@ message, because a streaming load would otherwise need two D2H requests per fill
 ``pulled`` bit of its status and drops it as ``ProtoPullIdle``. A clean entry takes no
 pull after its GO, even while it still waits for its victim line, so a WritePull that
 finds ``go_seen`` set and ``dirty`` clear in the entry status is dropped in the same way.
-The status lags the outputs of ``dh_h2drx`` by one cycle, so the GO and pull that it
+GO-Err ends a DirtyEvict and a write request while its entry or tracker is still live,
+so a WritePull that finds ``go_err`` set in the status is dropped as ``ProtoPullIdle``
+too, and a GO_WritePull that finds ``go_seen`` set is dropped as ``ProtoGoTwice``. The
+status lags the outputs of ``dh_h2drx`` by one cycle, so the GO, GO-Err and pull that it
 sent in the previous cycle are merged into these checks, which catches two messages in
-adjacent cycles. The tracker's ``pulled`` bit is a one-bit select beside ``go_seen``,
-and the kind decode still sets the depth of the GO decision.
+adjacent cycles. The tracker's ``pulled`` and ``go_err`` bits are one-bit selects beside
+``go_seen``, and the kind decode still sets the depth of the GO decision.
 
 The lines are kept in four stores behind ``dh_ram_1r1w``, one per bank, so that four
 banks can write in one cycle and no bank pipeline ever stalls. Every store is indexed by
@@ -1256,6 +1259,30 @@ previous cycle. What the model leaves out is listed below.
   reaches the ports one cycle later, and the fill and completion queues are served
   lowest tracker first.
 
+Reset
+=====
+
+The reset input is synchronized by ``dh_rst_sync``, two flops cleared asynchronously by
+``rst_n``. The second flop clears one ``dh_rst_stage`` flop per unit instance in
+``dh_top``, and each stage flop is the reset of its unit, so the release reaches the
+reset tree of a unit from one flop on a timed path. Assertion stays asynchronous
+throughout. The stage flops carry ``keep`` so that synthesis does not merge them.
+
+The steps after the rise of ``rst_n`` are given in the table below. Edge 0 is the first
+rising edge of ``clk`` at which ``rst_n`` is high.
+
+====== ==================================================================
+Edge   Step
+====== ==================================================================
+0      first flop of ``dh_rst_sync`` set
+1      second flop of ``dh_rst_sync`` set, the stage flops released
+2      stage flops set, every unit released
+3      first edge at which the unit flops load, the ready and credit
+       return flags set
+4      an APB transfer, an AR or AW presented from the rise taken, the
+       first H2D credit return seen by the host
+====== ==================================================================
+
 Physical design
 ===============
 
@@ -1274,7 +1301,7 @@ The constraints of every run are listed in the table below.
 Item               Value
 ================== ==========================================================
 Clock              ``clk``, 1739 ps (575 MHz)
-Input delay        522 ps maximum and 87 ps minimum (30% and 5% of the period)
+Input delay        522 ps maximum and 0 ps minimum (30% and 0% of the period)
 Output delay       522 ps maximum and 0 ps minimum (30% and 0% of the period)
 Setup corner       WC (SS libraries)
 Hold corner        BC (FF libraries)
@@ -1283,10 +1310,24 @@ Placement density  0.55
 Macro halo         2 um
 ================== ==========================================================
 
-The reset input ``rst_n`` is a false path. At ``dh_top`` it reaches only the reset
-synchronizer. In a unit it is the synchronized reset, which is buffered only from
-placement on, so the recovery and removal checks of the reset tree are not made in the
-unit runs.
+The minimum input delay is 0 because the hold check of a path between two units
+belongs to the capturing unit. Each unit closes the hold of its inputs on its own
+against a driver that may change right at the clock edge, and the driving unit promises
+no minimum at its outputs and keeps its whole output budget for setup. The two halves
+of a path then assume nothing between them that neither unit provides. ``make
+top-timing`` checks hold across the unit boundaries on the assembled netlist at the FF
+corner, with an ideal clock and without the hold buffers of the unit layouts. The
+clock latency differences between the separately built clock trees are not checked,
+because they need a layout of the whole design, which is not made.
+
+At ``dh_top`` the reset input ``rst_n`` reaches only the two flops of the reset
+synchronizer and is a false path. In a unit run ``rst_n`` is the output of the unit's
+reset stage flop (see Reset) and is timed as an input with the port delays, so the
+recovery and removal checks of the unit's reset tree are made. The tree is buffered
+from placement on, so the floorplan runs see only the input delay of ``rst_n``, and the
+routed units give the slack of the buffered tree. ``make top-timing`` reports the
+recovery and removal slack of each unit on the assembled netlist, where the reset net
+of a unit is still one unbuffered net.
 
 Hold is repaired by the flow over both corners after clock tree synthesis and again
 after global route. The final slacks are taken after detailed route, with the
