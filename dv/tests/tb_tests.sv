@@ -1683,6 +1683,7 @@ package dh_tb_tests_pkg;
     `include "tests_pick.svh"
     `include "tests_replay.svh"
     `include "tests_boundary.svh"
+    `include "tests_fill.svh"
 
     // ===========================================================================
     // Selection
@@ -1707,6 +1708,7 @@ package dh_tb_tests_pkg;
       if (!found) run_pick_test(name, env, found);
       if (!found) run_replay_test(name, env, found);
       if (!found) run_boundary_test(name, env, found);
+      if (!found) run_fill_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
