@@ -1684,6 +1684,7 @@ package dh_tb_tests_pkg;
     `include "tests_replay.svh"
     `include "tests_boundary.svh"
     `include "tests_fill.svh"
+    `include "tests_repairs.svh"
 
     // ===========================================================================
     // Selection
@@ -1709,6 +1710,7 @@ package dh_tb_tests_pkg;
       if (!found) run_replay_test(name, env, found);
       if (!found) run_boundary_test(name, env, found);
       if (!found) run_fill_test(name, env, found);
+      if (!found) run_repairs_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
