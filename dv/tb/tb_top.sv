@@ -22,6 +22,18 @@ module tb_top
   initial clk = 1'b0;
   always #HalfPeriod clk = ~clk;
 
+  // Assertions start after the first clock edge. A two-state simulator starts
+  // every flop at a random value and clears a flop with an asynchronous reset
+  // only on an edge of that reset or at a clock edge. A unit whose reset flop
+  // starts low therefore keeps its power-on values until the first edge, while
+  // the reset its checkers see is already low.
+  initial begin
+    $assertoff(0, u_dut);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_dut);
+  end
+
   tb_eng_if eng_if[MaxPorts] (.clk(clk));
   tb_host_if host_if (.clk(clk));
   tb_apb_if apb_if (.clk(clk));
