@@ -129,8 +129,6 @@ class pin_snoop;
   mesi_e    tag_state;
   bit       tag_may_m;
   bit       met_tracker;
-  bit       awaits_write;
-  longint   write_done;
 endclass
 
 class dh_ref_model;
@@ -1029,10 +1027,6 @@ class dh_ref_model;
     if (performed && (a.is_write || a.is_atomic)) begin
       dev_line d = get_dev(line);
       last_write_done[line] = now;
-      foreach (snoops[u])
-      if (snoops[u].req.addr == line && snoops[u].awaits_write && !snoops[u].rsp_seen &&
-            snoops[u].write_done < 0)
-        snoops[u].write_done = now;
       if (d.state == MesiE || d.state == MesiM) begin
         if (a.is_atomic || written_through(line, a.t_begin) || d.given_up >= a.t_begin)
           d.maybe_dirty = 1;
@@ -1492,16 +1486,6 @@ class dh_ref_model;
     s.entry_go    = d.ev_go;
     s.entry_state = d.ev_state;
     s.met_tracker = d.req_live > 0;
-    s.write_done  = -1;
-    // a write or atomic that an earlier GO-E or GO-M let perform on the line
-    if (inflight.exists(req.addr))
-      foreach (inflight[req.addr][i]) begin
-        eng_access a = inflight[req.addr][i];
-        if (!(a.is_write || a.is_atomic) || a.group == null) continue;
-        if (a.group_reqs != line_reqs[req.addr] || !a.group.go_seen) continue;
-        if (a.group.req.opcode inside {D2hRdOwn, D2hRdOwnNoData} && a.group.go_state inside {GoE, GoM})
-          s.awaits_write = 1;
-      end
     snoops[req.uqid] = s;
   endfunction
 
@@ -1616,9 +1600,6 @@ class dh_ref_model;
             s.req.addr
         ) && last_write_done[s.req.addr] > s.ref_time)
       s.ref_time = last_write_done[s.req.addr];
-    // A snoop sent after the GO-E or GO-M of a write waits for the first write
-    // performed, the primary, and not for merged requests served after it
-    if (s.write_done > s.ref_time) s.ref_time = s.write_done;
     snoop_latency.push_back(now - s.ref_time);
     if (!rsp.fwd_data || s.data_seen) snoops.delete(rsp.uqid);
   endfunction

@@ -224,7 +224,8 @@
   // holds it. The host sends the data first (none for RdOwnNoData) and the GO
   // 17 cycles later (2 for even seeds), and a SnpData to the line in the
   // cycle of the GO or up to four cycles after it. The snoop is ordered after
-  // the GO, waits for the release and must be answered within the Limits.
+  // the GO and waits for the release, so the Limits give it 40 cycles from
+  // the H2D Req, or from port 0's write when the answer follows that write.
   //
   // The other ports read hits in the same bank at weight 16 against 1, so
   // the lookups of ports 0 and 1 after the fill come late. Neither the read
@@ -260,6 +261,7 @@
         mesi_e      granted = owned ? MesiM : MesiS;
         longint     from = env.cycle;
         longint     latency;
+        longint     reference;
         eng_op      ops[$];
         eng_op      op;
         host_txn    t;
@@ -333,7 +335,10 @@
                           ));
 
         expect_snoop(env, t, granted, MesiS, owned, what);
-        latency = env.model.snoop_latency[env.model.snoop_latency.size()-1];
+        // The data is in ahead of the GO, and the GO no later than the snoop
+        reference = t.t_snoop;
+        if (owned && ops[0].t_end > reference && ops[0].t_end < t.t_rsp) reference = ops[0].t_end;
+        latency = t.t_rsp - reference;
         if (latency > worst) worst = latency;
         $display(
             "[%0d] %s: line 0x%0h cqid 0x%0h, %s: GO %0d, snoop %0d, primary done %0d, answer %0d, %0d cycles",
