@@ -245,16 +245,18 @@ module dh_arb
   // A port waits while any entry of its stage needs a credit, so a replay
   // swapped ahead of its credit request keeps the port's place and share in
   // the credit order. It also waits for one cycle after its stage held a
-  // credit request or it presented one, which covers the cycle between the
-  // take of one request and the arrival of the next behind a replay. The
-  // presented request reaches the wait only through that register, so the
-  // permit logic stays off the port inputs. Tracker-full cycles count the
-  // requests of the cycle itself.
+  // credit request, it presented one, or it reported one behind the replays
+  // it presents. The presented request and the report reach the wait only
+  // through that register, so the permit logic stays off the port inputs.
+  // Tracker-full cycles count the stage and presented requests of the cycle
+  // itself.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_wait_last_q <= '0;
     end else begin
-      port_wait_last_q <= port_need;
+      for (int p = 0; p < NumPorts; p++) begin
+        port_wait_last_q[p] <= port_need[p] || port_arb_req[p].credit_wait;
+      end
     end
   end
 

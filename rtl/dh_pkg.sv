@@ -300,6 +300,8 @@ package dh_pkg;
   // Engine line request, presented by a port and held until accepted or
   // withdrawn for a replay. replay marks an operation performed for tracker
   // trk (no credit taken), and urgent a replay that a parked snoop waits for.
+  // credit_wait describes the port rather than the request and holds with or
+  // without valid: another request that needs a credit could be presented.
   typedef struct packed {
     op_kind_e   kind;
     line_addr_t addr;
@@ -311,6 +313,7 @@ package dh_pkg;
     logic       urgent;
     trk_idx_t   trk;
     logic       both_groups;
+    logic       credit_wait;
   } port_req_t;
 
   // Operation in the bank pipeline, I to T2

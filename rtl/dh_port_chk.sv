@@ -112,12 +112,20 @@ module dh_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) w_handshake |-> (eng_w.last == w_burst_end))
   else $error("WLAST does not match AWLEN");
 
-  // A held request may only give way to a replay
+  // A held request may only give way to a replay. The credit report belongs
+  // to the port, not to the request, so it is left out.
+  port_req_t held_req;
+
+  always_comb begin
+    held_req             = port_arb_req;
+    held_req.credit_wait = 1'b0;
+  end
+
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       port_arb_req_valid && !arb_port_req_ready |=>
       port_arb_req_valid && ($stable(
-      port_arb_req
+      held_req
   ) || port_arb_req.replay))
   else $error("line request changed while held");
 

@@ -252,7 +252,23 @@ module dh_port_pick
     end
   end
 
+  // A port with an eligible request that needs a credit keeps its place in
+  // the credit order while its replays are presented ahead of that request
+  logic credit_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_wait_q <= 1'b0;
+    end else begin
+      credit_wait_q <= |(eligible_vec & ~replay_vec);
+    end
+  end
+
+  always_comb begin
+    port_arb_req             = pres_req_q;
+    port_arb_req.credit_wait = credit_wait_q;
+  end
+
   assign port_arb_req_valid = pres_valid_q;
-  assign port_arb_req       = pres_req_q;
 
 endmodule
