@@ -339,6 +339,45 @@ module dh_arb_credit
   end
 
   // ===========================================================================
+  // Short partitions
+  // ===========================================================================
+  // Credits that come back together can leave a partition with enough for
+  // every port for a cycle while it is short on average, and permits to every
+  // port in such cycles would let a port beyond its share take a credit in
+  // each of them without ever paying it back. A partition that counted a
+  // tracker-full cycle within the last ShortCycles cycles therefore grants
+  // those permits only to ports with credit deficit left, or to all at a
+  // reload.
+  localparam int unsigned ShortCycles = 16;
+  localparam int unsigned ShortWidth = $clog2(ShortCycles);
+
+  logic [NumPartitions-1:0] trk_full_q;
+  logic [ ShortWidth-1:0]   short_count_q[NumPartitions];
+  logic [NumPartitions-1:0] part_short;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NumPartitions; n++) begin
+        short_count_q[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NumPartitions; n++) begin
+        if (trk_full_q[n]) begin
+          short_count_q[n] <= ShortWidth'(ShortCycles - 1);
+        end else if (short_count_q[n] != '0) begin
+          short_count_q[n] <= short_count_q[n] - ShortWidth'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NumPartitions; n++) begin
+      part_short[n] = trk_full_q[n] || (short_count_q[n] != '0);
+    end
+  end
+
+  // ===========================================================================
   // Permits
   // ===========================================================================
   // A take that needs the last pool credits goes to one partition per cycle,
@@ -346,6 +385,7 @@ module dh_arb_credit
   logic [NumPartitions-1:0] token_want;
   logic [NumPartitions-1:0] token;
   logic [    PartWidth-1:0] token_start_q;
+  logic [     NumPorts-1:0] port_ample;
 
   assign token_want = part_claimed & pool_only & ~single_ok;
 
@@ -357,13 +397,21 @@ module dh_arb_credit
       .grant  (token)
   );
 
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_ample[p] = ample[PartWidth'(port_part[p])] &&
+                      (port_credit_left[p] || part_reload[PartWidth'(port_part[p])] ||
+                       !part_short[PartWidth'(port_part[p])]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_permit_q <= '0;
       token_start_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        port_permit_q[p] <= ample[PartWidth'(port_part[p])] ||
+        port_permit_q[p] <= port_ample[p] ||
                             (port_first[p] && (single_ok[PartWidth'(port_part[p])] ||
                                                token[PartWidth'(port_part[p])])) ||
                             (port_permit_q[p] && port_wait[p] && !port_take[p] &&
@@ -382,8 +430,6 @@ module dh_arb_credit
   // ===========================================================================
   // Tracker-full cycles
   // ===========================================================================
-  logic [NumPartitions-1:0] trk_full_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_full_q <= '0;
