@@ -11,8 +11,9 @@ module tb_arb_share;
   // outstanding. A take comes back LoopCycles later as a returned credit, and
   // the read is presented again as a replay ReplayDelay cycles after that. The
   // served replay completes the read, and the port starts a new one. Each
-  // setup runs once with these fixed delays and once with up to LoopJitter
-  // cycles added to the first and 1 to ReplayJitter cycles for the second.
+  // setup runs with these fixed delays, with up to LoopJitter cycles added to
+  // the first and 1 to ReplayJitter cycles for the second, and with the
+  // credits of every Group cycles of takes returned together.
   localparam int NumPorts = DefaultPorts;
   localparam int NumPartitions = DefaultPartitions;
   localparam int NumTrackers = DefaultTrackers;
@@ -22,11 +23,12 @@ module tb_arb_share;
   localparam int LoopJitter = 12;
   localparam int ReplayDelay = 2;
   localparam int ReplayJitter = 4;
+  localparam int Group = 8;
   localparam int Seed = 7;
   localparam int WarmCycles = 3000;
   localparam int WindowCycles = 20000;
   localparam real Bound = 5.0;
-  localparam int MaxCycles = 400000;
+  localparam int MaxCycles = 600000;
 
   // ===========================================================================
   // Clock and reset
@@ -110,13 +112,15 @@ module tb_arb_share;
   // Port and tracker model
   // ===========================================================================
   // A replay goes ahead of the port's new reads and displaces a presented
-  // read that was not yet accepted, as the port's presentation does.
+  // read that was not yet accepted, as the port's presentation does. The
+  // port reports the new reads queued behind the presented request.
   port_req_t  queue        [NumPorts] [$];
   int         line_next    [NumPorts];
   longint     taken        [NumPorts];
   longint     full_cycles;
   int         credit_due;
   bit         jitter;
+  int         group_cycles;
   longint     event_cycle  [$];
   int         event_port   [$];
   line_addr_t event_addr   [$];
@@ -145,7 +149,13 @@ module tb_arb_share;
   endfunction
 
   function automatic longint loop_delay();
-    return longint'(LoopCycles) + (jitter ? longint'($urandom_range(LoopJitter)) : 0);
+    longint due;
+    due = longint'(cycle) + longint'(LoopCycles) +
+        (jitter ? longint'($urandom_range(LoopJitter)) : 0);
+    if (group_cycles > 1) begin
+      due = (due + longint'(group_cycles) - 1) / longint'(group_cycles) * longint'(group_cycles);
+    end
+    return due - longint'(cycle);
   endfunction
 
   function automatic longint replay_delay();
@@ -221,6 +231,9 @@ module tb_arb_share;
     for (int p = 0; p < NumPorts; p++) begin
       port_arb_req_valid[p] = rst_n && (queue[p].size() != 0);
       port_arb_req[p]       = (queue[p].size() != 0) ? queue[p][0] : '0;
+      for (int k = 1; k < queue[p].size(); k++) begin
+        port_arb_req[p].credit_wait |= !queue[p][k].replay;
+      end
     end
   end
 
@@ -284,6 +297,9 @@ module tb_arb_share;
     if (jitter) begin
       label = {name, ", varied delays"};
     end
+    if (group_cycles > 1) begin
+      label = {name, ", grouped returns"};
+    end
     rst_n = 1'b0;
     idle_inputs();
     for (int p = 0; p < Members; p++) begin
@@ -338,7 +354,7 @@ module tb_arb_share;
     logic [7:0] zero[Members];
     logic [7:0] three_one[Members];
     logic [7:0] equal[Members];
-    real        dev[8];
+    real        dev[12];
     real        worst;
 
     void'($urandom(Seed));
@@ -346,8 +362,9 @@ module tb_arb_share;
     three_one = '{8'd3, 8'd1};
     equal     = '{8'd1, 8'd1};
 
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < 3; k++) begin
       jitter = (k == 1);
+      group_cycles  = (k == 2) ? Group : 1;
       run_case("cap 16 at 3:1", three_one, three_one, 16, 0, dev[4*k]);
       run_case("pool 16 at 3:1", three_one, three_one, 255, NumTrackers - 16, dev[4*k+1]);
       run_case("cap 16 from 0:0 to 3:1", zero, three_one, 16, 0, dev[4*k+2]);
