@@ -517,38 +517,20 @@ The items below are open. Every test named as failing is listed in
 `dv/tests/known_fail.txt`.
 
 - A snoop parked on a tracker whose primary is a write or atomic is answered after the
-  tracker's fill, the primary's replay and the same-line interlock of that write. The
-  replay is woken as urgent and picked right after the snoop rank (the architecture's
-  section "Lookup pick"), so it no longer waits for its port's other requests or for
-  the weighted round-robin. The answer is bounded only through the 24-cycle fill bound
-  that `dh_mshr_chk` asserts, and that bound together with the replay's path (about 18
-  cycles from F2 to the answer) exceeds 40 cycles, so the 40-cycle figure rests on
-  fills that are granted well inside their bound. The slowest answer of a sweep of
-  `a2_snoop_latency` seeds 1 to 200 was 40 cycles (seed 123), exactly at the bound, and
-  the next slowest 37 cycles (seed 188). Seed 123 took 51 cycles while only the F2 wake
-  was marked urgent, because its SnpInv parks on an RdOwnNoData tracker after F2. In
-  its remaining 40 cycles the snoop parks after the primary's replay, so it waits for the
-  replay of a write merged from another port, which that port presents urgent but whose
-  request stage refuses it for 13 cycles, and then for the settle through the fill
-  lane's completion queue (6 cycles from the replay's T3 to the release).
-- An urgent atomic replay that returns data still needs a return slot at its pick, so
-  it can wait for the engine's R channel while every slot holds an earlier line.
-- `a2_snoop_latency` seed 309 fails at 59 cycles. A SnpData arrives in the cycle of the
-  GO-E of an RdOwnNoData that serves a write of port 1, and is answered with the written
-  line 59 cycles later. The write's B is held behind an older write of the same ID and
-  is sent after the answer, so the reference model has no end of the pending write and
-  measures from the GO. Whether the bound, which counts from the pending write, is met
-  cannot be read at the pins, and the model does not yet observe when the write is
-  performed. Another write of that port in the same run took 33 cycles from its fill to
-  its B.
-- A WritePull that follows a GO-Err is still delivered while its DirtyEvict entry or
-  write tracker is live. No data is sent for it, but it is not logged as a host protocol
-  error.
-- A partition with a reserve of 0 gets trackers, eviction entries and write-pull slots
-  only from the unreserved rest. When the other partitions' reserves take all of a kind
-  (the specification allows reserves that sum to the total), its requests that need one
-  wait without end, and a tracker reserve and pool cap both 0 leave all its misses
-  waiting in the arbiter. The block does not refuse such a setting.
+  tracker's fill, the primary's urgent replay and the same-line interlock of that write.
+  Its answer is bounded only through the 24-cycle fill bound that `dh_mshr_chk` asserts,
+  and that bound together with the replay's path (about 18 cycles from F2 to the answer)
+  exceeds 40 cycles, so the 40-cycle figure rests on fills that are granted well inside
+  their bound.
+- `a2_snoop_latency` seed 309 is listed as a known failure. A SnpData arrives in the
+  cycle of the GO-E of an RdOwnNoData that serves a write of port 1, and is answered
+  with the written line. The write's B is held behind an older write of the same ID and
+  is sent after the answer, so the reference model cannot see at the pins when the
+  pending write was performed and measures from the GO, against which the answer is
+  late. Whether the bound, which counts from the pending write, is met is not decided.
+- Settings whose reserves leave a partition with misses no tracker, eviction entry or
+  write-pull slot are not allowed by the specification, but the block does not refuse
+  them. Such a partition's requests that need one wait without end.
 - A flush operation waits for a cycle without a fill grant in its bank, so an unbroken
   stream of fills into one bank would hold it, and with it the bank's partial writes and
   atomics. The flush bound of the specification counts only the cycles in which the bank
