@@ -39,7 +39,7 @@ class write_rec;
   bit         held;
 endclass
 
-// Engine read judged once the atomics it overlaps are known
+// Engine read or snoop data judged once the atomics it overlaps are known
 class held_read;
   line_addr_t line;
   line_t      data;
@@ -49,6 +49,7 @@ class held_read;
   string      who;
   int         port;
   int         token;
+  bit         narrow;
 endclass
 
 typedef class pin_req;
@@ -676,21 +677,22 @@ class dh_ref_model;
   endfunction
 
   function void judge_read(line_addr_t line, line_t data, mask_t mask, longint ts, longint te,
-                           string who, int port = -1);
+                           string who, int port = -1, bit narrow = 1);
     held_read r;
     if (!amo_pending(line, te)) begin
-      void'(check_bytes(line, data, mask, ts, te, 1, who, port));
+      void'(check_bytes(line, data, mask, ts, te, narrow, who, port));
       return;
     end
-    r       = new();
-    r.line  = line;
-    r.data  = data;
-    r.mask  = mask;
-    r.ts    = ts;
-    r.te    = te;
-    r.who   = who;
-    r.port  = port;
-    r.token = read_open(ts);
+    r        = new();
+    r.line   = line;
+    r.data   = data;
+    r.mask   = mask;
+    r.ts     = ts;
+    r.te     = te;
+    r.who    = who;
+    r.port   = port;
+    r.token  = read_open(ts);
+    r.narrow = narrow;
     held_reads.push_back(r);
   endfunction
 
@@ -703,7 +705,7 @@ class dh_ref_model;
         continue;
       end
       held_reads.delete(i);
-      void'(check_bytes(r.line, r.data, r.mask, r.ts, r.te, 1, r.who, r.port));
+      void'(check_bytes(r.line, r.data, r.mask, r.ts, r.te, r.narrow, r.who, r.port));
       read_close(r.token);
     end
   endfunction
@@ -1613,9 +1615,7 @@ class dh_ref_model;
         error({what, ": sent for a response without forwarded data"});
       if (data.byte_en != '1) error({what, ": byte enables not all set"});
       if (data.stale) error({what, ": marked stale"});
-      void'(check_bytes(
-          s.req.addr, ecc_unflip(s.req.addr, data.data), '1, s.time_sent, now, 0, what
-      ));
+      judge_read(s.req.addr, ecc_unflip(s.req.addr, data.data), '1, s.time_sent, now, what, -1, 0);
       s.data_seen = 1;
       if (s.rsp_seen) snoops.delete(data.uqid);
       return;
