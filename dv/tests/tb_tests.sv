@@ -1682,6 +1682,7 @@ package dh_tb_tests_pkg;
     `include "tests_units_review.svh"
     `include "tests_pick.svh"
     `include "tests_replay.svh"
+    `include "tests_limits.svh"
     `include "tests_boundary.svh"
 
     // ===========================================================================
@@ -1689,6 +1690,7 @@ package dh_tb_tests_pkg;
     // ===========================================================================
     static task automatic run_group_test(string name, tb_env env);
       bit found = 0;
+      if (!found) run_limits_test(name, env, found);
       if (!found) run_merge_test(name, env, found);
       if (!found) run_evict_test(name, env, found);
       if (!found) run_arb_test(name, env, found);
