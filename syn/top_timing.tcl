@@ -7,17 +7,26 @@ set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
 sta::set_thread_count [expr {[info exists ::env(JOBS)] ? $::env(JOBS) : 1}]
 
 # =============================================================================
-# Libraries (slow corner, RVT) and design
+# Libraries (RVT, slow corner for setup, fast corner for hold) and design
 # =============================================================================
 # timing groups on output pins in the ASAP7 libraries, which are ignored
 suppress_msg 1212
-foreach name {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
-              OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz
-              SEQ_RVT_SS_nldm_220123.lib} {
-  read_liberty [file join $lib_dir asap7sc7p5t_$name]
-}
-foreach name {fakeram7_256x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64} {
-  read_liberty [file join $lib_dir $name.lib]
+# The fast SIMPLE library gives its XOR, XNOR and half-adder cells an
+# unconditional arc beside the conditional arcs that both corners have. That
+# extra arc is left out, and the conditional arcs are timed at both corners.
+suppress_msg 1111
+# the macro libraries have one corner and are read for both
+suppress_msg 1140
+define_corners slow fast
+foreach {corner tag} {slow SS fast FF} {
+  foreach name [list AO_RVT_${tag}_nldm_211120.lib.gz INVBUF_RVT_${tag}_nldm_220122.lib.gz \
+                  OA_RVT_${tag}_nldm_211120.lib.gz SIMPLE_RVT_${tag}_nldm_211120.lib.gz \
+                  SEQ_RVT_${tag}_nldm_220123.lib] {
+    read_liberty -corner $corner [file join $lib_dir asap7sc7p5t_$name]
+  }
+  foreach name {fakeram7_256x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64} {
+    read_liberty -corner $corner [file join $lib_dir $name.lib]
+  }
 }
 read_verilog $netlist
 link_design dh_top
@@ -35,10 +44,13 @@ $libraries finish
 set ::env(DESIGN_NAME) dh_top
 read_sdc [file join $root syn constraint.sdc]
 
-# Data pins only, as in the unit runs, because the reset tree is not buffered
-# before placement
-set sta_recovery_removal_checks_enabled 0
+# The recovery and removal checks of the reset pins fall in a path group of
+# their own, which is reported apart below, because the reset net of each unit
+# is not buffered before placement. The data checks are those of the clock's
+# path group.
+set sta_recovery_removal_checks_enabled 1
 set sta_preset_clr_arcs_enabled         0
+set data_group [get_property [lindex [all_clocks] 0] name]
 
 # =============================================================================
 # Unit instances
@@ -129,11 +141,30 @@ set endpoints [sta::endpoint_count]
 if {$endpoints == 0} {
   error "no constrained endpoint"
 }
-puts "Whole design, setup at the slow corner"
-puts [format "  %-28s %10.1f ps" "worst slack" [sta::worst_slack -max]]
-puts [format "  %-28s %10.1f ps" "total negative slack" [sta::total_negative_slack -max]]
-puts [format "  %-28s %10d" "violating endpoints" [sta::endpoint_violation_count max]]
+# Worst slack, total negative slack and violating endpoints of the data checks.
+# A search frees the path ends of the search before it, so every value is
+# taken from a path end before the next search.
+proc data_summary {title delay corner} {
+  global data_group endpoints
+  set worst [[lindex [find_timing_paths -path_group $data_group -path_delay $delay \
+                        -corner $corner -group_path_count 1 -endpoint_path_count 1] 0] slack]
+  set total 0.0
+  set count 0
+  foreach path_end [find_timing_paths -path_group $data_group -path_delay $delay -corner $corner \
+                      -group_path_count $endpoints -endpoint_path_count 1 -slack_max 0] {
+    set total [expr {$total + [$path_end slack]}]
+    incr count
+  }
+  puts $title
+  puts [format "  %-28s %10s ps" "worst slack" [sta::format_time $worst 1]]
+  puts [format "  %-28s %10s ps" "total negative slack" [sta::format_time $total 1]]
+  puts [format "  %-28s %10d" "violating endpoints" $count]
+}
+
+data_summary "Whole design, setup at the slow corner" max slow
 puts [format "  %-28s %10d" "endpoints" $endpoints]
+puts ""
+data_summary "Whole design, hold at the fast corner" min fast
 
 # =============================================================================
 # Worst path across each boundary
@@ -141,31 +172,51 @@ puts [format "  %-28s %10d" "endpoints" $endpoints]
 # One search per source group, with the worst path from that group to every
 # endpoint. The worst over an end group is then the worst crossing path, even
 # where a worse path from inside the end group reaches the same endpoint.
-set worst [dict create]
-foreach {group starts} $sources {
-  if {[llength $starts] == 0} {
-    continue
-  }
-  foreach path_end [find_timing_paths -from $starts -path_delay max \
-                      -group_path_count $endpoints -endpoint_path_count 1] {
-    set end_group [group_of [$path_end pin]]
-    if {$end_group eq $group} {
+proc boundary_paths {delay corner} {
+  global sources endpoints data_group
+  set worst [dict create]
+  foreach {group starts} $sources {
+    if {[llength $starts] == 0} {
       continue
     }
-    set slack [$path_end slack]
-    set key [list $group $end_group]
-    if {![dict exists $worst $key] || $slack < [lindex [dict get $worst $key] 0]} {
-      set start [[[$path_end path] start_path] pin]
-      dict set worst $key [list $slack [get_full_name $start] [get_full_name [$path_end pin]]]
+    foreach path_end [find_timing_paths -from $starts -path_group $data_group -path_delay $delay \
+                        -corner $corner -group_path_count $endpoints -endpoint_path_count 1] {
+      set end_group [group_of [$path_end pin]]
+      if {$end_group eq $group} {
+        continue
+      }
+      set slack [$path_end slack]
+      set key [list $group $end_group]
+      if {![dict exists $worst $key] || $slack < [lindex [dict get $worst $key] 0]} {
+        set start [[[$path_end path] start_path] pin]
+        dict set worst $key [list $slack [get_full_name $start] [get_full_name [$path_end pin]]]
+      }
     }
   }
+  return $worst
 }
+
+proc print_boundaries {title worst} {
+  set rows {}
+  dict for {key value} $worst {
+    lappend rows [list {*}$key {*}$value]
+  }
+  puts ""
+  puts "$title, [dict size $worst] pairs, worst first"
+  puts [format "  %-18s %-18s %10s  %s" from to "slack (ps)" "startpoint -> endpoint"]
+  foreach row [lsort -real -index 2 $rows] {
+    lassign $row from to slack start end
+    puts [format "  %-18s %-18s %10s  %s -> %s" $from $to [sta::format_time $slack 1] $start $end]
+  }
+}
+
+set setup_worst [boundary_paths max slow]
 
 # A unit without a single crossing path means the netlist is not what the
 # hierarchy report says.
 foreach unit $units {
   set seen 0
-  dict for {key value} $worst {
+  dict for {key value} $setup_worst {
     if {$unit in $key} {
       set seen 1
     }
@@ -175,18 +226,61 @@ foreach unit $units {
   }
 }
 
-set rows {}
-dict for {key value} $worst {
-  lappend rows [list {*}$key {*}$value]
+print_boundaries "Worst setup path across each boundary, slow corner" $setup_worst
+
+# Hold across the boundaries
+# The unit runs close the hold of their own inputs against a minimum input
+# delay of 0. Here the whole path is timed, from the launching flop of one
+# unit to the capturing flop of the next, without the hold buffers of either
+# layout.
+print_boundaries "Worst hold path across each boundary, fast corner" [boundary_paths min fast]
+
+# =============================================================================
+# Reset release
+# =============================================================================
+# The synchronized reset clears one stage flop per unit instance in dh_top,
+# and each stage flop drives the reset pins of its unit. The recovery check
+# is made at the slow corner and the removal check at the fast corner. The
+# reset net of a unit is not buffered before placement, so its single driver
+# loads every reset pin of the unit here.
+set async_groups [dict create]
+foreach pin [all_registers -async_pins] {
+  dict lappend async_groups [group_of $pin] $pin
 }
-puts ""
-puts "Worst path across each boundary, [dict size $worst] pairs, worst first"
-puts [format "  %-18s %-18s %10s  %s" from to "slack (ps)" "startpoint -> endpoint"]
-foreach row [lsort -real -index 2 $rows] {
-  lassign $row from to slack start end
-  puts [format "  %-18s %-18s %10s  %s -> %s" $from $to [sta::format_time $slack 1] $start $end]
+
+# Slack and startpoint of the worst path to the pins, or nothing
+proc worst_async {pins delay corner} {
+  set worst {}
+  foreach path_end [find_timing_paths -to $pins -path_delay $delay -corner $corner \
+                      -group_path_count 1 -endpoint_path_count 1] {
+    set slack [$path_end slack]
+    if {$worst eq {} || $slack < [lindex $worst 0]} {
+      set worst [list $slack [get_full_name [[[$path_end path] start_path] pin]]]
+    }
+  }
+  return $worst
+}
+
+proc slack_text {worst} {
+  return [expr {$worst eq {} ? "none" : [sta::format_time [lindex $worst 0] 1]}]
 }
 
 puts ""
-puts "Not modeled: placement, wire parasitics and the clock tree (ideal clock),"
-puts "nor the asynchronous set and reset pins."
+puts "Reset release, worst recovery (slow corner) and removal (fast corner) by unit"
+puts [format "  %-18s %6s %12s %12s  %s" unit pins "recovery" "removal" "startpoint of the worst recovery path"]
+foreach group [lsort -dictionary [dict keys $async_groups]] {
+  set pins [dict get $async_groups $group]
+  set recovery [worst_async $pins max slow]
+  set removal [worst_async $pins min fast]
+  set start [expr {$recovery eq {} ? "-" : [lindex $recovery 1]}]
+  puts [format "  %-18s %6d %12s %12s  %s" $group [llength $pins] [slack_text $recovery] \
+          [slack_text $removal] $start]
+}
+
+puts ""
+puts "Not modeled: placement, wire parasitics, the buffering of the reset nets and"
+puts "the hold buffers of the unit layouts. The clock is ideal, so every unit is"
+puts "taken to see the clock edge at the same time. The differences between the"
+puts "latencies of separately built clock trees would need a layout of the whole"
+puts "design, which is not made, so the hold check across the unit boundaries"
+puts "does not cover them."
