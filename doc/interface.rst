@@ -78,7 +78,8 @@ Signal      Dir    Description
 =========== ====== =====================================================================
 ``clk``     in     rising-edge clock, 575 MHz target
 ``rst_n``   in     active-low reset, asserted asynchronously, released through a
-                   two-flop synchronizer inside the block
+                   two-flop synchronizer and a reset stage flop per unit inside the
+                   block
 =========== ====== =====================================================================
 
 While ``rst_n`` is low, and after its rise until the first cycle given below, the
@@ -111,8 +112,8 @@ engines, the link layer and the host side must be reset together with the block.
 the release the block behaves exactly as after a power-on reset: it returns its H2D
 credits (section 5.2) and starts every D2H credit counter at zero. The first cycles are
 counted from the cycle in which ``rst_n`` rises. An APB transfer, an AR and an AW
-presented in that cycle are all taken in the third cycle after it, and the first H2D
-credit returns are raised in that third cycle. Nothing is taken or returned earlier.
+presented in that cycle are all taken in the fourth cycle after it, and the first H2D
+credit returns are raised in that fourth cycle. Nothing is taken or returned earlier.
 
 The link cannot observe the synchronized release, so it must not return D2H credits
 as soon as ``rst_n`` rises. Section 5.2 gives the first cycle in which a returned D2H

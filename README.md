@@ -354,147 +354,64 @@ liveness check within the five-minute limit.
 ### Timing
 
 Each unit is timed at the slow corner against the 1739 ps period by the OpenROAD flow to
-floorplan with timing repair, with 30% of the period as maximum input and output delay.
-The figures below were taken on the present logic of each unit. `NETLIST=top` hands the
-flow the unit's first instance in the whole-design synthesis of the Synthesis section,
-and `NETLIST=1` the netlist of `make synth` for that unit alone, which maps the same logic
-somewhat differently. `dh_h2drx`, `dh_csr`, `dh_snp`, `dh_d2hreq` and `dh_data` were timed on an
-earlier whole-design synthesis of the same logic, which gives the first four the same
-cell and flop counts. The floorplan of the later `dh_data` instance (163,183 cells) stopped
-in power grid insertion (PDN-0179, a channel left on M2 between macros), so its row is the
-earlier instance. `dh_arb` and `dh_port` changed after the whole-design synthesis (the
-urgent replay of a snoop-awaited write), so they were timed with `NETLIST=1`. `dh_mshr`
-changed in the same step and was not timed again, because its `NETLIST=1` run takes about
-an hour, so it has no row.
+floorplan with timing repair (`make unit-timing UNIT=<unit> NETLIST=1`, the netlist of
+`make synth` for that unit alone). The constraints of `syn/constraint.sdc` give every
+input and output 30% of the period as maximum delay and 0 as minimum delay, so each unit
+closes hold on its own inputs against a driver that can change at the clock edge. The
+reset of each unit comes from its own reset stage flop in `dh_top`, fed by the
+synchronizer, and its release is timed into every flop of the unit with recovery and
+removal checks. Only the asynchronous `rst_n` input of `dh_top` is cut.
 
-| Unit | Cells | Worst setup slack | Form | Run time |
-| --- | --- | --- | --- | --- |
-| `dh_h2drx` (128 trackers) | 5,029 | +579.4 ps | `NETLIST=top` | 56 s |
-| `dh_csr` | 23,846 | +412.0 ps | `NETLIST=top` | 1 min 12 s |
-| `dh_snp` | 21,713 | +323.3 ps | `NETLIST=top` | 1 min 14 s |
-| `dh_d2hreq` | 690 | +108.1 ps | `NETLIST=top` | 51 s |
-| `dh_data` (24 macros) | 162,846 | +99.0 ps | `NETLIST=top` | 13 min 52 s |
-| `dh_arb` | 196,192 | -116.8 ps on 15,710 endpoints (fails) | `NETLIST=1` | 24 min 8 s |
-| `dh_tag` (24 macros) | 93,998 | -4.6 ps on 7 endpoints (fails) | `NETLIST=top` | 4 min 35 s |
-| `dh_port` (one of eight, 9 macros) | 113,166 | -377.6 ps on 200 endpoints (fails) | `NETLIST=1` | 23 min 0 s |
-| `dh_evict` (36 macros) | 49,567 | -572.0 ps on 160 endpoints (fails) | `NETLIST=top` | 5 min 53 s |
+The table lists the units timed after their last change and after the present
+constraints. Hold and removal at floorplan are before the hold repair of clock tree
+synthesis, so they are not sign-off figures. Every run shared the machine with test
+builds.
 
-Every run shared the machine with test builds and a `.ci/run`. `dh_amo` is synthesized
-inside `dh_data`, so it has no netlist of its own in the whole-design synthesis. Its own
-run with the flow's synthesis, on its present logic, meets with +457 ps (`make
-unit-timing UNIT=dh_amo`).
-
-The failing `dh_tag` endpoints are `tag_data_op_t2` outputs, the same-cycle exchange to
-the data RAMs that the architecture keeps as an exception, which the unit run times
-against the 30% output budget and the whole-design run below finds with +296.8 ps. The
-`dh_arb` paths run from the `tag_outcome_t3` input into the request stage registers.
-That input now also marks a replay in the request stage urgent when a snoop parks on its
-tracker, and before the urgent replay the same run gave -7.3 ps on one endpoint. The
-worst `dh_port` paths also start at `tag_outcome_t3`, which the port now compares with its
-waiting replays for the urgent flag and reads for the primary record of its credits. The
-port's run before the credits and the urgent replay gave -3.4 ps on 2 endpoints. The
-`dh_evict` paths run from the registered `tag_evict_snoop_t3` record through the entry
-release and the offer ranking of the eviction and pull offers, about 1,775 ps of logic
-after the input, so they fail from a flop as well.
-
-`make top-timing` times the whole-design netlist of the default build with OpenSTA at the
-slow corner against the constraints of `dh_top`, on data pins only, and its report opens
-with the repair that its netlist has had (ABC's buffering and sizing in synthesis, no
-repair of OpenROAD). It leaves out placement, wire parasitics and the clock tree (the
-clock is ideal) and the asynchronous set and reset pins. On the registered boundaries,
-before the urgent replay, it took 7 min 45 s and found a worst setup slack of -297.1 ps,
-with 809 of 282,967 endpoints violating. On the design before the registered boundaries
-the same run had found -787.3 ps with 21,900 endpoints violating. The worst paths now lie
-inside units (`dh_port` -297.1 ps, `dh_mshr` -273.9 ps). Of the 130 pairs of units (or
-top-level inputs and outputs) with a path between them, the 11 in the table below miss
-575 MHz.
-
-| From | To | Worst slack | Path |
+| Unit | Worst setup slack | Worst recovery slack | Target |
 | --- | --- | --- | --- |
-| `dh_tag` | `dh_evict` | -230.9 ps | the registered `tag_evict_snoop_t3` record through the release and offer logic of `dh_evict` |
-| top-level AR inputs | each `dh_port` | -35.0 to -140.5 ps | from `eng_ar` to a flop of the port |
-| `dh_tag` | `dh_mshr` | -26.5 ps | from a flop of `dh_tag` to a flop of `dh_mshr` |
-| `dh_h2drx` | `dh_mshr` | -25.1 ps | from a flop of `dh_h2drx` to a flop of `dh_mshr` |
+| `dh_h2drx` (128 trackers) | +555.2 ps | +1229.8 ps | `make unit-timing UNIT=dh_h2drx NETLIST=1` |
+| `dh_csr` | +386.6 ps | +1229.8 ps | `make unit-timing UNIT=dh_csr NETLIST=1` |
+| `dh_snp` | +301.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_snp NETLIST=1` |
+| `dh_d2hreq` | +151.2 ps | +1233.1 ps | `make unit-timing UNIT=dh_d2hreq NETLIST=1` |
 
-Every other boundary meets, among them the completion credits of each port into
-`dh_mshr` (+253.3 ps at worst, against -774.4 ps through `port_mshr_cpl_ready` on the design before) and
-`tag_data_op_t2` into `dh_data` (+296.8 ps).
+`dh_port`, `dh_arb`, `dh_tag`, `dh_mshr` and `dh_evict` changed in the mends of the read
+livelock, the credit order, the line order between ports, the parked snoops, the GO state
+of RdOwnNoData and the pull after GO-Err, and have not been timed since. Their last runs,
+on the logic before these mends, missed 575 MHz (`dh_port` -377.6 ps, `dh_arb` -116.8 ps,
+`dh_evict` -572.0 ps, `dh_tag` -4.6 ps, and `dh_mshr` -108.6 ps on an older form).
+`dh_data` and `dh_amo` are unchanged and met with +99.0 ps and +457 ps under the earlier
+constraints, which did not time the reset release.
+
+`make top-timing` times the whole-design netlist of `make synth SYNTH_UNITS=dh_top` with
+OpenSTA: setup at the slow corner, hold at the fast corner, the worst path of each pair
+of unit instances in both, and the recovery and removal of each unit's reset release. It
+leaves out placement, wire parasitics and the clock tree, so it checks hold across the
+unit boundaries with ideal clocks only. The whole design has not been synthesized on the
+present RTL, so no `make top-timing` figure of it is given.
 
 ### Layout
 
-`make pnr UNIT=<unit> NETLIST=top` takes one unit, with the netlist of its instance in
-the whole-design synthesis, through detailed route with the same flow setup and
-constraints, and `syn/pnr_summary.py` reads its reports. The whole block is laid out
-unit by unit, because about 60,000 ASAP7 cells already take 18 GB of the machines'
-24 GB. `dh_port` (about 112,000 cells each), `dh_arb` (186,592), `dh_tag` (93,998),
-`dh_data` (163,183) and `dh_mshr` (354,328) are timed to floorplan only, for the same
-reason. The routed units are listed below. `dh_snp`, `dh_d2hreq` and `dh_amo` were
-routed on their present logic. `dh_h2drx` and `dh_csr` were routed before the fixes of
-the review rows DR-35, DR-36 and DR-27 added their pull checks and line hold, and were
-not routed again, so their rows describe the earlier logic.
-
-| Unit | Cell area | Die area | Utilization | Setup slack, slow corner | Hold slack, fast corner | DRC errors | Run time, peak memory | Target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `dh_d2hreq` | 127.0 um² | 348.0 um² | 46.5% | +84.2 ps | +51.1 ps | 0 | 3 min 38 s, 1.9 GB | `make pnr UNIT=dh_d2hreq NETLIST=top` |
-| `dh_h2drx` | 828.3 um² | 6,145.9 um² | 14.2% | +359.6 ps | +33.6 ps | 0 | 7 min 24 s, 5.3 GB | `make pnr UNIT=dh_h2drx NETLIST=top` |
-| `dh_snp` | 2,805.0 um² | 7,968.4 um² | 37.0% | +163.7 ps | +37.9 ps | 0 | 31 min 4 s, 9.3 GB | `make pnr UNIT=dh_snp NETLIST=top` |
-| `dh_csr` | 4,085.6 um² | 10,361.8 um² | 41.1% | +235.1 ps | +28.5 ps | 0 | 27 min 21 s, 10.8 GB | `make pnr UNIT=dh_csr NETLIST=top` |
-| `dh_amo` | 1,268.0 um² | 3,689.7 um² | 36.9% | +236.8 ps | +42.5 ps | 0 | 33 min 30 s, 5.5 GB | `make pnr UNIT=dh_amo` (flow synthesis) |
-
-`dh_h2drx` is placed at 10% core utilization because its 2,224 pins do not fit the edge
-of a 35% core. Every run shared the machine with other builds.
-
-`dh_evict` (46,226 cells and 36 register-file macros) was not routed. In its first run of
-`make pnr UNIT=dh_evict NETLIST=top` the hold repair of clock tree synthesis found 6,081
-endpoints with hold violations, down to -455 ps at the data inputs of the register-file
-macros, and stopped when it reached its buffer limit after 11,362 buffers. The second
-run skipped that repair (`SKIP_CTS_REPAIR_TIMING=1`) and stopped in global routing with
-4,748 overflowed edges, mostly on M3 to M7, after 57 min with a peak of 1.8 GB. Both runs
-were on its logic before the registered boundaries. Its floorplan timing on the present
-logic is in the Timing table.
+`make pnr UNIT=<unit>` takes one unit through detailed route with the same flow setup and
+constraints, and `syn/pnr_summary.py` reads its reports. The block is laid out unit by
+unit, because about 60,000 ASAP7 cells already take 18 GB of the machines' 24 GB, and
+`dh_port`, `dh_arb`, `dh_tag`, `dh_data` and `dh_mshr` (90,000 to 350,000 cells each)
+are beyond that. No unit has been routed with the present constraints. The earlier
+routed runs of `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` used an input
+minimum delay of 5% of the period and cut the reset, so their hold figures do not
+describe the present setup. `dh_evict` could not be routed in two attempts on its
+earlier logic (hold repair at its register-file macros hit its buffer limit, then global
+routing overflowed).
 
 ### Synthesis
 
 `make synth SYNTH_UNITS=dh_top` (`syn/synth_top.sh`) elaborates the whole design once,
 splits it into one part per unit instance and the glue of `dh_top`, maps `SYNTH_JOBS`
 parts at once with the speed recipe and fanout buffering of `syn/synth.tcl`, and joins
-them into one netlist with a hierarchy report. A part whose split output and recipe are
-unchanged keeps its earlier netlist, and `SYNTH_FROM=map` or `join` takes up a stopped
-run. `DH_SYNTH_PARAMS` selects a reduced build. `make synth` with a unit name
-synthesizes that unit alone at its default size.
-
-The fanout buffering of `syn/abc_map.script` stays ABC's `buffer -c` at its defaults (ten
-loads per buffer), because ABC has no balanced mode and the floorplan repair of the flow
-inserts no buffers. A higher limit and gain
-(`buffer -c -N 16 -G 450`) cut the deepest `dh_tag` tree from seven levels to five but
-worsened its `NETLIST=1` floorplan slack from -36.7 ps to -77.9 ps.
-
-The default build (eight ports, 128 trackers, 128 KiB, eight partitions) was synthesized
-whole with `make synth SYNTH_UNITS=dh_top SYNTH_JOBS=2` on the registered unit
-boundaries, before the urgent replay of a snoop-awaited write was added to `dh_arb`,
-`dh_port` and `dh_mshr`. It took 1 h 2 min (split 229 s, mapping 3,255 s, join 263 s) on
-an eight-core machine shared with test builds, and its peak memory was not recorded. It
-gives 1,798,113 cells, 173,295 flops and 176 SRAM macros, with 310,069 um² of cell area.
-The hierarchy report lists every unit instance with the counts below, each close to the
-count of the unit synthesized alone, so no unit lost logic to an unconnected output at
-the top.
-
-| Instance | Unit | Cells | Flops | Macros |
-| --- | --- | --- | --- | --- |
-| `g_port[0..7].u_port` | `dh_port` | 111,442 to 113,422 each | 9,629 each | 9 each |
-| `u_mshr` | `dh_mshr` | 354,328 | 27,491 | 20 |
-| `u_arb` | `dh_arb` | 186,592 | 20,983 | 0 |
-| `u_data` | `dh_data` | 163,183 | 24,256 | 24 |
-| `u_tag` | `dh_tag` | 93,998 | 12,224 | 24 |
-| `u_evict` | `dh_evict` | 49,567 | 4,110 | 36 |
-| `u_csr` | `dh_csr` | 23,846 | 4,465 | 0 |
-| `u_snp` | `dh_snp` | 21,713 | 2,020 | 0 |
-| `u_h2drx` | `dh_h2drx` | 5,029 | 639 | 0 |
-| `u_d2hreq` | `dh_d2hreq` | 690 | 73 | 0 |
-| glue of `dh_top` | | 5 | 2 | 0 |
-
-The reduced build has not been synthesized whole, because the default build fits the
-machine.
+them into one netlist with a hierarchy report. `DH_SYNTH_PARAMS` selects a reduced
+build. `make synth` with a unit name synthesizes that unit alone at its default size.
+The last whole-design synthesis of the default build, on the logic before the mends
+above, gave 1,798,113 cells, 173,295 flops and 176 SRAM macros in 1 h 2 min with two
+parts at once.
 
 ### CI time
 
@@ -578,20 +495,21 @@ The items below are open. Every test named as failing is listed in
 - The Verible flags remove the column alignment of `localparam` lines in packages and
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
-- The block does not meet 575 MHz. The tracker and eviction searches are registered at
-  T1, the T2 decision leaves `dh_tag` through T3 records, the offers are chosen a cycle
-  ahead and the ports grant return-slot credits ahead of time, and `make top-timing` then
-  found -297.1 ps at worst on 809 endpoints, against -787.3 ps on 21,900 before (see
-  Timing). The misses left are the eviction side of the T3 records inside `dh_evict`
-  (-572.0 ps in its unit run, -230.9 ps from `dh_tag`), paths inside `dh_port` and
-  `dh_mshr`, the engine AR inputs of each port (-35.0 to -140.5 ps at the top level) and
-  two paths of about -26 ps into `dh_mshr`.
-  The urgent replay was added to `dh_arb`, `dh_port` and `dh_mshr` after the whole-design
-  synthesis, so `make top-timing` has not seen it. It costs `dh_arb` -116.8 ps on 15,710
-  endpoints (`make unit-timing UNIT=dh_arb NETLIST=1`, -7.3 ps before it), from the
-  `tag_outcome_t3` input into the request stage. `dh_port` misses by 377.6 ps on 200
-  endpoints (`NETLIST=1`), also from `tag_outcome_t3`, against -3.4 ps before the credits
-  and the urgent replay. `dh_mshr` was not timed again after the urgent replay.
+- The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
+  `dh_tag` and `dh_mshr` missed it, and those units changed since without being timed
+  again (see Timing). The line order between ports adds up to 56 line-address compares
+  ahead of the bank pick of `dh_arb`, whose timing is not measured.
+- The whole design has not been synthesized or timed with `make top-timing` on the
+  present RTL, and no unit has been routed with the present constraints, so the sign-off
+  of the reset release, the zero input minimum and the hold across unit boundaries has
+  not been repeated. Hold across the boundaries with the real clock latencies of the
+  separately built trees cannot be checked without a layout of the whole block, which
+  does not fit the machine.
+- The synthesized netlist has not been simulated. The release check of one top-level
+  test on the netlist and of every control output known after a reset from X in Icarus
+  has no make target and was not run.
+- The line order between ports is checked only end to end by `bound_interlock`. It has
+  no assertion, and the rumur pipeline model does not include it.
 - The fanout buffering of the synthesis recipe builds chains of buffers instead of
   balanced trees (17 levels on `tag_outcome_t3` and 14 on `h2drx_mshr_go` inside
   `dh_mshr` in the netlist before the registered boundaries), and the floorplan repair keeps them. ABC's buffering has no option for
