@@ -1,1 +1,0 @@
--f dv/unit/mshr/files.f
