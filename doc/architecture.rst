@@ -853,13 +853,6 @@ The pick is work-conserving. A ready port without deficit is served whenever no 
 port with deficit is in the bank, so a tracker's write never waits for another port's
 credit. A flush never takes a slot a port is owed, yet it progresses in every round.
 
-Ports that write one line take it in the order in which their requests reached the
-head of their request stages. A new write or atomic is not ready while the head of
-another port has waited longer for the same line and holds its credit permit or needs
-none. The bank's pointer moves past a port that the interlock holds, so without this
-order the port whose write made the hold could take the line again at every release.
-Replays are never held back in this way.
-
 A snoop parked on a tracker whose primary is a write or atomic is answered only after
 the primary's replay has passed T2 and released the line. The F2 wake of such a tracker
 is therefore marked urgent (``mshr_port_wake.urgent``) when a snoop is parked on it,
