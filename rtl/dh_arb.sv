@@ -293,50 +293,6 @@ module dh_arb
   );
 
   // ===========================================================================
-  // Line order between ports
-  // ===========================================================================
-  // A new write or atomic waits while another port's head has waited longer
-  // for the same line and holds its credit. The bank's pointer moves on while
-  // a port is held by the interlock, so without this order the port whose
-  // write made the hold could take the line again at every release.
-  logic [NumPorts-1:0] head_new;
-  logic [NumPorts-1:0] head_older_q[NumPorts];
-  logic [NumPorts-1:0] port_yield;
-
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      head_new[p]   = !req_valid[p] || port_accept[p];
-      port_yield[p] = 1'b0;
-      for (int q = 0; q < NumPorts; q++) begin
-        port_yield[p] = port_yield[p] |
-                        (head_older_q[p][q] && req_valid[q] && port_credit_ok[q] &&
-                         req[q].addr == req[p].addr);
-      end
-      port_yield[p] = port_yield[p] && !req[p].replay &&
-                      ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
-    end
-  end
-
-  // head_older_q[p][q]: the head of port q has waited since before that of port p
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int p = 0; p < NumPorts; p++) begin
-        head_older_q[p] <= '0;
-      end
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        for (int q = 0; q < NumPorts; q++) begin
-          if (head_new[q]) begin
-            head_older_q[p][q] <= 1'b0;
-          end else if (head_new[p]) begin
-            head_older_q[p][q] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
   // Weighted round-robin
   // ===========================================================================
   dh_arb_wrr #(
@@ -362,8 +318,7 @@ module dh_arb
 
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
-        port_present[p] = req_valid[p] && !port_interlock[p] && !port_yield[p] &&
-                          port_bank[p] == BankWidth'(b);
+        port_present[p] = req_valid[p] && !port_interlock[p] && port_bank[p] == BankWidth'(b);
       end
     end
 
