@@ -155,7 +155,7 @@ specification.
 | Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.100, and 0.100 in the reduced build (seeds 1 to 3) | `writeback_rate` |
 | Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205, and 0.196 in the reduced build (seeds 1 to 3) | `pull_rate` |
 | Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle (3,805 evictions, up to 211 cycles after the miss request) | `bound_evict_request` |
-| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | seed 1: p99 135, worst 153 cycles (4,097 writes); seeds 303, 307, 309 and 313: worst 153, 153, 153 and 158 cycles | `bound_interlock` |
+| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | seed 1: p99 179, worst 232 cycles (4,101 writes); seeds 303, 307, 309 and 313 fail with 242, 259, 242 and 242 cycles (see Known issues) | `bound_interlock` |
 | Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 5 (221 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 212 MB, as Verilator reports it | `a4_fairness` |
 
@@ -374,13 +374,13 @@ builds.
 | `dh_snp` | +301.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_snp NETLIST=1` |
 | `dh_d2hreq` | +151.2 ps | +1233.1 ps | `make unit-timing UNIT=dh_d2hreq NETLIST=1` |
 
-`dh_port`, `dh_arb`, `dh_tag`, `dh_mshr` and `dh_evict` changed in the mends of the read
-livelock, the credit order, the line order between ports, the parked snoops, the GO state
-of RdOwnNoData and the pull after GO-Err, and have not been timed since. Their last runs,
-on the logic before these mends, missed 575 MHz (`dh_port` -377.6 ps, `dh_arb` -116.8 ps,
-`dh_evict` -572.0 ps, `dh_tag` -4.6 ps, and `dh_mshr` -108.6 ps on an older form).
-`dh_data` and `dh_amo` are unchanged and met with +99.0 ps and +457 ps under the earlier
-constraints, which did not time the reset release.
+`dh_port` and `dh_arb` changed in the mend of the credit order, and `dh_mshr` and
+`dh_evict` in the mends of the GO state of RdOwnNoData and the pull after GO-Err. They
+have not been timed since. Their last runs, on the logic before these mends, missed
+575 MHz (`dh_port` -377.6 ps, `dh_arb` -116.8 ps, `dh_evict` -572.0 ps, and `dh_mshr`
+-108.6 ps on an older form). `dh_tag` (-4.6 ps on its `tag_data_op_t2` outputs),
+`dh_data` (+99.0 ps) and `dh_amo` (+457 ps) are unchanged and were timed under the
+earlier constraints, which did not time the reset release.
 
 `make top-timing` times the whole-design netlist of `make synth SYNTH_UNITS=dh_top` with
 OpenSTA: setup at the slow corner, hold at the fast corner, the worst path of each pair
@@ -433,6 +433,31 @@ allows, but that is an estimate.
 The items below are open. Every test named as failing is listed in
 `dv/tests/known_fail.txt`.
 
+- Reads of more lines of one set than its free ways can livelock. A cacheable read
+  without merged requests frees its tracker at its fill, and its way stops being pending
+  there, so another allocation of the set can take the line as its victim before the
+  read is presented again. The read then misses and sends a new RdShared. With one
+  allowed way two such reads never finish. `livelock_set_reads` (seeds 1 to 3, also in
+  the reduced build), `fill_reserve_set` and `fill_reserve_ways` fail on it. A mend that
+  keeps the way pending until the read is presented again passed these tests, but in
+  `random_partitions` seed 3 it left a read of a line flushed by address unanswered
+  for 20,000 cycles. That hang was not analysed further, so the mend is not part of the
+  block.
+- A snoop that arrives with, or just after, the GO of a read tracker holding a merged
+  read waits for the read presented again and for the tracker's settle, and is answered
+  after more than 40 cycles (`snoop_go_merged_read` seeds 1 and 2, 54 to 73 cycles).
+- An interlocked partial write can take longer than the 240 cycles that the
+  specification gives at 8 ports, N = 1 and W = 8 (`bound_interlock` seeds 303, 307,
+  309 and 313, 242 to 259 cycles). A port held by the same-line interlock is passed by
+  its bank's rotation pointer while the other ports are picked, so at each release the
+  port whose write made the hold can take the line again until its deficit is spent. An
+  order of the ports' heads by age met the bound (143 to 158 cycles on seeds 301 to 320)
+  but overrode the weights of same-line writes (`weight_zero` went 10.24% off a port's
+  share), so it is not part of the block.
+- With two ports at weights 3:1 sharing a pool of 16 trackers that runs out (no pool cap
+  of their own), the credit shares miss the weights by more than 5%
+  (`credit_weight_share` seed 2). The same shares under a pool cap, with weights
+  written under traffic, and in the reduced build meet the bound.
 - A snoop parked on a tracker whose primary is a write or atomic is answered after the
   tracker's fill, the primary's urgent replay and the same-line interlock of that write.
   Its answer is bounded only through the 24-cycle fill bound that `dh_mshr_chk` asserts,
@@ -496,9 +521,8 @@ The items below are open. Every test named as failing is listed in
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
 - The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
-  `dh_tag` and `dh_mshr` missed it, and those units changed since without being timed
-  again (see Timing). The line order between ports adds up to 56 line-address compares
-  ahead of the bank pick of `dh_arb`, whose timing is not measured.
+  `dh_tag` and `dh_mshr` missed it, and all but `dh_tag` changed since without being
+  timed again (see Timing).
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and no unit has been routed with the present constraints, so the sign-off
   of the reset release, the zero input minimum and the hold across unit boundaries has
@@ -508,8 +532,6 @@ The items below are open. Every test named as failing is listed in
 - The synthesized netlist has not been simulated. The release check of one top-level
   test on the netlist and of every control output known after a reset from X in Icarus
   has no make target and was not run.
-- The line order between ports is checked only end to end by `bound_interlock`. It has
-  no assertion, and the rumur pipeline model does not include it.
 - The fanout buffering of the synthesis recipe builds chains of buffers instead of
   balanced trees (17 levels on `tag_outcome_t3` and 14 on `h2drx_mshr_go` inside
   `dh_mshr` in the netlist before the registered boundaries), and the floorplan repair keeps them. ABC's buffering has no option for
