@@ -395,12 +395,20 @@ present RTL, so no `make top-timing` figure of it is given.
 constraints, and `syn/pnr_summary.py` reads its reports. The block is laid out unit by
 unit, because about 60,000 ASAP7 cells already take 18 GB of the machines' 24 GB, and
 `dh_port`, `dh_arb`, `dh_tag`, `dh_data` and `dh_mshr` (90,000 to 350,000 cells each)
-are beyond that. No unit has been routed with the present constraints. The earlier
-routed runs of `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` used an input
-minimum delay of 5% of the period and cut the reset, so their hold figures do not
-describe the present setup. `dh_evict` could not be routed in two attempts on its
-earlier logic (hold repair at its register-file macros hit its buffer limit, then global
-routing overflowed).
+are beyond that. The table gives the units routed with the present constraints and
+logic, each with `make pnr UNIT=<unit> NETLIST=1` on a machine shared with test builds.
+Setup and recovery are at the slow corner, hold and removal at the fast corner.
+
+| Unit | Cell area | Die area | Utilization | Setup | Hold | Recovery | Removal | DRC errors | Run time, peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `dh_d2hreq` | 189.1 um² | 557.4 um² | 41.2% | +68.8 ps | +6.3 ps | +1166.0 ps | +6.3 ps | 0 | about 20 min, 1.8 GB |
+| `dh_h2drx` | 834.2 um² | 6,506.7 um² | 13.5% | +244.6 ps | +1.8 ps | +963.8 ps | +1.8 ps | 0 | about 48 min, 5.1 GB |
+
+`dh_h2drx` is placed at low utilization because its pins do not fit the edge of a
+denser core. `dh_snp`, `dh_csr` and `dh_amo` were routed only with the earlier
+constraints, which took an input minimum delay of 5% of the period and cut the reset,
+and `dh_evict` could not be routed in two attempts on its earlier logic (hold repair at
+its register-file macros hit its buffer limit, then global routing overflowed).
 
 ### Synthesis
 
@@ -524,9 +532,9 @@ The items below are open. Every test named as failing is listed in
   `dh_tag` and `dh_mshr` missed it, and all but `dh_tag` changed since without being
   timed again (see Timing).
 - The whole design has not been synthesized or timed with `make top-timing` on the
-  present RTL, and no unit has been routed with the present constraints, so the sign-off
-  of the reset release, the zero input minimum and the hold across unit boundaries has
-  not been repeated. Hold across the boundaries with the real clock latencies of the
+  present RTL, and only `dh_d2hreq` and `dh_h2drx` have been routed with the present
+  constraints, so the sign-off of the reset release, the zero input minimum and the hold
+  across unit boundaries has not been repeated for the other units. Hold across the boundaries with the real clock latencies of the
   separately built trees cannot be checked without a layout of the whole block, which
   does not fit the machine.
 - The synthesized netlist has not been simulated. The release check of one top-level
