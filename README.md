@@ -161,7 +161,9 @@ specification.
 
 `make test` runs 253 simulations: the 17 unit tests of `dv/unit/`, the 186 top-level runs
 of `dv/tests/list.txt` in the default build (131 tests, some of them with several seeds),
-37 of those runs again in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition) and
+37 of those runs again in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition),
+whose RAM wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro
+models of `dv/unit/ram/asap7`, and
 13 in a wide build (5 ports, 96 trackers, 256 KiB, 3 partitions). In the `.ci/run` of the
 present design 249 passed and the 4 runs listed in `dv/tests/known_fail.txt` failed as
 listed. The reference model checks every read
@@ -169,7 +171,7 @@ value, every beat of every burst (wrapped beats included, each byte counted agai
 burst's size), every D2H message and every snoop answer, and the bound checkers hold the
 AXI, APB and host-channel handshakes and credits and the proved properties below. Data
 errors are injected at the top level by flipping stored bits of the data RAM model from
-the testbench. The host model returns D2H credits from the block's first H2D credit return
+the testbench, in the default and wide builds. The host model returns D2H credits from the block's first H2D credit return
 after each reset, the earliest cycle the specification allows, and the host checker flags
 a credit returned before it. `make lint` is clean, and `make elab` finds no latch, loop,
 undriven or multiply driven net and gives no warning.
