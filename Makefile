@@ -16,7 +16,7 @@ SOURCES       := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 CLASS_BODIES  := $(filter dv/tests/tests_%.svh,$(SOURCES))
 
 .PHONY: all lint format test elab formal $(PROOF_TARGETS) model unit top coverage synth $(SYNTH_TARGETS) pnr \
-        unit-timing unit-netlist top-timing mutants clean synth-dh_top
+        unit-timing unit-netlist top-timing netlist-sim mutants clean synth-dh_top
 
 all: lint test elab
 
@@ -139,6 +139,13 @@ top-timing:
 	mkdir -p $(BUILD)/top_timing
 	set -o pipefail; DH_NETLIST=$(abspath $(TOP_NETLIST)) JOBS=$(JOBS) \
 	  $(STA) -no_init -no_splash -exit syn/top_timing.tcl 2>&1 | tee $(BUILD)/top_timing/report.txt
+
+# the same netlist from X in Icarus with the ASAP7 cell models (reset, an APB and an
+# AXI read), and smoke_rdshared of tb_top on it in Verilator; DH_SYNTH_PARAMS must be
+# those of its synthesis, e.g. the reduced build of dv/tests/params.txt
+netlist-sim:
+	DH_SYNTH_PARAMS="$(DH_SYNTH_PARAMS)" NETLIST=$(abspath $(TOP_NETLIST)) BUILD=$(BUILD) JOBS=$(JOBS) \
+	  scripts/netlist_sim.sh
 
 # through detailed route and the flow's final report, ending on the summary
 pnr: $(UNIT_SOURCE)

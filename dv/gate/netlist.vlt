@@ -1,0 +1,3 @@
+`verilator_config
+// The generated netlist is not written to the house lint rules
+lint_off -file "*/netlist/netlist_flat.v"

@@ -91,8 +91,9 @@ gives the review findings with the tests of each. The three documents are in `do
 ## Build and test
 
 The tools are Verilator 5.052, slang, Verible, Yosys with slang, SymbiYosys with Yices
-and eqy, ccache (optional, used when found), and for `make model` the rumur package
-(`apt-get install rumur`). The test command is
+and eqy, ccache (optional, used when found), for `make model` the rumur package
+(`apt-get install rumur`), and for `make netlist-sim` Icarus Verilog 13 with the ASAP7
+cell models of the OpenROAD flow. The test command is
 
 ```
 .ci/run
@@ -126,6 +127,7 @@ because a CI machine's disk once filled with every copy built together.
 | `make unit-timing UNIT=name` | one unit through the OpenROAD flow to floorplan with timing repair, with its worst paths; `NETLIST=1` hands the flow the netlist of `make synth` for that unit, and `NETLIST=top` the netlist of its first instance in the whole-design synthesis (outside CI) |
 | `make top-timing` | OpenSTA on the whole-design netlist of `make synth SYNTH_UNITS=dh_top` at the slow corner, with the worst slack, the violating endpoints and the worst path between every pair of unit instances (outside CI) |
 | `make pnr UNIT=name` | one unit through detailed route, with `NETLIST` as above, closing with area, utilization, setup slack at the slow corner, hold slack at the fast corner and the DRC count (outside CI) |
+| `make netlist-sim` | the whole-design netlist of `make synth SYNTH_UNITS=dh_top` from X in Icarus with the ASAP7 cell models (reset, an APB read and an AXI miss and hit), and `smoke_rdshared` of the class-based testbench on the same netlist in Verilator; `DH_SYNTH_PARAMS` must be those of the synthesis (outside CI) |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree |
 
 A test or proof listed in `dv/tests/known_fail.txt` runs as usual, and its failure is
@@ -491,8 +493,63 @@ the top.
 | `u_d2hreq` | `dh_d2hreq` | 690 | 73 | 0 |
 | glue of `dh_top` | | 5 | 2 | 0 |
 
-The reduced build has not been synthesized whole, because the default build fits the
-machine.
+The reduced build (two ports, 32 trackers, 32 KiB, one partition) was synthesized whole
+on the present design for `make netlist-sim`, with `make synth SYNTH_UNITS=dh_top
+SYNTH_JOBS=3 DH_SYNTH_PARAMS="-GNumPorts=2 -GNumTrackers=32 -GCapacityKib=32
+-GNumPartitions=1"`. It took 52 min 43 s (split 111 s, mapping 2,880 s, join 172 s) on
+the shared machine, with a peak of 4.0 GB in one Yosys process, and gives 761,548 cells,
+92,727 flops and 110 macros, with 168,253 um² of area.
+
+### Gate-level simulation
+
+`make netlist-sim` (`scripts/netlist_sim.sh`) simulates the whole-design netlist of `make
+synth SYNTH_UNITS=dh_top` twice. `DH_SYNTH_PARAMS` must be those of the synthesis.
+
+In Icarus Verilog the netlist runs with the ASAP7 cell models of the flow (`*RVT*.v` and
+`empty.v` in `platforms/asap7/verilog/stdcell`) and the macro models of
+`dv/unit/ram/asap7`, so every flop and RAM word starts as X. The testbench
+`dv/gate/tb_gate.sv` clocks three cycles with `rst_n` high, asserts it asynchronously
+for ten cycles, and from the assertion on checks in every cycle that each output of the
+reset table of the Interface Specification (section Clock and reset) is 0 or 1, and 0
+while `rst_n` is low, and that every payload is known while its valid is high. It fails
+when no control output was unknown before the reset, because the run would then not
+have started from X. It reads VERSION in the cycle of the release (0x0100 within 8
+cycles) and CONFIG against its own parameters. A small host responder then returns D2H
+credits from the block's first H2D credit return and answers one RdShared with GO-S and
+data. A 64-byte read on port 0 must send exactly that RdShared and return the host's
+line, the same read again must hit and return it without a host request, and at the end
+the host must hold all 16, 4 and 4 H2D credits.
+
+Verilator compiles the ASAP7 cell models, their UDP tables included (their specify
+blocks are ignored), but its module inlining does not finish on the whole netlist. A
+build of the reduced netlist with the cell models was stopped after 53 min at 8.0 GB,
+still in that pass, and the `dh_arb` part alone (58,074 cells) spent 112 s of its 287 s
+there. The Verilator run therefore takes the netlist through `syn/netlist_flat.tcl`, in
+which Yosys replaces each cell by the function of its liberty cell, flattens the design
+and keeps the macros as black boxes. `tb_top` is built on the result with the macro
+models and its bound protocol checkers, the shell `dv/gate/dh_top.sv` standing in for
+the RTL `dh_top` with its parameters and typed ports, and runs `smoke_rdshared` seed 1
+from random initial state.
+
+`make netlist-sim` on the reduced build's netlist passed both runs in 53 min 56 s, its
+steps one after the other on the shared eight-core machine with `JOBS=2`, as in the
+table below.
+
+| Step | Result | Time | Peak memory |
+| --- | --- | --- | --- |
+| Icarus compile | | 138 s | 8.1 GB |
+| Icarus run from X (105 cycles) | passed, every control output known from the reset on | 139 s | 3.1 GB |
+| Yosys flattening (1,929,604 cells) | | 489 s | 12.9 GB |
+| Verilator | | 860 s | 10.6 GB |
+| C++ compile | | 1,607 s | 0.9 GB |
+| `smoke_rdshared` seed 1 (166 cycles) | passed | 0.9 s | 38 MB |
+
+The same Verilator build also passed `go_before_data`, `data_before_go`,
+`reset_mid_traffic`, `random_mixed` (seeds 1 and 2), `atomics_each`, `evict_each` and
+`credit_full`, each with seed 1 unless named, when run by hand (0 to 42 s each).
+
+The default build's netlist has not been simulated. Its flattening would need about two
+and a half times the memory of the reduced build's.
 
 ### CI time
 
@@ -585,6 +642,13 @@ The items below are open. Every test named as failing is listed in
 - `p7_replay_swap` and `p10_merge_credit` set up their cases through the ports only. No
   cover point shows that the request stage's swap or the fill grant with a merged request
   was reached inside the block.
+- The Verilator run of `make netlist-sim` simulates the liberty functions of the
+  netlist's cells, flattened by Yosys, and not the ASAP7 Verilog cell models, because
+  Verilator does not finish inlining those models into the whole netlist. The two
+  descriptions of a cell are not compared. The Icarus run uses the Verilog models.
+- Only the reduced build's netlist has been simulated, in zero delay, with one directed
+  read in Icarus and one top-level test in `make netlist-sim`. The netlist of the
+  default build has not been simulated.
 - The saturation of the `dh_h2drx` error backlog is not reached in simulation, because
   it needs more than four billion errors.
 - The carry of a 48-bit counter is tested only in the `dh_csr` unit test, by a deposit
