@@ -509,14 +509,18 @@ The items below are open. Every test named as failing is listed in
   there, so another allocation of the set can take the line as its victim before the
   read is presented again. The read then misses and sends a new RdShared. With one
   allowed way two such reads never finish. `livelock_set_reads` (seeds 1 to 3, also in
-  the reduced build), `fill_reserve_set` and `fill_reserve_ways` fail on it. A mend that
-  keeps the way pending until the read is presented again passed these tests, but in
-  `random_partitions` seed 3 it left a read of a line flushed by address unanswered
-  for 20,000 cycles. That hang was not analysed further, so the mend is not part of the
-  block.
+  the reduced build), `fill_reserve_set` and `fill_reserve_ways` fail on it. Two mends
+  were built and left out. Keeping the way pending until the read is presented again
+  left a read of a line flushed by address unanswered for 20,000 cycles in
+  `random_partitions` seed 3. Answering the read from its fill line when its port holds
+  a return-slot credit passed these tests and `random_partitions`, but took the
+  slowest interlocked write of `bound_interlock` seed 1 from 232 to 278 cycles, and 8
+  of 23 seeds then exceeded 240 cycles against 4 of 20 without it.
 - A snoop that arrives with, or just after, the GO of a read tracker holding a merged
   read waits for the read presented again and for the tracker's settle, and is answered
   after more than 40 cycles (`snoop_go_merged_read` seeds 1 and 2, 54 to 73 cycles).
+  Its mend, which releases the tracker once the primary's wake has left, builds on the
+  way kept pending for the read and was left out with the mends above.
 - An interlocked partial write can take longer than the 240 cycles that the
   specification gives at 8 ports, N = 1 and W = 8 (`bound_interlock` seeds 303, 307,
   309 and 313, 242 to 259 cycles). A port held by the same-line interlock is passed by
