@@ -515,7 +515,8 @@ The items below are open. Every test named as failing is listed in
   `random_partitions` seed 3. Answering the read from its fill line when its port holds
   a return-slot credit passed these tests and `random_partitions`, but took the
   slowest interlocked write of `bound_interlock` seed 1 from 232 to 278 cycles, and 8
-  of 23 seeds then exceeded 240 cycles against 4 of 20 without it.
+  of the seeds 1 to 3 and 301 to 320 then exceeded 240 cycles, against 4 of the seeds
+  301 to 320 without it.
 - A snoop that arrives with, or just after, the GO of a read tracker holding a merged
   read waits for the read presented again and for the tracker's settle, and is answered
   after more than 40 cycles (`snoop_go_merged_read` seeds 1 and 2, 54 to 73 cycles).
