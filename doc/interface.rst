@@ -1105,8 +1105,8 @@ Snoop answer                                   within 40 cycles of H2D Req, or o
                                                whatever the engines' R and B channels do
 Write-back throughput, dirty victims of        at most 0.11 lines per cycle, the ceiling of 16
 allocating full-line writes, GO_WritePull      eviction entries over the round trip. The block
-144 cycles after each request                  sustains 0.100 in the default build and in the
-                                               2-port, 32-tracker build.
+144 cycles after each request                  sustains about 0.10 in the default build and in
+                                               the 2-port, 32-tracker build.
 Write-pull throughput, non-allocating          at most 0.22 lines per cycle, the ceiling of 32
 full-line writes, GO_WritePull 144 cycles      pull slots over the round trip. The block sustains
 after each request                             0.205 in the default build and 0.196 in the

@@ -145,19 +145,19 @@ specification.
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
-| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.807 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195 and 225: 30, 26, 27, 28, 25, 25, 20, 40, 26, 32, 27 and 26 cycles (seed 309 fails, see Known issues) | `a2_snoop_latency` |
+| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.806 | `a1_stream` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 26, 23, 25, 27, 27, 26, 26, 18, 27, 27, 28, 26 and 26 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 26 cycles | `quota_snoops` |
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles (31 after the data alone) | `snoop_data_parked` |
 | Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 14 cycles | `starve_snoop_partial` |
 | Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 149 and 167 cycles (seeds 1 and 2) | `starve_flush_partial` |
-| A3: partition B p99 hit latency and bandwidth beside partition A | within 10% | p99 loss 0% (31 to 31 cycles), bandwidth loss 0.60% | `a3_isolation` |
-| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.51% (misses at 4:2:1:1), at most 0.02% in the other three phases | `a4_fairness` |
-| Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.26% | `credit_order` |
-| Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.100, and 0.100 in the reduced build (seeds 1 to 3) | `writeback_rate` |
-| Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205, and 0.196 in the reduced build (seeds 1 to 3) | `pull_rate` |
-| Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle (3,805 evictions, up to 211 cycles after the miss request) | `bound_evict_request` |
-| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | seed 1: p99 179, worst 232 cycles (4,101 writes); seeds 303, 307, 309 and 313 fail with 242, 259, 242 and 242 cycles (see Known issues) | `bound_interlock` |
+| A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 33 cycles alone and 31 beside A, bandwidth loss 0.58% | `a3_isolation` |
+| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.03% (misses with equal weights), at most 0.01% in the other three phases | `a4_fairness` |
+| Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.00% | `credit_order` |
+| Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.102, and 0.100 in the reduced build (seeds 1 to 3, before the reset stages and the credit order mend) | `writeback_rate` |
+| Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205, and 0.196 in the reduced build (seeds 1 to 3, before the reset stages and the credit order mend) | `pull_rate` |
+| Eviction request, credited cycles without a send after its allocation | at most 4 | 2 cycles | `bound_evict_request` |
+| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | seed 1: p99 179, worst 232 cycles (4,101 writes); seeds 303, 307, 309 and 313 fail (see Known issues) | `bound_interlock` |
 | Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 5 (221 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 212 MB, as Verilator reports it | `a4_fairness` |
 
@@ -165,14 +165,13 @@ The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/pa
 so their reduced-build figures were read from its simulator, built by
 `scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
-`make test` runs 254 simulations: the 17 unit tests of `dv/unit/`, the 187 top-level runs
-of `dv/tests/list.txt` in the default build (131 tests, some of them with several seeds),
-37 of those runs again in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition),
-whose RAM wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro
-models of `dv/unit/ram/asap7`, and
-13 in a wide build (5 ports, 96 trackers, 256 KiB, 3 partitions). In the `.ci/run` of the
-present design 249 passed and the 4 runs listed in `dv/tests/known_fail.txt` failed as
-listed. The reference model checks every read
+`make test` runs 275 simulations: the 18 unit tests of `dv/unit/`, the 201 top-level runs
+of `dv/tests/list.txt` in the default build (139 tests, some of them with several seeds),
+43 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
+wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro models of
+`dv/unit/ram/asap7`, and 13 in a wide build (5 ports, 96 trackers, 256 KiB, 3
+partitions). In the `.ci/run` of the present design 259 passed and the 16 runs listed in
+`dv/tests/known_fail.txt` failed as listed. The reference model checks every read
 value, every beat of every burst (wrapped beats included, each byte counted against the
 burst's size), every D2H message and every snoop answer, and the bound checkers hold the
 AXI, APB and host-channel handshakes and credits and the proved properties below. Data
@@ -540,12 +539,6 @@ The items below are open. Every test named as failing is listed in
   and that bound together with the replay's path (about 18 cycles from F2 to the answer)
   exceeds 40 cycles, so the 40-cycle figure rests on fills that are granted well inside
   their bound.
-- `a2_snoop_latency` seed 309 is listed as a known failure. A SnpData arrives in the
-  cycle of the GO-E of an RdOwnNoData that serves a write of port 1, and is answered
-  with the written line. The write's B is held behind an older write of the same ID and
-  is sent after the answer, so the reference model cannot see at the pins when the
-  pending write was performed and measures from the GO, against which the answer is
-  late. Whether the bound, which counts from the pending write, is met is not decided.
 - Settings whose reserves leave a partition with misses no tracker, eviction entry or
   write-pull slot are not allowed by the specification, but the block does not refuse
   them. Such a partition's requests that need one wait without end.
@@ -559,7 +552,7 @@ The items below are open. Every test named as failing is listed in
 - `credit_replay_deadlock` fills a partition's credits with trackers that wait for one
   port's replays and runs to completion, but it did not reach the dropped permit from the
   pins on the unfixed design. The fault is reached only by the `arb_permit` unit test.
-- Write-backs sustain 0.100 lines per cycle and write pulls 0.205 (0.196 in the reduced
+- Write-backs sustain 0.102 lines per cycle and write pulls 0.205 (0.196 in the reduced
   build), below the ceilings of 0.11 and 0.22 that 16 eviction entries and 32 pull slots
   give over the 144-cycle round trip. An eviction entry is reused about 9.9 cycles after
   its pull data, most of that time queued for the eviction table's single request
