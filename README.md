@@ -486,17 +486,16 @@ and a half times the memory of the reduced build's.
 ### CI time
 
 `.ci/run` was run on the present design in a fresh clone with an empty HOME (`env -i
-HOME=<empty folder> PATH=$PATH CI=true JOBS=6 bash .ci/run`), on an eight-core machine
-shared with unit timing runs. It closed with `253 passed, 0 failed` after 29 min 30 s:
-`make test` (249 passed, 4 listed known failures) with lint (38 s), elab (140 s) and the
-proofs (93 s) beside it, then 985 s for the mutants (128 killed, 0 survived). A run just
-before it, with `JOBS=5`, had failed only in its mutant stage, on row 145 (see Mutants).
+HOME=<empty folder> PATH=$PATH CI=true JOBS=8 bash .ci/run`), on an eight-core machine
+shared with other builds. It closed with `263 passed, 0 failed` after about 50 min:
+`make test` (259 passed, 16 listed known failures) in 1,062 s with lint (53 s), elab
+(331 s) and the proofs (74 s) beside it, then 1,664 s for the mutants (128 killed, 0
+survived). The known-failure list was then cut by three runs that passed in it
+(`a2_snoop_latency` seed 309 and two `credit_weight_share` runs).
 
-No two-core run was made on the present design. The last two-core run, on the design
-before the registered boundaries, took 1,622 s for `make test`, and the mutants took
-1,041 s for 94 rows in the last complete two-core run. With 132 rows the whole two-core
-run is estimated at about an hour, inside the 100 minutes that a two-core CI machine
-allows, but that is an estimate.
+No two-core run was made on the present design, and its time on two cores is not known.
+The test list grew by 20 top-level runs and one unit test, each of the new runs taking
+at most 14 s in the run above.
 
 ## Known issues
 
