@@ -17,23 +17,33 @@ fi
 
 failures=0
 
-# Generate, compile and check one model file; extra arguments go to rumur.
+# Generate and compile one model file; extra arguments go to rumur
+build_model() {
+  local name=$1
+  local source=$2
+  local count=$3
+  shift 3
+
+  if ! rumur --quiet --threads "$count" --output "$build/$name.c" "$source" "$@"; then
+    echo "FAIL $name: rumur rejected the model"
+    failures=$((failures + 1))
+    return 1
+  fi
+  if ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
+    echo "FAIL $name: verifier did not compile"
+    failures=$((failures + 1))
+    return 1
+  fi
+}
+
+# Check one model file; extra arguments go to rumur
 run_model() {
   local name=$1
   local source=$2
   shift 2
   local log=$build/$name.log
 
-  if ! rumur --quiet --threads "$threads" --output "$build/$name.c" "$source" "$@"; then
-    echo "FAIL $name: rumur rejected the model"
-    failures=$((failures + 1))
-    return
-  fi
-  if ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
-    echo "FAIL $name: verifier did not compile"
-    failures=$((failures + 1))
-    return
-  fi
+  build_model "$name" "$source" "$threads" "$@" || return
 
   local start=$SECONDS
   timeout "$limit" "$build/$name" > "$log" 2>&1
@@ -50,6 +60,38 @@ run_model() {
     failures=$((failures + 1))
   else
     echo "PASS $name: $states, ${elapsed} s"
+  fi
+}
+
+# Check a model that must fail with the error named, on one thread so that
+# the trace is a shortest one; extra arguments go to rumur
+run_counter() {
+  local name=$1
+  local source=$2
+  local expected=$3
+  shift 3
+  local log=$build/$name.log
+
+  build_model "$name" "$source" 1 "$@" || return
+
+  local start=$SECONDS
+  timeout "$limit" "$build/$name" > "$log" 2>&1
+  local status=$?
+  local elapsed=$((SECONDS - start))
+  local states
+  local events
+  states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$log" | tail -1)
+  events=$(grep -Ec '^Rule .* fired\.$' "$log")
+
+  if [ "$status" -eq 124 ]; then
+    echo "FAIL $name: over the ${limit} s limit (see $log)"
+    failures=$((failures + 1))
+  elif grep -q 'No error found' "$log" ||
+       ! grep -Eq "^[[:space:]]*(Assertion failed: .*: )?${expected}\$" "$log"; then
+    echo "FAIL $name: expected \"$expected\", ${states:-no summary} (see $log)"
+    failures=$((failures + 1))
+  else
+    echo "PASS $name: $expected after $events events, $states, ${elapsed} s"
   fi
 }
 
@@ -98,6 +140,34 @@ resize "$root/dv/model/dh_pipe.m" "$build/dh_pipe_fail_snoop.m" \
   -e 's/^  Port0Budget *: 2;/  Port0Budget : 1;/' \
   -e 's/^  FailBudget *: 0;/  FailBudget  : 1;/'
 run_model pipe_fail_snoop "$build/dh_pipe_fail_snoop.m" --deadlock-detection off
+
+# Read fills against return slots: one way, port 0's youngest read in another set
+fill=$root/dv/model/dh_fill.m
+run_model fill "$fill" --deadlock-detection stuck
+
+resize "$fill" "$build/dh_fill_three.m" \
+  -e 's/^  Port1Reads *: 2;/  Port1Reads  : 3;/'
+run_model fill_three "$build/dh_fill_three.m" --deadlock-detection stuck
+
+resize "$fill" "$build/dh_fill_ways.m" \
+  -e 's/^  NumWays *: 1;/  NumWays     : 2;/'
+run_model fill_ways "$build/dh_fill_ways.m" --deadlock-detection stuck
+
+# Every read in the set: no read can lack a slot at its wake, so that cover goes
+resize "$fill" "$build/dh_fill_set.m" \
+  -e 's/^  FarRead *: true;/  FarRead     : false;/' \
+  -e '/^cover "read gone back for want of a slot/,/;$/d'
+run_model fill_set "$build/dh_fill_set.m" --deadlock-detection stuck
+
+# Line kept for a read freed at F2, and line freed at F2
+resize "$fill" "$build/dh_fill_kept.m" \
+  -e 's/^  Form *: FormHeld;/  Form        : FormKept;/'
+run_counter fill_kept "$build/dh_fill_kept.m" deadlock --deadlock-detection stuck
+
+resize "$fill" "$build/dh_fill_free.m" \
+  -e 's/^  Form *: FormHeld;/  Form        : FormFree;/'
+run_counter fill_free "$build/dh_fill_free.m" "kept line taken before its read is served" \
+  --deadlock-detection stuck
 
 if [ "$failures" -ne 0 ]; then
   echo "model: $failures failure(s)"
