@@ -1265,7 +1265,8 @@ previous cycle. What the model leaves out is listed below.
   bypasses.
 * Atomics, which take the path of partial writes, RdAny, RdCurr and GO-M. A re-issued
   write is always answered with GO-I and its pull.
-* Return slots. A woken read therefore never goes back to its port for want of a slot.
+* Return slots and the R channel, which the fill model below checks. A woken read of
+  this model never goes back to its port for want of a slot.
 * Deficit counters. The pick rotates between the ports, and a permit short of the ample
   level goes to the lowest-numbered waiting port.
 * The port's presentation register. A port offers a replay ahead of its new requests in
@@ -1274,6 +1275,150 @@ previous cycle. What the model leaves out is listed below.
   decision that makes it, a merge wake is popped in the cycle after its decision and
   reaches the ports one cycle later, and the fill and completion queues are served
   lowest tracker first.
+
+Fill model
+----------
+
+``dv/model/dh_fill.m`` checks the fill path of cacheable reads against the return slots
+of the engine ports. It holds one set of a bank, shared by both ports, with one allowed
+way (two in one run), and two ports, each with two return slots and an R channel. Each
+request has a line of its own, so the state of its tracker is kept with the request.
+Port 0 has three reads. Its youngest read lies in another set, so it is served as a hit
+whenever it is presented and can wait in a slot without holding a way. Port 1 has two
+reads and one write, and the host sends one SnpInv or SnpData to any line. Every step is
+a single event: a presentation with its T2 decision, a GO with data, an F2, a wake, a
+settle, an R transfer, a credit grant or recall, or a snoop. The events interleave in
+any order, so a stall of the R channel or of the host is an event that has not yet taken
+place, and each run is exhaustive over every order of events.
+
+The design checked is described below.
+
+* Return slots. A new read takes a slot at its pick and keeps it when it is served. It
+  gives the slot back when it is owned or parks. The oldest read still owed on R may take
+  the last free slot. Any other read may take one only while another stays free, unless
+  the oldest already holds a slot or the reserve credit. R sends the served lines in
+  request order, so a line waits in its slot behind the older lines of its port.
+* Completion credits. The reserve credit is lent to the oldest owed line while it is
+  owned and before its fill. A general credit is lent for another owned read while no
+  read waits for the pick and the reserve stays free, and it is recalled when a waiting
+  read finds no slot or no read needs it. A lent credit holds one free slot.
+* Read fill. At F2 the line is installed in S. When the reserve credit names the read,
+  or a general credit is held, the read is answered from the fill line, the pending bit
+  is cleared and the tracker freed. Otherwise the tracker is held with the line pending
+  and the primary is woken. At the wake the read takes a slot if the slot rule allows it
+  and is presented again as a replay. Without a slot it goes back to its port as a new
+  request and reports the back. The tracker settles, clearing the pending bit and
+  freeing itself, once the replay has passed T2 or the read has gone back.
+* Snoops. A snoop that finds a tracker with its GO parks on it. A snoop parked on a held
+  tracker releases it as soon as the primary's wake has left. When the primary then
+  holds its slot, this reserve settle leaves the pending bit to the primary, and the
+  snoop is answered from the pending way. The primary's replay is served from the way,
+  or goes back to its port as a new request when the snoop left the line I, and clears
+  the bit. When the primary went back, the tracker settles as usual.
+* Writes. A write keeps the pending bit from its fill to its replay, which needs no slot.
+
+The properties checked are listed in the table below. A cover that is not reached fails
+the run, so each run shows that it reaches the reserve and general credits at a fill, a
+line kept for a read without a slot, a back at the wake, a snoop parked on a held
+tracker, a reserve settle, a kept line invalidated by a snoop and a snoop parked on a
+write before its replay.
+
+=================================================================== ==============
+Property                                                            Check
+=================================================================== ==============
+Every request is answered exactly once                              assertion
+A line installed for a read leaves before the read is served only   assertion
+by a snoop, or after the read went back for want of a slot
+A replay finds its line pending in its way, and a kept line found   assertion
+I was invalidated by a snoop
+A port never uses more return slots than it has                     assertion
+A pending way belongs to a live tracker or to a woken read          invariant
+An owned or parked request has a live tracker                       invariant
+The reserve credit names the oldest owed line before its fill       invariant
+Some event can take place until every request is answered           deadlock check
+From every state every request and the snoop can be answered        liveness
+The paths listed above are reached                                  cover
+=================================================================== ==============
+
+The liveness check asks that completion can be reached from every state. That is what an
+R channel and a host that may stall, but not for ever, provide. It does not show that
+every fair schedule completes.
+
+The model is run in the forms given in the table below (3 threads, each exhaustive with
+the liveness check and deadlock detection). In the set form all three reads of port 0
+lie in the set, and its run drops the cover of the back, which that form cannot reach. A
+read lacks a slot at its wake only when a younger line of its port waits in a slot, and
+with a single way no other read of the port can be served while the woken read holds
+the way.
+
+=========== ==================================================== ========== ====== =========
+Run         Scope                                                States     Time   Result
+=========== ==================================================== ========== ====== =========
+fill        one way, three reads on port 0 (one in another set), 136,933    22 s   no error
+            two reads and the write on port 1, one snoop
+fill_three  as fill with three reads on port 1                   423,655    82 s   no error
+fill_ways   as fill with two ways                                1,268,113  161 s  no error
+fill_set    as fill with all of port 0's reads in the set        264,260    31 s   no error
+=========== ==================================================== ========== ====== =========
+
+The times are from one run on a machine shared with other jobs.
+
+Two other forms of the fill of a read without a usable credit are selected by the
+constant ``Form`` and run on copies of the fill form, on one thread, so that each
+counterexample is a shortest one. The results are given in the table below.
+
+=========== ================================================= ====================== ====== ======= ======
+Run         Form                                              Counterexample         Events States  Time
+=========== ================================================= ====================== ====== ======= ======
+fill_kept   tracker freed at F2 and the line kept pending for deadlock               10     28,523  1.7 s
+            the read, which takes a slot when it is presented
+            again
+fill_free   tracker freed and the pending bit cleared at F2,  kept line taken before 4      771     0.05 s
+            the read woken to be presented again              its read is served
+=========== ================================================= ====================== ====== ======= ======
+
+The deadlock of the kept form runs as follows. Port 0's read 1 misses and takes way 0.
+Port 0's read 2, of the other set, is served into the general slot and waits on R behind
+read 0. At the F2 of read 1 the port holds no credit that read 1 can use, because the
+reserve credit goes only to read 0, which is not owned. The tracker is freed and way 0
+is kept for read 1, which may not take the last slot while read 0 needs it. Read 0 then
+parks on the set, and so do port 1's requests. The snoop of the trace finds its line
+absent and changes nothing. Read 1 waits for a slot, the slot waits on R for read 0, and
+read 0 waits for way 0. The held form breaks this circle at the wake, where read 1 goes
+back for want of a slot and its settle frees the way.
+
+The free form fails when port 0's read 1 takes way 0 as its victim after the F2 of
+read 0 and before read 0 is presented again. Read 0 held no credit at its F2, because the
+reserve credit had not yet been lent. Such a take is the cause of the livelock of reads
+of one set whose lines are taken by each other's misses.
+
+In the forms checked, the kept form deadlocks only when a younger read of a port can wait
+in a slot without a way of the set, as the read of another set does here. With every
+read of both ports in the set it did not deadlock, with one way (176,303 states) or two
+(1,570,780 states). Two rules of the held form were also removed once from a copy of the
+fill form, each giving the counterexample in the table below (one thread).
+
+================================================================ ====================== ====== ======
+Rule removed                                                     Counterexample         Events States
+================================================================ ====================== ====== ======
+Back at the wake. A woken read without a slot waits at the wake  deadlock               10     31,859
+instead of going back to its port.
+Pending bit left to the primary. The reserve settle clears the   kept line taken before 8      10,724
+pending bit of the woken read.                                   its read is served
+================================================================ ====================== ====== ======
+
+What the fill model leaves out is listed below.
+
+* Merged requests, GO-E for reads, GO-I, GO-Err, atomics and flushes.
+* Cycle timing. A T2 decision takes effect at the presentation, and the reserve settle
+  follows the park in one event once the primary's wake has left.
+* Data values, the same-line interlock, way groups and the tracker and partition credits,
+  which the pipeline model checks. A dirty victim is written back at once.
+* The credit timing of the port. Credits are granted and recalled in any order, not one
+  per cycle, and the two slots that a general grant leaves to the pick are not kept.
+* Later arrival. Every request is waiting at reset and can be presented in any order, so
+  a read that has not yet been presented counts as waiting for the pick and holds off
+  general credits.
 
 Reset
 =====
