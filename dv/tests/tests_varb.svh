@@ -388,6 +388,7 @@
       end
       default: env.model.error($sformatf("unknown share case %s", variant));
     endcase
+    void'($value$plusargs("SHARE_CAP=%d", cap));
     if ($value$plusargs("SHARE_WEIGHTS=%h", weight_bytes))
       for (int p = 0; p < 8; p++) weights[p] = weight_bytes[8*p+:8];
     if (last >= int'(env.cfg.num_ports)) begin
