@@ -235,27 +235,38 @@ module dh_arb
   // ===========================================================================
   // Credits
   // ===========================================================================
-  logic [NumPorts-1:0] port_need;
-  logic [NumPorts-1:0] port_wait;
-  logic [NumPorts-1:0] port_wait_last_q;
-  logic [NumPorts-1:0] port_take;
-  logic [NumPorts-1:0] port_credit_ok;
-  logic [NumPorts-1:0] port_hold;
+  localparam int unsigned WaitHold = 8;
+  localparam int unsigned WaitHoldWidth = $clog2(WaitHold + 1);
+
+  logic [     NumPorts-1:0] port_need;
+  logic [     NumPorts-1:0] port_wait;
+  logic [WaitHoldWidth-1:0] wait_hold_q     [NumPorts];
+  logic [     NumPorts-1:0] port_take;
+  logic [     NumPorts-1:0] port_credit_ok;
+  logic [     NumPorts-1:0] port_hold;
 
   // A port waits while any entry of its stage needs a credit, so a replay
   // swapped ahead of its credit request keeps the port's place and share in
-  // the credit order. It also waits for one cycle after its stage held a
-  // credit request, it presented one, or it reported one behind the replays
-  // it presents. The presented request and the report reach the wait only
-  // through that register, so the permit logic stays off the port inputs.
-  // Tracker-full cycles count the stage and presented requests of the cycle
-  // itself.
+  // the credit order. It also waits for WaitHold cycles after its stage last
+  // held a credit request, it presented one, or it reported one behind the
+  // replays it presents. The hold covers the take of one request followed by
+  // replays, and a port whose next credit request waits a few cycles for a
+  // return slot, without tying the other ports to an engine that holds R.
+  // The presented request and the report reach the wait only through the
+  // hold counter, so the permit logic stays off the port inputs. Tracker-full
+  // cycles count the stage and presented requests of the cycle itself.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_wait_last_q <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        wait_hold_q[p] <= '0;
+      end
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        port_wait_last_q[p] <= port_need[p] || port_arb_req[p].credit_wait;
+        if (port_need[p] || port_arb_req[p].credit_wait) begin
+          wait_hold_q[p] <= WaitHoldWidth'(WaitHold);
+        end else if (wait_hold_q[p] != '0) begin
+          wait_hold_q[p] <= wait_hold_q[p] - WaitHoldWidth'(1);
+        end
       end
     end
   end
@@ -265,7 +276,7 @@ module dh_arb
       port_need[p]      = port_stage_credit[p] ||
                           (port_arb_req_valid[p] &&
                            needs_credit(port_arb_req[p].kind, port_arb_req[p].replay));
-      port_wait[p]      = port_stage_credit[p] || port_wait_last_q[p];
+      port_wait[p]      = port_stage_credit[p] || (wait_hold_q[p] != '0);
       port_take[p]      = port_accept[p] && port_needs_credit[p];
       port_credit_ok[p] = !port_needs_credit[p] || port_permit[p];
       port_hold[p]      = req_valid[p] && port_credit_ok[p];
