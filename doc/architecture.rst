@@ -947,14 +947,25 @@ partitions hold beyond their reserves never exceed the pool. Both limits are che
 by assertions in simulation and proved for two partitions.
 
 A port waits for a credit while any entry of its request stage needs one, wherever the
-entry sits, and for one cycle after its stage held such an entry or its presented
-request needed one. A replay swapped ahead of a credit request therefore leaves the
-port's place in the credit order, its permit and its deficit as they were. The extra
-cycle covers the take of one request followed by a replay that reaches the head before
-the next credit request has entered the stage. The presented request is registered
-before it joins the wait, so the permit logic starts from flops. A tracker-full cycle is
-counted from the requests of the cycle itself (any stage entry or presented request
-that needs a credit), without the extra cycle.
+entry sits, and for 8 cycles after its stage last held such an entry, its presented
+request needed one or it reported one. The port reports (``port_req_t.credit_wait``)
+that an entry of its table that could be presented now needs a credit, which covers the
+cycles in which it presents its replays ahead of that entry. A replay at the head
+therefore leaves the port's place in the credit order, its permit and its deficit as
+they were, and so does a next credit request that waits a few cycles for a return
+slot. A request that waits longer for a slot, for example behind an engine that holds
+R, lets the hold run out, so the other ports never wait on that engine. The presented
+request and the report enter the wait only through the hold counter, so the permit
+logic starts from flops. A tracker-full cycle is counted from the stage entries and
+presented requests of the cycle itself, without the hold.
+
+Credits that come back together can give a partition that is short on average enough
+free credits for every port for a cycle. A partition that counted a tracker-full cycle
+within the last 16 cycles therefore grants the permits of the first row of the table
+only to ports with credit deficit left, or to every port at a reload, so a port beyond
+its share cannot take a credit in each such cycle without paying it back. A partition
+that has not been short grants every port, so the ports of a partition with spare
+credits are not held to their weights.
 
 Each port has a second 10-bit signed counter, its credit deficit, which is decremented
 by every credit take, including takes made while the partition has ample credits. The
