@@ -303,11 +303,36 @@ module dh_arb_credit
     end
   end
 
-  // Every take is charged, so a port that takes while credits are plentiful
-  // goes below zero and gets that much less after its partition's next reload.
-  // Deficit left at a reload is kept up to one weight, because a port with no
-  // credit request at that moment is not waiting and would otherwise lose the
-  // rest of its share.
+  // A credit that comes back in the T3 outcome of a port's op that parks or
+  // is retried bought nothing, and the op takes a credit again when it is
+  // presented again, so that take is undone. Hits and merges stay charged.
+  // The outcome is registered first, so the deficit update stays off the
+  // outcome input, and a port has at most one op at T3 in a cycle.
+  logic [NumPorts-1:0] port_refund_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_refund_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        port_refund_q[p] <= 1'b0;
+        for (int b = 0; b < NumBanks; b++) begin
+          if (tag_outcome_t3[b].valid && tag_outcome_t3[b].credit_return &&
+              (tag_outcome_t3[b].outcome inside {OutParkTrk, OutParkEvict, OutParkSet,
+                                                 OutParkFlush, OutRetry}) &&
+              (tag_outcome_t3[b].src == SrcPort) && (tag_outcome_t3[b].port == port_idx_t'(p))) begin
+            port_refund_q[p] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Every other take is charged, so a port that takes while credits are
+  // plentiful goes below zero and gets that much less after its partition's
+  // next reload. Deficit left at a reload is kept up to one weight, because a
+  // port with no credit request at that moment is not waiting and would
+  // otherwise lose the rest of its share.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       credit_weight[p] = deficit_weight(csr_arb_port_weight[p]);
@@ -318,8 +343,12 @@ module dh_arb_credit
                          credit_deficit_q[p] + credit_weight[p];
       end
       credit_deficit_d[p] = credit_base[p];
-      if (port_take[p] && (credit_base[p] > DeficitFloor)) begin
+      if (port_take[p] && !port_refund_q[p] && (credit_base[p] > DeficitFloor)) begin
         credit_deficit_d[p] = credit_base[p] - deficit_t'(1);
+      end
+      if (port_refund_q[p] && !port_take[p] &&
+          (credit_base[p] < credit_weight[p] + credit_weight[p])) begin
+        credit_deficit_d[p] = credit_base[p] + deficit_t'(1);
       end
     end
   end
@@ -331,7 +360,7 @@ module dh_arb_credit
       end
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (part_reload[PartWidth'(port_part[p])] || port_take[p]) begin
+        if (part_reload[PartWidth'(port_part[p])] || port_take[p] || port_refund_q[p]) begin
           credit_deficit_q[p] <= credit_deficit_d[p];
         end
       end
