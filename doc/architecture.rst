@@ -968,7 +968,10 @@ that has not been short grants every port, so the ports of a partition with spar
 credits are not held to their weights.
 
 Each port has a second 10-bit signed counter, its credit deficit, which is decremented
-by every credit take, including takes made while the partition has ample credits. The
+by every credit take, including takes made while the partition has ample credits. A
+take whose op parks or is retried at T3 is given back one cycle after the outcome (up
+to twice the weight), because the op takes a credit again when it is presented again,
+while hits and merges stay charged. The
 counters of a partition are reloaded when none of its waiting ports has credit deficit
 left, and the port weight is added to every counter. A counter saturates at twice the
 weight, so a port that had no credit request at the reload keeps the rest of its
