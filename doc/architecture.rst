@@ -853,6 +853,16 @@ The pick is work-conserving. A ready port without deficit is served whenever no 
 port with deficit is in the bank, so a tracker's write never waits for another port's
 credit. A flush never takes a slot a port is owed, yet it progresses in every round.
 
+The bank's pointer moves past a port that the same-line interlock holds, because other
+ports are picked during the hold. At the release the port whose write made the hold
+would then come first again and could take the line at every release until its deficit
+is spent. ``dh_arb`` therefore keeps the age of every port's head entry, which is reset
+when the head is picked or the stage is empty. A new write or atomic is not presented
+to the banks while an older head of another port is for the same line, holds its
+credit permit or needs none, and has deficit left. A head without deficit holds no
+other port back, so the line is still shared by weight. Replays are never held back in
+this way.
+
 A snoop parked on a tracker whose primary is a write or atomic is answered only after
 the primary's replay has passed T2 and released the line. The F2 wake of such a tracker
 is therefore marked urgent (``mshr_port_wake.urgent``) when a snoop is parked on it,

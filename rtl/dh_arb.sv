@@ -304,6 +304,52 @@ module dh_arb
   );
 
   // ===========================================================================
+  // Line order between ports
+  // ===========================================================================
+  // The bank pointer moves on while the interlock holds a port, so at the
+  // release the port whose write made the hold could take the line again
+  // until its deficit is spent. A new write or atomic therefore waits while
+  // an older head of another port wants the same line, can be picked and
+  // still has deficit. A head without deficit holds nobody back, so the line
+  // goes by weight and not by age alone.
+  logic [NumPorts-1:0] head_new;
+  logic [NumPorts-1:0] head_older_q[NumPorts];
+  logic [NumPorts-1:0] port_yield;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      head_new[p]   = !req_valid[p] || port_accept[p];
+      port_yield[p] = 1'b0;
+      for (int q = 0; q < NumPorts; q++) begin
+        port_yield[p] = port_yield[p] |
+                        (head_older_q[p][q] && req_valid[q] && port_credit_ok[q] &&
+                         port_has_deficit[q] && req[q].addr == req[p].addr);
+      end
+      port_yield[p] = port_yield[p] && !req[p].replay &&
+                      ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
+    end
+  end
+
+  // Head age, bit q of row p set while the head of port q is the older
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        head_older_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int q = 0; q < NumPorts; q++) begin
+          if (head_new[q]) begin
+            head_older_q[p][q] <= 1'b0;
+          end else if (head_new[p]) begin
+            head_older_q[p][q] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Weighted round-robin
   // ===========================================================================
   dh_arb_wrr #(
@@ -329,7 +375,8 @@ module dh_arb
 
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
-        port_present[p] = req_valid[p] && !port_interlock[p] && port_bank[p] == BankWidth'(b);
+        port_present[p] = req_valid[p] && !port_interlock[p] && !port_yield[p] &&
+                          port_bank[p] == BankWidth'(b);
       end
     end
 
