@@ -832,8 +832,9 @@ atomics a tracker performs for the port (replays). Only a port's head entry comp
 and a port puts its replay ahead of its new request, so no class of one port's
 operations ranks ahead of another port. The exception is the urgent replay described
 below. A port is ready in a bank when its head entry is for that bank, the same-line
-interlock does not hold it, the way groups it reserves are free, and it holds a credit
-permit or needs no credit. The fill lane's request
+interlock does not hold it, a new write or atomic does not yield its line to an older
+head of another port (see below), the way groups it reserves are free, and it holds a
+credit permit or needs no credit. The fill lane's request
 arrives late in the cycle, so each bank forms one pick for every way group a fill may
 take and one for no fill, and the fill request only selects among them. The ranks are
 given in the table below.
