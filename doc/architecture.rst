@@ -832,8 +832,9 @@ atomics a tracker performs for the port (replays). Only a port's head entry comp
 and a port puts its replay ahead of its new request, so no class of one port's
 operations ranks ahead of another port. The exception is the urgent replay described
 below. A port is ready in a bank when its head entry is for that bank, the same-line
-interlock does not hold it, the way groups it reserves are free, and it holds a credit
-permit or needs no credit. The fill lane's request
+interlock does not hold it, a new write or atomic does not yield its line to an older
+head of another port (see below), the way groups it reserves are free, and it holds a
+credit permit or needs no credit. The fill lane's request
 arrives late in the cycle, so each bank forms one pick for every way group a fill may
 take and one for no fill, and the fill request only selects among them. The ranks are
 given in the table below.
@@ -852,6 +853,16 @@ Rank Candidate                                    Note
 The pick is work-conserving. A ready port without deficit is served whenever no ready
 port with deficit is in the bank, so a tracker's write never waits for another port's
 credit. A flush never takes a slot a port is owed, yet it progresses in every round.
+
+The bank's pointer moves past a port that the same-line interlock holds, because other
+ports are picked during the hold. At the release the port whose write made the hold
+would then come first again and could take the line at every release until its deficit
+is spent. ``dh_arb`` therefore keeps the age of every port's head entry, which is reset
+when the head is picked or the stage is empty. A new write or atomic is not presented
+to the banks while an older head of another port is for the same line, holds its
+credit permit or needs none, and has deficit left. A head without deficit holds no
+other port back, so the line is still shared by weight. Replays are never held back in
+this way.
 
 A snoop parked on a tracker whose primary is a write or atomic is answered only after
 the primary's replay has passed T2 and released the line. The F2 wake of such a tracker
@@ -947,17 +958,31 @@ partitions hold beyond their reserves never exceed the pool. Both limits are che
 by assertions in simulation and proved for two partitions.
 
 A port waits for a credit while any entry of its request stage needs one, wherever the
-entry sits, and for one cycle after its stage held such an entry or its presented
-request needed one. A replay swapped ahead of a credit request therefore leaves the
-port's place in the credit order, its permit and its deficit as they were. The extra
-cycle covers the take of one request followed by a replay that reaches the head before
-the next credit request has entered the stage. The presented request is registered
-before it joins the wait, so the permit logic starts from flops. A tracker-full cycle is
-counted from the requests of the cycle itself (any stage entry or presented request
-that needs a credit), without the extra cycle.
+entry sits, and for 8 cycles after its stage last held such an entry, its presented
+request needed one or it reported one. The port reports (``port_req_t.credit_wait``)
+that an entry of its table that could be presented now needs a credit, which covers the
+cycles in which it presents its replays ahead of that entry. A replay at the head
+therefore leaves the port's place in the credit order, its permit and its deficit as
+they were, and so does a next credit request that waits a few cycles for a return
+slot. A request that waits longer for a slot, for example behind an engine that holds
+R, lets the hold run out, so the other ports never wait on that engine. The presented
+request and the report enter the wait only through the hold counter, so the permit
+logic starts from flops. A tracker-full cycle is counted from the stage entries and
+presented requests of the cycle itself, without the hold.
+
+Credits that come back together can give a partition that is short on average enough
+free credits for every port for a cycle. A partition that counted a tracker-full cycle
+within the last 16 cycles therefore grants the permits of the first row of the table
+only to ports with credit deficit left, or to every port at a reload, so a port beyond
+its share cannot take a credit in each such cycle without paying it back. A partition
+that has not been short grants every port, so the ports of a partition with spare
+credits are not held to their weights.
 
 Each port has a second 10-bit signed counter, its credit deficit, which is decremented
-by every credit take, including takes made while the partition has ample credits. The
+by every credit take, including takes made while the partition has ample credits. A
+take whose op parks or is retried at T3 is given back one cycle after the outcome (up
+to twice the weight), because the op takes a credit again when it is presented again,
+while hits and merges stay charged. The
 counters of a partition are reloaded when none of its waiting ports has credit deficit
 left, and the port weight is added to every counter. A counter saturates at twice the
 weight, so a port that had no credit request at the reload keeps the rest of its

@@ -235,27 +235,38 @@ module dh_arb
   // ===========================================================================
   // Credits
   // ===========================================================================
-  logic [NumPorts-1:0] port_need;
-  logic [NumPorts-1:0] port_wait;
-  logic [NumPorts-1:0] port_wait_last_q;
-  logic [NumPorts-1:0] port_take;
-  logic [NumPorts-1:0] port_credit_ok;
-  logic [NumPorts-1:0] port_hold;
+  localparam int unsigned WaitHold = 8;
+  localparam int unsigned WaitHoldWidth = $clog2(WaitHold + 1);
+
+  logic [     NumPorts-1:0] port_need;
+  logic [     NumPorts-1:0] port_wait;
+  logic [WaitHoldWidth-1:0] wait_hold_q     [NumPorts];
+  logic [     NumPorts-1:0] port_take;
+  logic [     NumPorts-1:0] port_credit_ok;
+  logic [     NumPorts-1:0] port_hold;
 
   // A port waits while any entry of its stage needs a credit, so a replay
   // swapped ahead of its credit request keeps the port's place and share in
-  // the credit order. It also waits for one cycle after its stage held a
-  // credit request, it presented one, or it reported one behind the replays
-  // it presents. The presented request and the report reach the wait only
-  // through that register, so the permit logic stays off the port inputs.
-  // Tracker-full cycles count the stage and presented requests of the cycle
-  // itself.
+  // the credit order. It also waits for WaitHold cycles after its stage last
+  // held a credit request, it presented one, or it reported one behind the
+  // replays it presents. The hold covers the take of one request followed by
+  // replays, and a port whose next credit request waits a few cycles for a
+  // return slot, without tying the other ports to an engine that holds R.
+  // The presented request and the report reach the wait only through the
+  // hold counter, so the permit logic stays off the port inputs. Tracker-full
+  // cycles count the stage and presented requests of the cycle itself.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_wait_last_q <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        wait_hold_q[p] <= '0;
+      end
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        port_wait_last_q[p] <= port_need[p] || port_arb_req[p].credit_wait;
+        if (port_need[p] || port_arb_req[p].credit_wait) begin
+          wait_hold_q[p] <= WaitHoldWidth'(WaitHold);
+        end else if (wait_hold_q[p] != '0) begin
+          wait_hold_q[p] <= wait_hold_q[p] - WaitHoldWidth'(1);
+        end
       end
     end
   end
@@ -265,7 +276,7 @@ module dh_arb
       port_need[p]      = port_stage_credit[p] ||
                           (port_arb_req_valid[p] &&
                            needs_credit(port_arb_req[p].kind, port_arb_req[p].replay));
-      port_wait[p]      = port_stage_credit[p] || port_wait_last_q[p];
+      port_wait[p]      = port_stage_credit[p] || (wait_hold_q[p] != '0);
       port_take[p]      = port_accept[p] && port_needs_credit[p];
       port_credit_ok[p] = !port_needs_credit[p] || port_permit[p];
       port_hold[p]      = req_valid[p] && port_credit_ok[p];
@@ -293,6 +304,52 @@ module dh_arb
   );
 
   // ===========================================================================
+  // Line order between ports
+  // ===========================================================================
+  // The bank pointer moves on while the interlock holds a port, so at the
+  // release the port whose write made the hold could take the line again
+  // until its deficit is spent. A new write or atomic therefore waits while
+  // an older head of another port wants the same line, can be picked and
+  // still has deficit. A head without deficit holds nobody back, so the line
+  // goes by weight and not by age alone.
+  logic [NumPorts-1:0] head_new;
+  logic [NumPorts-1:0] head_older_q[NumPorts];
+  logic [NumPorts-1:0] port_yield;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      head_new[p]   = !req_valid[p] || port_accept[p];
+      port_yield[p] = 1'b0;
+      for (int q = 0; q < NumPorts; q++) begin
+        port_yield[p] = port_yield[p] |
+                        (head_older_q[p][q] && req_valid[q] && port_credit_ok[q] &&
+                         port_has_deficit[q] && req[q].addr == req[p].addr);
+      end
+      port_yield[p] = port_yield[p] && !req[p].replay &&
+                      ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
+    end
+  end
+
+  // Head age, bit q of row p set while the head of port q is the older
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        head_older_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int q = 0; q < NumPorts; q++) begin
+          if (head_new[q]) begin
+            head_older_q[p][q] <= 1'b0;
+          end else if (head_new[p]) begin
+            head_older_q[p][q] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Weighted round-robin
   // ===========================================================================
   dh_arb_wrr #(
@@ -318,7 +375,8 @@ module dh_arb
 
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
-        port_present[p] = req_valid[p] && !port_interlock[p] && port_bank[p] == BankWidth'(b);
+        port_present[p] = req_valid[p] && !port_interlock[p] && !port_yield[p] &&
+                          port_bank[p] == BankWidth'(b);
       end
     end
 
