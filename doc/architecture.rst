@@ -434,9 +434,13 @@ GO and data are recorded by index as they arrive. A tracker with a cacheable GO 
 data (GO alone for RdOwnNoData) joins the bank's fill queue. At F2 the line is written
 and its state set. What follows depends on the primary.
 
-* Read without merged requests: the pending bit is cleared, the address released, and
-  the port woken to re-present the read, which is then a hit. A snoop waiting for the release may take the
-  line first, in which case the read returns to its port as a new request.
+* Read without merged requests: the state is set and the pending bit kept, the tracker
+  is freed with its address, and the port is woken to re-present the read with
+  ``replay``. The re-presented read finds the pending way without a tracker and is
+  served from it at T2, which clears the bit. Until then the line cannot be taken as a
+  victim, so only a snoop waiting for the release can take it first. The snoop is
+  answered from the way and leaves the bit set. If it left the line I, the read clears
+  the bit and returns to its port as a new request.
 * Write or atomic: the state is set but the pending bit is kept (``fill_state_t.keep``),
   the port re-presents the op with ``replay`` and its tracker, and T2 performs it as a
   hit on its own tracker. The pending bit is cleared and the address released by that

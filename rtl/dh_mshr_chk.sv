@@ -187,6 +187,13 @@ module dh_mshr_chk
                      mshr_tag_fill_f2[b].set == mshr_data_fill_f2[b].set)
     else $error("dh_mshr: data fill without its state update");
 
+    // An installed line stays pending past F2, also for a read freed there
+    a_fill_keeps_line :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     mshr_tag_fill_f2[b].valid && !mshr_tag_fill_f2[b].pending_only &&
+                     mshr_tag_fill_f2[b].state != MesiI |-> mshr_tag_fill_f2[b].keep)
+    else $error("dh_mshr: line installed without its pending bit");
+
     a_request_room :
     assert property (@(posedge clk) disable iff (!check_q)
                      tag_mshr_alloc_t3[b].valid |-> !request_full[b])

@@ -95,6 +95,7 @@ module dh_mshr_fill
     logic                 tag_update;
     logic                 pending_only;
     mesi_e                tag_state;
+    logic                 keep;
     logic                 replay;
     set_idx_t             set;
     way_idx_t             way;
@@ -557,6 +558,9 @@ module dh_mshr_fill
     f2_d.tag_update = fill_f1_entry.cacheable;
     f2_d.pending_only = 1'b0;
     f2_d.tag_state = cacheable_go ? go_to_mesi(go) : MesiI;
+    // Every installed line stays pending. A read freed here leaves the bit to
+    // its re-presented read, so that no other allocation can take the line first.
+    f2_d.keep = fill_f1_entry.cacheable && cacheable_go;
     f2_d.replay         = (fill_f1_entry.cacheable && cacheable_go &&
                            fill_f1_entry.primary_kind inside {OpWrite, OpAtomic}) ||
                           held_read || reissue;
@@ -587,6 +591,7 @@ module dh_mshr_fill
       f2_d.ram_write      = 1'b0;
       f2_d.tag_update     = fill_f1_entry.cacheable && cacheable_go;
       f2_d.pending_only   = 1'b1;
+      f2_d.keep           = 1'b0;
       f2_d.replay         = 1'b0;
       f2_d.wake_fill      = 1'b0;
       f2_d.cpl_valid      = 1'b0;
@@ -731,7 +736,7 @@ module dh_mshr_fill
       mshr_tag_fill_f2[b].set          = f2_q.set;
       mshr_tag_fill_f2[b].way          = f2_q.way;
       mshr_tag_fill_f2[b].state        = f2_q.tag_state;
-      mshr_tag_fill_f2[b].keep         = f2_q.replay && f2_q.tag_state != MesiI;
+      mshr_tag_fill_f2[b].keep         = f2_q.keep;
       mshr_tag_fill_f2[b].pending_only = f2_q.pending_only;
     end
   end

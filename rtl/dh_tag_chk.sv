@@ -24,6 +24,8 @@ module dh_tag_chk
     input logic         tag_we,
     input way_idx_t     tag_way,
     input way_mask_t    pend_fwd,
+    input way_mask_t    pend_new,
+    input fill_state_t  fill_q,
     input way_mask_t    busy_fwd,
     input way_mask_t    match_fwd,
     input mesi_e        state_fwd          [NumWays],
@@ -88,6 +90,22 @@ module dh_tag_chk
   // ===========================================================================
   // Victims and data ports
   // ===========================================================================
+  // ===========================================================================
+  // Pending bits of installed lines
+  // ===========================================================================
+  // A filled line stays pending until its tracker settles or the request it
+  // was fetched for passes T2, the read of a tracker freed at the fill
+  // included, so no allocation takes it as a victim in between. A snoop may
+  // change its state but leaves the bit.
+  a_fill_keeps_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fill_q.valid && !fill_q.pending_only && fill_q.state != MesiI) |-> fill_q.keep);
+
+  a_pending_cleared_by_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (t2_valid_q && ((pend_fwd & ~pend_new) != '0)) |->
+      t2_op_q.replay && t2_op_q.src == SrcPort && ((pend_fwd & ~pend_new & ~match_fwd) == '0));
+
   a_victim_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
     (t2_valid_q && tag_we) |-> !pend_fwd[tag_way] && !busy_fwd[tag_way]);
@@ -184,6 +202,8 @@ bind dh_tag_bank dh_tag_chk u_chk (
     .tag_we              (tag_we),
     .tag_way             (tag_way),
     .pend_fwd            (row_fwd.pend),
+    .pend_new            (pend_new),
+    .fill_q              (fill_q),
     .busy_fwd            (t2_busy_q),
     .match_fwd           (t2_match_q),
     .state_fwd           (state_fwd),

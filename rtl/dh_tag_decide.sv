@@ -262,6 +262,22 @@ module dh_tag_decide
           end else if (evict_lookup.hit) begin
             outcome.outcome = OutParkEvict;
             outcome.evict   = evict_lookup.evict;
+          end else if (op.replay && (op.kind == OpRead) && (|pend_vec)) begin
+            // A read whose tracker was freed at its fill finds its way still
+            // pending and clears the bit. A snoop may have taken the line,
+            // and the read then goes back to its port as new.
+            if (!way_valid[hit_way]) begin
+              pend_new[hit_way] = 1'b0;
+            end else if (!hit_in_groups) begin
+              outcome.retry_both_groups = 1'b1;
+            end else begin
+              outcome.outcome   = OutDone;
+              plru_we           = 1'b1;
+              pend_new[hit_way] = 1'b0;
+              data_op.valid     = 1'b1;
+              data_op.kind      = DataReadPort;
+              data_op.way       = hit_way;
+            end
           end else if (|pend_vec) begin
             outcome.outcome = OutParkSet;
           end else if ((|line_vec) &&

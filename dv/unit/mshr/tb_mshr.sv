@@ -1360,9 +1360,11 @@ module tb_mshr;
         // earlier) is freed like one without merged requests
         held = !writer && tm[t].merged != 0 && !(tm[t].snoop && tm[t].snoop_cyc <= cyc - 2);
         if (mshr_data_fill_line_f2[b] != tm[t].line) fail("fill line differs from host data");
+        // Every installed line stays pending, also for a read freed here,
+        // whose re-presented read clears the bit
         if (!mshr_tag_fill_f2[b].valid || mshr_tag_fill_f2[b].state != state_mesi(
                 tm[t].go
-            ) || mshr_tag_fill_f2[b].keep != (writer || held) || mshr_tag_fill_f2[b].pending_only ||
+            ) || !mshr_tag_fill_f2[b].keep || mshr_tag_fill_f2[b].pending_only ||
                 mshr_tag_fill_f2[b].way != tm[t].way || mshr_tag_fill_f2[b].set != addr_set(
                 tm[t].addr
             )) begin

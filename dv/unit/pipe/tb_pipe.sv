@@ -391,6 +391,7 @@ module tb_pipe;
   bit          held_t1       [NumBanks];
   bit          held_t2       [NumBanks];
   int          count_held;
+  int          count_reserved;
 
   // ===========================================================================
   // Pipeline tracking and expectations
@@ -615,6 +616,22 @@ module tb_pipe;
           x.trk = trk_hit;
         end else if (ev_hit >= 0) begin
           x.outcome = OutParkEvict;
+        end else if (op.replay && op.kind == OpRead && pend_vec != 0) begin
+          // read of a tracker freed at its fill: the line was kept pending for
+          // it, unless a snoop has taken it since
+          if (!valid_ways[hw]) begin
+            ref_pend[b][set][hw] = 0;
+          end else if (!op.groups[hw/4]) begin
+            x.retry_both = 1;
+          end else begin
+            x.outcome = OutDone;
+            x.d_valid = 1;
+            x.d_way = hw;
+            x.d_kind = DataReadPort;
+            ref_pend[b][set][hw] = 0;
+            ref_plru[b][set] = plru_touch(ref_plru[b][set], hw);
+            count_reserved++;
+          end
         end else if (pend_vec != 0) begin
           x.outcome = OutParkSet;
         end else if (line_vec != 0 &&
@@ -1131,6 +1148,10 @@ module tb_pipe;
         ref_pend[b][trk_m[t].set][trk_m[t].way] = f2_done_fill[b].keep;
         if (f2_done_fill[b].pending_only) begin
           release_trk(t);
+        end else if (f2_done_fill[b].keep && trk_m[t].primary == OpRead && trk_m[t].merged == 0) begin
+          // the read is freed, and its line stays pending for the re-presented read
+          release_trk(t);
+          wake_port(t, 0);
         end else if (f2_done_fill[b].keep) begin
           trk_m[t].phase = 3;
           wake_port(t, 0);
@@ -1165,7 +1186,7 @@ module tb_pipe;
         if (trk_m[t].go_state inside {GoS, GoE, GoM}) begin
           mshr_tag_fill_f2[b].state = (trk_m[t].go_state == GoS) ? MesiS :
                                       (trk_m[t].go_state == GoE) ? MesiE : MesiM;
-          mshr_tag_fill_f2[b].keep = (trk_m[t].primary != OpRead) || (trk_m[t].merged != 0);
+          mshr_tag_fill_f2[b].keep = 1;
         end else begin
           mshr_tag_fill_f2[b].state = MesiI;
           mshr_tag_fill_f2[b].keep  = 0;
@@ -2643,8 +2664,10 @@ module tb_pipe;
     $display("  merged reads sent back %0d, settles %0d", count_merge_backs, count_settles);
     $display("  misses evicting another partition's line %0d", count_evicts_other);
     $display("  accesses held on a flushed line %0d", count_held);
+    $display("  reads served from the line kept for them %0d", count_reserved);
     if (count_reissues == 0) fail("no write re-issued in the random mix");
     if (count_held == 0) fail("no access held on a flushed line in the random mix");
+    if (count_reserved == 0) fail("no read served from the line kept for it in the random mix");
     if (count_evicts_other == 0) fail("no miss evicted another partition's line in the random mix");
   endtask
 
@@ -2771,6 +2794,7 @@ module tb_pipe;
     hold_next = 0;
     hold_addr_next = '0;
     count_held = 0;
+    count_reserved = 0;
     for (int b = 0; b < NumBanks; b++) begin
       held_t1[b] = 0;
       held_t2[b] = 0;
