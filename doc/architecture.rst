@@ -523,6 +523,25 @@ answered before any of them is performed. A port matches the broadcast on both t
 and line, because a queued broadcast can arrive after the index has been handed out
 again.
 
+A snoop that parks later waits neither for a read primary nor for merged requests that
+are still to be woken.
+
+* Read primary not yet past T2: the tracker settles as a reserve settle once the
+  primary's wake has left and no back can follow, that is in the second cycle after the
+  wake left or at the park if that is later. Its F2 releases the address and the
+  credit but leaves the pending bit to the primary, which is re-presented as for a read
+  without merged requests. The primary still owns the tracker until the release, and a
+  decision made before the settle was seen can have kept the bit at the primary's T2.
+  The settle then clears it, because that T2 is known before the settle's F1, which
+  comes at least four cycles after the settle is decided.
+* Merge wake still queued: the wake leaves as a retry wake, so the merged requests go
+  back to their ports as new requests, and the tracker settles.
+* Merged requests already woken: the snoop waits for their replays, which their ports
+  present as urgent.
+
+A snoop parked on a write or atomic primary waits for its replay, because the snoop
+must see the write.
+
 Merged requests also go back to their ports as new requests when the GO was I or Err
 (the primary gets its single result) and when the primary write is re-issued after
 GO-I. They are sent back through a merge wake with the retry flag. A tracker settled by
@@ -555,9 +574,10 @@ The arrays are listed in the table below.
 Array               Size             Reads by tracker index
 =================== ================ =====================================================
 tracker entry       128 x 67 flops   three completion candidates, four T3 replays, a back,
-                                     the F2 wake, the wake queue head, the pull cancel and
-                                     the urgent choice, all without the line address
-state and merge     128 x 23 flops   the same eleven ports
+                                     the F2 wake, the wake queue head, the pull cancel, the
+                                     urgent choice and the primary wake check, all without
+                                     the line address
+state and merge     128 x 25 flops   the same ports
 fill skip           128 x 3 flops    fill lane at S0, the queue head granted
 fill fields         4 x 128 x 69 RAM fill lane at S1, one bank per cycle
 request queue       4 x 128 x 57 RAM one read per pop, the head is a register
@@ -656,8 +676,8 @@ to their ports as new requests at the release broadcast, which also wakes the sn
 The snoop would otherwise wait for the primary's replay and then for the settle through
 the completion queue. The tracker's credit is then returned at F2, so a queue pick that
 withheld the early credit of a read primary for its members counts as a late credit on
-the lane that early and F2 credits share. A snoop that parks after F1 still waits for
-the primary's replay, as described under Secondary merges.
+the lane that early and F2 credits share. A snoop that parks after F1 is served by a
+reserve settle, as described under Secondary merges.
 
 The F2 of a tracker with a parked snoop must follow within 24 cycles of the first cycle
 in which the tracker is both parked and waiting for its fill, which leaves the rest of
@@ -691,7 +711,8 @@ to the same-line interlock, which delays it by at most one read-modify-write.
 At T2 the snoop sees the tag state, the tracker CAM and the eviction CAM. A tracker with
 a cacheable GO parks the snoop until its release. When the tracker's primary is a write
 or atomic, the release comes from the primary's replay at T2, and that replay is woken as
-urgent (see Lookup pick). A GO recorded by ``dh_h2drx`` is visible to the T2 decision
+urgent (see Lookup pick). A read tracker releases without its primary's replay, and a
+line left pending for a re-presented read is answered from its way. A GO recorded by ``dh_h2drx`` is visible to the T2 decision
 of every snoop that reached the H2D Req input in the same cycle or later, which meets
 the GO-before-snoop rule. An eviction entry before its GO
 answers from its own state, takes the snoop's final state, forwards dirty data once

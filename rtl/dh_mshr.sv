@@ -90,6 +90,8 @@ module dh_mshr
   logic           [NumTrackers-1:0] table_has_merged;
   logic           [NumTrackers-1:0] table_parked_fill;
   logic           [NumTrackers-1:0] table_wake_pending;
+  logic           [NumTrackers-1:0] table_reserve;
+  logic           [NumTrackers-1:0] table_reserved;
   trk_settle_t                      table_settle     [  NumSettle];
   logic                             table_wake_pop;
   merge_wake_entry_t                table_wake_head;
@@ -109,6 +111,7 @@ module dh_mshr
       .evict_mshr_pull_done  (evict_mshr_pull_done),
       .tag_outcome_t3        (tag_outcome_t3),
       .mshr_tag_lookup_t2    (mshr_tag_lookup_t2),
+      .mshr_tag_member_t2    (mshr_tag_member_t2),
       .fill_table_f2         (fill_table_f2),
       .tag_mshr_merge_t3     (tag_mshr_merge_t3),
       .port_mshr_back        (port_mshr_back),
@@ -129,6 +132,8 @@ module dh_mshr
       .table_has_merged      (table_has_merged),
       .table_parked_fill     (table_parked_fill),
       .table_wake_pending    (table_wake_pending),
+      .table_reserve         (table_reserve),
+      .table_reserved        (table_reserved),
       .table_settle          (table_settle),
       .table_wake_pop        (table_wake_pop),
       .table_wake_head       (table_wake_head),
@@ -174,8 +179,9 @@ module dh_mshr
       for (int unsigned k = 0; k < NumSettle; k++) begin
         settle_t4_q[k].valid <= table_settle[k].valid;
         if (table_settle[k].valid) begin
-          settle_t4_q[k].trk  <= table_settle[k].trk;
-          settle_t4_q[k].bank <= table_settle[k].bank;
+          settle_t4_q[k].trk     <= table_settle[k].trk;
+          settle_t4_q[k].bank    <= table_settle[k].bank;
+          settle_t4_q[k].reserve <= table_settle[k].reserve;
         end
       end
     end
@@ -218,8 +224,9 @@ module dh_mshr
       edit_close[k]     = table_done[k].valid;
       edit_close_trk[k] = table_done[k].trk;
     end
+    // The read primary of a reserve settle keeps its tracker for its replay
     for (int unsigned k = 0; k < NumSettle; k++) begin
-      edit_close[3+k]     = table_settle[k].valid;
+      edit_close[3+k]     = table_settle[k].valid && !table_settle[k].reserve;
       edit_close_trk[3+k] = table_settle[k].trk;
     end
   end
@@ -246,6 +253,7 @@ module dh_mshr
       .table_part        (table_part),
       .table_merge_open  (table_merge_open),
       .table_replay      (table_replay),
+      .table_reserve     (table_reserve),
       .table_woken       (table_woken),
       .table_snoop       (table_snoop),
       .table_merged      (table_merged),
@@ -415,6 +423,7 @@ module dh_mshr
       .table_has_merged      (table_has_merged),
       .table_parked_fill     (table_parked_fill),
       .table_wake_pending    (table_wake_pending),
+      .table_reserved        (table_reserved),
       .table_snoop           (table_snoop),
       .tag_outcome_t3        (tag_outcome_t3),
       .table_entry           (table_entry),

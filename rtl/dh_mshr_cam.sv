@@ -26,6 +26,7 @@ module dh_mshr_cam
     input  part_idx_t                     table_part        [NumTrackers],
     input  logic        [NumTrackers-1:0] table_merge_open,
     input  logic        [NumTrackers-1:0] table_replay,
+    input  logic        [NumTrackers-1:0] table_reserve,
     input  logic        [NumTrackers-1:0] table_woken,
     input  logic        [NumTrackers-1:0] table_snoop,
     input  logic        [   NumPorts-1:0] table_merged      [NumTrackers],
@@ -136,7 +137,8 @@ module dh_mshr_cam
 
       hit          = |hit_vec;
       open         = |(hit_vec & table_merge_open);
-      replay       = |(hit_vec & table_replay);
+      // The read primary of a reserve settle still owns the line
+      replay       = |(hit_vec & (table_replay | table_reserve));
       woken        = |(hit_vec & table_woken);
       snoop        = |(hit_vec & table_snoop);
       trk          = '0;

@@ -58,7 +58,19 @@ module dh_mshr_chk
     input logic           [  NumTrackers-1:0] parked_fill,
     input logic           [  NumTrackers-1:0] snoop,
     input logic                               f2_valid,
-    input trk_idx_t                           f2_trk
+    input trk_idx_t                           f2_trk,
+    input logic           [  NumTrackers-1:0] served,
+    input logic           [  NumTrackers-1:0] woken,
+    input trk_entry_t                         table_entry        [NumTrackers],
+    input logic           [              1:0] primary_left,
+    input trk_idx_t                           primary_left_trk   [          2],
+    input trk_settle_t                        table_settle       [  NumSettle],
+    input logic           [     NumBanks-1:0] reserved_primary_t3,
+    input logic           [     NumBanks-1:0] last_t3,
+    input logic                               settle_f1,
+    input trk_idx_t                           settle_f1_trk,
+    input logic                               settle_f2,
+    input trk_idx_t                           settle_f2_trk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -513,6 +525,63 @@ module dh_mshr_chk
                    free_f2_valid && free_f2_trk == f2_trk)
   else $error("dh_mshr: read tracker %0d with a parked snoop kept past its F2", f2_trk);
 
+  // ===========================================================================
+  // Snoops parked on trackers held for replays
+  // ===========================================================================
+  // A snoop waits for the replay of a write or atomic primary, and for merged
+  // requests already woken, but never for a read primary or for merged
+  // requests still to be woken. Such a tracker stays held only while a wake
+  // that names it is queued or, for a read primary, while its port may still
+  // report a back.
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_snoop_held
+    logic left;
+
+    assign left = (primary_left[0] && primary_left_trk[0] == TrkIdxWidth'(t)) ||
+                  (primary_left[1] && primary_left_trk[1] == TrkIdxWidth'(t));
+
+    a_snoop_not_held :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     snoop[t] && replay[t] && !woken[t] &&
+                     (served[t] || table_entry[t].primary_kind == OpRead) |-> hold[t] || left)
+    else $error("dh_mshr: snoop parked on tracker %0d waits for a replay it need not", t);
+  end
+
+  // One settle per tracker at a time, and a reserve settle only ahead of the
+  // read primary's replay
+  for (genvar k = 0; k < NumSettle; k++) begin : g_settle
+    for (genvar j = k + 1; j < NumSettle; j++) begin : g_other
+      a_settle_once :
+      assert property (@(posedge clk) disable iff (!check_q)
+                       table_settle[k].valid && table_settle[j].valid |->
+                       table_settle[k].trk != table_settle[j].trk)
+      else $error("dh_mshr: tracker %0d settled twice in a cycle", table_settle[k].trk);
+    end
+
+    a_reserve_ahead :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     table_settle[k].valid && table_settle[k].reserve |->
+                     replay[table_settle[k].trk[RowWidth-1:0]] &&
+                     !served[table_settle[k].trk[RowWidth-1:0]] &&
+                     table_entry[table_settle[k].trk[RowWidth-1:0]].primary_kind == OpRead)
+    else
+      $error("dh_mshr: reserve settle of tracker %0d after its read primary", table_settle[k].trk);
+  end
+
+  // The read primary of a reserve settle that kept the pending bit at T2 is
+  // seen before the settle's F1, which then clears the bit
+  for (genvar b = 0; b < NumBanks; b++) begin : g_reserve_t3
+    a_reserve_clear_seen :
+    assert property (@(posedge clk) disable iff (!check_q)
+                     reserved_primary_t3[b] && !last_t3[b] |->
+                     !(settle_f1 && settle_f1_trk == tag_outcome_t3[b].trk) &&
+                     !(settle_f2 && settle_f2_trk == tag_outcome_t3[b].trk))
+    else
+      $error(
+          "dh_mshr: read primary of tracker %0d passed T2 after its settle's F1",
+          tag_outcome_t3[b].trk
+      );
+  end
+
   for (genvar k = 0; k <= NumBanks; k++) begin : g_credit
     a_credit_part :
     assert property (@(posedge clk) disable iff (!check_q)
@@ -572,5 +641,17 @@ bind dh_mshr dh_mshr_chk #(
     .parked_fill        (table_parked_fill),
     .snoop              (table_snoop),
     .f2_valid           (fill_table_f2.valid),
-    .f2_trk             (fill_table_f2.trk)
+    .f2_trk             (fill_table_f2.trk),
+    .served             (u_table.served_q),
+    .woken              (table_woken),
+    .table_entry        (table_entry),
+    .primary_left       (u_table.primary_left_q),
+    .primary_left_trk   (u_table.primary_left_trk_q),
+    .table_settle       (table_settle),
+    .reserved_primary_t3(u_table.t3_reserved_primary),
+    .last_t3            (u_table.lookup_last_t3_q),
+    .settle_f1          (u_fill.f1_q.valid && u_fill.f1_q.settle),
+    .settle_f1_trk      (u_fill.f1_q.trk),
+    .settle_f2          (u_fill.f2_q.valid && u_fill.f2_q.pending_only),
+    .settle_f2_trk      (u_fill.f2_q.trk)
 );

@@ -19,6 +19,7 @@ module dh_mshr_fill
     input  logic           [  NumTrackers-1:0] table_has_merged,
     input  logic           [  NumTrackers-1:0] table_parked_fill,
     input  logic           [  NumTrackers-1:0] table_wake_pending,
+    input  logic           [  NumTrackers-1:0] table_reserved,
     input  logic           [  NumTrackers-1:0] table_snoop,
     input  outcome_t                           tag_outcome_t3        [NumBanks],
     input  trk_entry_t                         table_entry           [NumTrackers],
@@ -586,10 +587,12 @@ module dh_mshr_fill
     f2_d.urgent = f2_d.replay && !held_read && !reissue;
 
     // A settled tracker gives back its address and credit, and clears the
-    // pending bit of a line it installed
+    // pending bit of a line it installed, unless the bit is left to the read
+    // primary of a reserve settle
     if (f1_q.settle) begin
       f2_d.ram_write      = 1'b0;
-      f2_d.tag_update     = fill_f1_entry.cacheable && cacheable_go;
+      f2_d.tag_update     = fill_f1_entry.cacheable && cacheable_go &&
+                            !table_reserved[f1_q.trk[RamAddrWidth-1:0]];
       f2_d.pending_only   = 1'b1;
       f2_d.keep           = 1'b0;
       f2_d.replay         = 1'b0;

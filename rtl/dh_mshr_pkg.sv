@@ -89,13 +89,17 @@ package dh_mshr_pkg;
   } merge_wake_entry_t;
 
   // Tracker whose merged requests are settled, on its way to the release:
-  // one per bank from T3, one from the reads sent back, one from a merge wake
-  localparam int unsigned NumSettle = NumBanks + 2;
+  // one per bank from T3, one from the reads sent back, one from a merge
+  // wake, one from a primary wake that left two cycles ago. A settle for a
+  // parked snoop ahead of the read primary's replay (reserve) leaves the
+  // pending bit of the line to that read.
+  localparam int unsigned NumSettle = NumBanks + 3;
 
   typedef struct packed {
     logic                 valid;
     trk_idx_t             trk;
     logic [BankWidth-1:0] bank;
+    logic                 reserve;
   } trk_settle_t;
 
   // ===========================================================================

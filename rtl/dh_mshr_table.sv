@@ -20,6 +20,7 @@ module dh_mshr_table
     input  pull_done_t                       evict_mshr_pull_done,
     input  outcome_t                         tag_outcome_t3        [   NumBanks],
     input  trk_lookup_t                      mshr_tag_lookup_t2    [   NumBanks],
+    input  trk_member_t                      mshr_tag_member_t2    [   NumBanks],
     input  trk_f2_result_t                   fill_table_f2,
     input  trk_merge_t                       tag_mshr_merge_t3     [   NumBanks],
     input  merge_back_t                      port_mshr_back        [   NumPorts],
@@ -41,6 +42,8 @@ module dh_mshr_table
     output logic           [NumTrackers-1:0] table_has_merged,
     output logic           [NumTrackers-1:0] table_parked_fill,
     output logic           [NumTrackers-1:0] table_wake_pending,
+    output logic           [NumTrackers-1:0] table_reserve,
+    output logic           [NumTrackers-1:0] table_reserved,
     output trk_settle_t                      table_settle          [NumSettle],
     output logic                             table_wake_pop,
     output merge_wake_entry_t                table_wake_head,
@@ -68,6 +71,8 @@ module dh_mshr_table
   logic [NumTrackers-1:0] snoop_q;
   logic [NumTrackers-1:0] hold_q;
   logic [NumTrackers-1:0] filled_q;
+  logic [NumTrackers-1:0] reserve_q;
+  logic [NumTrackers-1:0] clear_owed_q;
 
   function automatic logic [MaxTrackers-1:0] index_mask();
     logic [MaxTrackers-1:0] mask;
@@ -179,7 +184,8 @@ module dh_mshr_table
   // request per line, which is the merged one. The line matches when the
   // address search of the same operation found this tracker at T2.
   logic     [NumBanks-1:0] lookup_hit_t3_q;
-  trk_idx_t                lookup_trk_t3_q[NumBanks];
+  trk_idx_t                lookup_trk_t3_q [NumBanks];
+  logic     [NumBanks-1:0] lookup_last_t3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,16 +200,35 @@ module dh_mshr_table
   always_ff @(posedge clk) begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (mshr_tag_lookup_t2[b].hit) begin
-        lookup_trk_t3_q[b] <= mshr_tag_lookup_t2[b].trk;
+        lookup_trk_t3_q[b]  <= mshr_tag_lookup_t2[b].trk;
+        lookup_last_t3_q[b] <= mshr_tag_member_t2[b].last;
       end
     end
   end
+
+  // Primary wakes that left one and two cycles ago. A port with no return
+  // slot for the woken read reports its back two cycles after the wake left.
+  logic     [1:0] primary_left_q;
+  trk_idx_t       primary_left_trk_q[2];
+
+  // Snoop parked at T3 in this cycle
+  function automatic logic parked_now(trk_idx_t trk);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      hit |= tag_outcome_t3[b].valid && tag_outcome_t3[b].src == SrcSnoop &&
+             tag_outcome_t3[b].outcome == OutParkTrk && tag_outcome_t3[b].trk == trk;
+    end
+    return hit;
+  endfunction
 
   logic [NumBanks-1:0] t3_primary;
   logic [NumBanks-1:0] t3_member;
   logic [NumBanks-1:0] t3_wake;
   logic [NumBanks-1:0] t3_snoop;
   logic [NumBanks-1:0] t3_settle;
+  logic [NumBanks-1:0] t3_reserve;
+  logic [NumBanks-1:0] t3_reserved_primary;
   port_vec_t           t3_clear   [NumBanks];
 
   always_comb begin
@@ -228,6 +253,26 @@ module dh_mshr_table
       t3_snoop[b] = tag_outcome_t3[b].valid && tag_outcome_t3[b].src == SrcSnoop &&
                     tag_outcome_t3[b].outcome == OutParkTrk && in_range(trk);
       t3_clear[b] = t3_member[b] ? port_bit(tag_outcome_t3[b].port) : '0;
+
+      // A snoop that parks on a filled read tracker after its read primary
+      // was woken does not wait for that read. The tracker settles and
+      // leaves the line pending for the read. A wake that left in the last
+      // two cycles is settled by the wake check instead, once a back can no
+      // longer come.
+      t3_reserve[b] = t3_snoop[b] && state_q[r] == TrkReplay && !served_q[r] &&
+                      entry_q[r].primary_kind == OpRead && !hold_q[r] &&
+                      !names(primary_left_q[0], primary_left_trk_q[0], trk) &&
+                      !names(primary_left_q[1], primary_left_trk_q[1], trk);
+
+      // The read primary of a reserve settle passes T2. A decision that was
+      // made before the settle could be seen kept the pending bit, which the
+      // settle then clears.
+      t3_reserved_primary[b] = tag_outcome_t3[b].valid && tag_outcome_t3[b].src == SrcPort &&
+                               in_range(trk) && reserve_q[r] && state_q[r] == TrkQueued &&
+                               lookup_hit_t3_q[b] && lookup_trk_t3_q[b] == trk &&
+                               entry_q[r].port == tag_outcome_t3[b].port &&
+                               entry_q[r].slot == tag_outcome_t3[b].slot &&
+                               tag_outcome_t3[b].outcome == OutDone;
 
       // A tracker that had merged requests keeps its line pending past the
       // last replay and settles through the fill lane, which clears the bit.
@@ -272,6 +317,7 @@ module dh_mshr_table
   trk_idx_t                          wake_push_trk [WakePush];
   logic              [WakeWidth-1:0] wake_head_raw;
   merge_wake_entry_t                 wake_head;
+  merge_wake_entry_t                 wake_out;
   logic                              wake_empty;
   logic              [RowWidth-1:0]  wake_row;
   logic                              wake_pop;
@@ -366,11 +412,43 @@ module dh_mshr_table
   assign wake_row   = row(wake_head.trk);
   assign wake_pop   = !wake_empty;
 
+  // Merged requests not yet woken go back to their ports when a snoop waits
+  // on the tracker, so that the snoop does not wait for their replays
+  always_comb begin
+    wake_out       = wake_head;
+    wake_out.retry = wake_head.retry ||
+                     (!wake_head.primary && (snoop_q[wake_row] || parked_now(wake_head.trk)));
+  end
+
   assign table_wake_pop  = wake_pop;
-  assign table_wake_head = wake_head;
+  assign table_wake_head = wake_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      primary_left_q <= '0;
+    end else begin
+      primary_left_q <= {primary_left_q[0], wake_pop && wake_head.primary};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    primary_left_trk_q[0] <= wake_head.trk;
+    primary_left_trk_q[1] <= primary_left_trk_q[0];
+  end
+
+  // Primary wake check: a snoop parked by the second cycle after the read
+  // primary was woken, with no back from its port, settles the tracker
+  logic                wake_check;
+  logic [RowWidth-1:0] wake_check_row;
+
+  assign wake_check_row = row(primary_left_trk_q[1]);
+  assign wake_check     = primary_left_q[1] && state_q[wake_check_row] == TrkReplay &&
+                          !served_q[wake_check_row] &&
+                          (snoop_q[wake_check_row] || parked_now(primary_left_trk_q[1])) &&
+                          !names(back_primary, back_trk, primary_left_trk_q[1]);
 
   // A write held at F2 in the cycle its wake leaves is settled by that wake
-  assign pop_settle = wake_pop && wake_head.retry &&
+  assign pop_settle = wake_pop && wake_out.retry &&
                       ((served_q[wake_row] && state_q[wake_row] == TrkReplay) ||
                        names(fill_table_f2.valid && fill_table_f2.served, fill_table_f2.trk,
                              wake_head.trk));
@@ -381,9 +459,9 @@ module dh_mshr_table
     end else begin
       mshr_port_merge_wake.valid <= wake_pop;
       if (wake_pop) begin
-        mshr_port_merge_wake.trk   <= wake_head.trk;
-        mshr_port_merge_wake.ports <= wake_head.ports;
-        mshr_port_merge_wake.retry <= wake_head.retry;
+        mshr_port_merge_wake.trk   <= wake_out.trk;
+        mshr_port_merge_wake.ports <= wake_out.ports;
+        mshr_port_merge_wake.retry <= wake_out.retry;
       end
     end
   end
@@ -391,16 +469,23 @@ module dh_mshr_table
   // Settled trackers go to the release through the completion queue
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      table_settle[b].valid = t3_settle[b];
-      table_settle[b].trk   = tag_outcome_t3[b].trk;
-      table_settle[b].bank  = tag_outcome_t3[b].addr[BankWidth-1:0];
+      table_settle[b].valid   = t3_settle[b] || t3_reserve[b];
+      table_settle[b].trk     = tag_outcome_t3[b].trk;
+      table_settle[b].bank    = tag_outcome_t3[b].addr[BankWidth-1:0];
+      table_settle[b].reserve = t3_reserve[b];
     end
-    table_settle[NumBanks].valid   = back_settle;
-    table_settle[NumBanks].trk     = back_trk;
-    table_settle[NumBanks].bank    = entry_q[back_row].addr[BankWidth-1:0];
-    table_settle[NumBanks+1].valid = pop_settle;
-    table_settle[NumBanks+1].trk   = wake_head.trk;
-    table_settle[NumBanks+1].bank  = entry_q[wake_row].addr[BankWidth-1:0];
+    table_settle[NumBanks].valid     = back_settle;
+    table_settle[NumBanks].trk       = back_trk;
+    table_settle[NumBanks].bank      = entry_q[back_row].addr[BankWidth-1:0];
+    table_settle[NumBanks].reserve   = 1'b0;
+    table_settle[NumBanks+1].valid   = pop_settle;
+    table_settle[NumBanks+1].trk     = wake_head.trk;
+    table_settle[NumBanks+1].bank    = entry_q[wake_row].addr[BankWidth-1:0];
+    table_settle[NumBanks+1].reserve = 1'b0;
+    table_settle[NumBanks+2].valid   = wake_check;
+    table_settle[NumBanks+2].trk     = primary_left_trk_q[1];
+    table_settle[NumBanks+2].bank    = entry_q[wake_check_row].addr[BankWidth-1:0];
+    table_settle[NumBanks+2].reserve = 1'b1;
   end
 
   // ===========================================================================
@@ -534,7 +619,7 @@ module dh_mshr_table
           merge_clear[t] = '1;
         end
       end
-      if (names(wake_pop && wake_head.retry, wake_head.trk, TrkIdxWidth'(t))) begin
+      if (names(wake_pop && wake_out.retry, wake_head.trk, TrkIdxWidth'(t))) begin
         merge_clear[t] |= port_vec_t'(wake_head.ports);
       end
       push_hit[t] = 1'b0;
@@ -549,26 +634,39 @@ module dh_mshr_table
       for (int unsigned t = 0; t < NumTrackers; t++) begin
         merged_q[t] <= '0;
       end
-      woken_q  <= '0;
-      served_q <= '0;
-      snoop_q  <= '0;
-      hold_q   <= '0;
-      filled_q <= '0;
+      woken_q      <= '0;
+      served_q     <= '0;
+      snoop_q      <= '0;
+      hold_q       <= '0;
+      filled_q     <= '0;
+      reserve_q    <= '0;
+      clear_owed_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NumTrackers; t++) begin
         if (fresh[t]) begin
-          merged_q[t] <= '0;
-          woken_q[t]  <= 1'b0;
-          served_q[t] <= 1'b0;
-          snoop_q[t]  <= 1'b0;
-          hold_q[t]   <= 1'b0;
-          filled_q[t] <= 1'b0;
+          merged_q[t]     <= '0;
+          woken_q[t]      <= 1'b0;
+          served_q[t]     <= 1'b0;
+          snoop_q[t]      <= 1'b0;
+          hold_q[t]       <= 1'b0;
+          filled_q[t]     <= 1'b0;
+          reserve_q[t]    <= 1'b0;
+          clear_owed_q[t] <= 1'b0;
         end else begin
           merged_q[t] <= (merged_q[t] | merge_add[t]) & ~merge_clear[t];
           if (names(
-                  wake_pop && !wake_head.retry && !wake_head.primary, wake_head.trk, TrkIdxWidth'(t)
+                  wake_pop && !wake_out.retry && !wake_head.primary, wake_head.trk, TrkIdxWidth'(t)
               )) begin
             woken_q[t] <= 1'b1;
+          end
+          for (int unsigned k = 0; k < NumSettle; k++) begin
+            if (names(
+                    table_settle[k].valid && table_settle[k].reserve,
+                    table_settle[k].trk,
+                    TrkIdxWidth'(t)
+                )) begin
+              reserve_q[t] <= 1'b1;
+            end
           end
           for (int unsigned b = 0; b < NumBanks; b++) begin
             if (names(t3_primary[b], tag_outcome_t3[b].trk, TrkIdxWidth'(t))) begin
@@ -576,6 +674,13 @@ module dh_mshr_table
             end
             if (names(t3_snoop[b], tag_outcome_t3[b].trk, TrkIdxWidth'(t))) begin
               snoop_q[t] <= 1'b1;
+            end
+            if (names(
+                    t3_reserved_primary[b] && !lookup_last_t3_q[b],
+                    tag_outcome_t3[b].trk,
+                    TrkIdxWidth'(t)
+                )) begin
+              clear_owed_q[t] <= 1'b1;
             end
           end
           if (names(
@@ -683,7 +788,9 @@ module dh_mshr_table
     end
   end
 
-  assign table_woken = woken_q;
-  assign table_snoop = snoop_q;
+  assign table_woken    = woken_q;
+  assign table_snoop    = snoop_q;
+  assign table_reserve  = reserve_q;
+  assign table_reserved = reserve_q & ~clear_owed_q;
 
 endmodule

@@ -244,6 +244,10 @@ module tb_mshr;
     CovUrgentSkip,
     CovNoDataGoS,
     CovOwnGoS,
+    CovReserveSettle,
+    CovReserveOwn,
+    CovSnoopWakeRetry,
+    CovReserveClear,
     NumCov
   } cov_e;
 
@@ -336,6 +340,10 @@ module tb_mshr;
     bit         snoop;
     longint     snoop_cyc;
     bit         settling;
+    bit         primary_woken;
+    bit         reserve;
+    longint     settle_cyc;
+    bit         clear_owed;
   } trk_model_t;
 
   trk_model_t tm[NumTrackers];
@@ -376,6 +384,10 @@ module tb_mshr;
     m.snoop        = 1'b0;
     m.snoop_cyc    = 0;
     m.settling     = 1'b0;
+    m.primary_woken = 1'b0;
+    m.reserve      = 1'b0;
+    m.settle_cyc   = 0;
+    m.clear_owed   = 1'b0;
     return m;
   endfunction
   int     order_queue [     NumBanks] [$];
@@ -742,6 +754,17 @@ module tb_mshr;
       int t;
       int b;
       t = int'($urandom_range(NumTrackers - 1));
+      // Half the snoops look for a tracker that holds merged requests
+      if (k < 8 && chance(50)) begin
+        for (int c = 0; c < NumTrackers; c++) begin
+          int u;
+          u = (t + c) % NumTrackers;
+          if (tm[u].live && tm[u].merged != 0 && tm[u].go_seen && state_cacheable(tm[u].go)) begin
+            t = u;
+            break;
+          end
+        end
+      end
       b = tm[t].bank;
       if (tm[t].live && tm[t].addr_live && !tm[t].snoop && !i_snoop[b] && !t1_snoop[b] &&
           !t2_snoop[b] && ((tm[t].go_seen && state_cacheable(
@@ -1003,6 +1026,11 @@ module tb_mshr;
       primary = tm[t].req == id;
       last    = primary && tm[t].merged == 0;
       if (!look.hit || look.trk != reqs[id].trk) fail("replayed request lost its tracker");
+      // A search made before the unit saw the reserve settle still counts the
+      // merged requests
+      if (primary && tm[t].reserve && cyc - tm[t].settle_cyc <= 2 && mshr_tag_member_t2[b].own) begin
+        last = mshr_tag_member_t2[b].last;
+      end
       if (!mshr_tag_member_t2[b].own || mshr_tag_member_t2[b].last != last) begin
         fail($sformatf(
              "replay of %0d on tracker %0d: own %0b last %0b, model last %0b",
@@ -1033,7 +1061,14 @@ module tb_mshr;
         cov[CovReissue]++;
       end else if (chance(75)) begin
         drive_outcome(b, OutDone, id, reqs[id].trk);
-        if (primary && tm[t].merged == 0) begin
+        if (primary && tm[t].reserve) begin
+          // The settle is on its way; it clears the pending bit if this
+          // decision kept it
+          tm[t].served     = 1'b1;
+          tm[t].clear_owed = !last;
+          cov[CovReserveOwn]++;
+          if (!last) cov[CovReserveClear]++;
+        end else if (primary && tm[t].merged == 0) begin
           pending_replay_release.push_back(t);
         end else if (primary) begin
           // Merged requests are woken only now, or sent back at the release
@@ -1457,6 +1492,15 @@ module tb_mshr;
     cov[CovSnoopSendBack]++;
   endtask
 
+  // A snoop parked on a filled read tracker after its primary was woken: the
+  // tracker settles, and the line stays pending for the primary's replay
+  task automatic settle_reserve(int t);
+    settle_send_back(t);
+    tm[t].reserve    = 1'b1;
+    tm[t].settle_cyc = cyc;
+    cov[CovReserveSettle]++;
+  endtask
+
   // A tracker with merged requests stays until its send-back wake has left
   task automatic settle_or_free(int t);
     if (tm[t].merged != 0) begin
@@ -1655,6 +1699,13 @@ module tb_mshr;
         if (pick < 0 && mwake_exp[i].trk == mshr_port_merge_wake.trk) pick = i;
       end
       if (pick < 0) fail($sformatf("unexpected merge wake for tracker %0d", t));
+      // Merged requests not yet woken go back when a snoop has parked by the
+      // cycle the wake left
+      if (!mwake_exp[pick].primary && !mwake_exp[pick].retry && tm[t].snoop &&
+          tm[t].snoop_cyc <= cyc - 2) begin
+        mwake_exp[pick].retry = 1'b1;
+        cov[CovSnoopWakeRetry]++;
+      end
       if (mshr_port_merge_wake.ports[NumPorts-1:0] != mwake_exp[pick].ports[NumPorts-1:0] ||
           mshr_port_merge_wake.retry != mwake_exp[pick].retry) begin
         fail($sformatf(
@@ -1685,8 +1736,12 @@ module tb_mshr;
           end
           cov[CovMergeBack]++;
         end else begin
-          reqs[id].state    = ReqReplayWait;
-          reqs[id].ready_at = cyc + 1 + longint'($urandom_range(6));
+          reqs[id].state      = ReqReplayWait;
+          reqs[id].ready_at   = cyc + 1 + longint'($urandom_range(6));
+          tm[t].primary_woken = 1'b1;
+          // A snoop parked by now settles the tracker two cycles after the
+          // wake left, once no back can come
+          if (tm[t].snoop) settle_reserve(t);
         end
       end else begin
         for (int p = 0; p < NumPorts; p++) begin
@@ -1731,8 +1786,10 @@ module tb_mshr;
       int t;
       bit installed;
       t = int'(u_mshr.fill_free_f2.trk);
-      // A line installed by the tracker loses its pending bit, and nothing else
-      installed = tm[t].cacheable && state_cacheable(tm[t].go);
+      // A line installed by the tracker loses its pending bit, and nothing
+      // else, unless the bit is left to the read primary of a reserve settle
+      installed = tm[t].cacheable && state_cacheable(tm[t].go) &&
+                  (!tm[t].reserve || tm[t].clear_owed);
       if (mshr_tag_fill_f2[tm[t].bank].valid != installed) begin
         fail($sformatf(
              "settle of tracker %0d: pending clear %0b, model %0b",
@@ -1799,6 +1856,9 @@ module tb_mshr;
       tm[live_trk].snoop     = 1'b1;
       tm[live_trk].snoop_cyc = cyc;
       cov[CovSnoopWait]++;
+      if (tm[live_trk].primary_woken && !tm[live_trk].served && !tm[live_trk].settling) begin
+        settle_reserve(live_trk);
+      end
     end else begin
       tag_outcome_t3[b].outcome <= OutSnoopDone;
     end

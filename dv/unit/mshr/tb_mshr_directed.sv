@@ -6,7 +6,8 @@
 /* verilator lint_off SYNCASYNCNET */
 module tb_mshr_directed #(
     // 0: release queue depth, 1: re-issued write against its queued wake,
-    // 2: parked snoop on a reused tracker index
+    // 2: parked snoop on a reused tracker index, 3: snoop parked on a held
+    // read after F1, 4: snoop parked ahead of a member wake
     parameter int unsigned CaseIndex = 0
 );
 
@@ -611,6 +612,143 @@ module tb_mshr_directed #(
   endtask
 
   // ===========================================================================
+  // Snoops parked after the decision to hold a tracker
+  // ===========================================================================
+  // A snoop answer must not wait for a replay that the tracker does not need
+  // before the snoop. The release broadcast that wakes the snoop must follow
+  // its park within SnoopReleaseBound cycles, while the replays are held back
+  // far longer.
+  localparam int unsigned SnoopReleaseBound = 14;
+  localparam int unsigned LateReplay = 80;
+
+  task automatic plan_snoop_outcome(longint at, line_addr_t addr, trk_idx_t trk);
+    outcome_t out;
+    out         = '0;
+    out.valid   = 1'b1;
+    out.src     = SrcSnoop;
+    out.kind    = OpSnoop;
+    out.outcome = OutParkTrk;
+    out.addr    = addr;
+    out.trk     = trk;
+    plan_outcome[at].push_back(out);
+  endtask
+
+  // An RdShared primary with a merged read is held at F2 for its replay. A
+  // snoop parks in the cycle after F1, or some cycles after F2. The tracker
+  // must settle without the primary's replay, leave the line pending for it,
+  // and release the line for the snoop.
+  task automatic case_snoop_held_read();
+    $display("tb_mshr_directed: case snoop_held_read");
+    grant_enable = 1'b1;
+    for (int variant = 0; variant < 3; variant++) begin
+      int         tag;
+      line_addr_t line;
+      trk_idx_t   trk;
+      longint     parked;
+      longint     took;
+      bit         cleared;
+      tag  = 900 + variant;
+      line = line_of(variant, 10 + variant, 9);
+      plan_new(cyc + 2, tag, line, TrkRdShared, OpRead, 0, variant);
+      wait_until(cyc + 6);
+      plan_merge_into(cyc + 2, tag, variant, 1);
+      wait_until(cyc + 6);
+      trk = trk_of[tag];
+      plan_host_go(cyc + 2, tag, GoS);
+      plan_host_data(cyc + 2, tag);
+      while (!(u_mshr.u_fill.f1_q.valid && u_mshr.u_fill.f1_q.trk == trk)) @(posedge clk);
+      // variant 0: T3 park in the F2 cycle, 1: a cycle later, 2: ten cycles later
+      parked = cyc + (variant == 2 ? 11 : longint'(variant) + 1);
+      plan_snoop_outcome(parked, line, trk);
+      plan_replay(parked + longint'(LateReplay), tag, line, OpRead, 0, variant);
+      cleared = 1'b0;
+      while (!(mshr_rel_trk[variant].valid && mshr_rel_trk[variant].trk == trk) &&
+             cyc < parked + longint'(LateReplay) + 60) begin
+        @(posedge clk);
+        if (mshr_tag_fill_f2[variant].valid && mshr_tag_fill_f2[variant].pending_only &&
+            !mshr_tag_fill_f2[variant].keep && cyc < parked + longint'(LateReplay)) begin
+          cleared = 1'b1;
+        end
+      end
+      took = cyc - parked;
+      $display("tb_mshr_directed: variant %0d, tracker %0d released %0d cycles after the park",
+               variant, trk, took);
+      if (took > longint'(SnoopReleaseBound)) begin
+        fail($sformatf(
+             "variant %0d: snoop parked on tracker %0d waited %0d cycles for the release",
+             variant,
+             trk,
+             took
+             ));
+      end
+      if (cleared) begin
+        fail($sformatf(
+             "variant %0d: pending bit of tracker %0d cleared before its read came back",
+             variant,
+             trk
+             ));
+      end
+      wait_until(parked + longint'(LateReplay) + 10);
+    end
+  endtask
+
+  // An RdOwn tracker of a write has a merged read. The write is performed
+  // and a snoop parks before the merged read is woken. The merged read must
+  // go back to its port as new and the tracker settle without its replay.
+  task automatic case_snoop_member_wake();
+    $display("tb_mshr_directed: case snoop_member_wake");
+    grant_enable = 1'b1;
+    for (int variant = 0; variant < 2; variant++) begin
+      int         tag;
+      line_addr_t line;
+      trk_idx_t   trk;
+      longint     replay_at;
+      longint     parked;
+      longint     took;
+      bit         sent_back;
+      tag  = 950 + variant;
+      line = line_of(variant + 2, 20 + variant, 11);
+      plan_new(cyc + 2, tag, line, TrkRdOwn, OpWrite, 2, variant);
+      wait_until(cyc + 6);
+      plan_merge_into(cyc + 2, tag, variant + 2, 3);
+      wait_until(cyc + 6);
+      trk = trk_of[tag];
+      plan_host_go(cyc + 2, tag, GoE);
+      plan_host_data(cyc + 2, tag);
+      while (u_mshr.u_table.state_q[trk[6:0]] != dh_mshr_pkg::TrkReplay) @(posedge clk);
+      // The write passes T3 at replay_at + 3; the snoop parks a cycle or two later
+      replay_at = cyc + 4;
+      plan_replay(replay_at, tag, line, OpWrite, 2, variant);
+      parked = replay_at + 4 + longint'(variant);
+      plan_snoop_outcome(parked, line, trk);
+      sent_back = 1'b0;
+      while (!(mshr_rel_trk[variant+2].valid && mshr_rel_trk[variant+2].trk == trk) &&
+             cyc < parked + longint'(LateReplay)) begin
+        @(posedge clk);
+        if (mshr_port_merge_wake.valid && mshr_port_merge_wake.trk == trk) begin
+          sent_back = mshr_port_merge_wake.retry;
+        end
+      end
+      took = cyc - parked;
+      $display("tb_mshr_directed: variant %0d, tracker %0d released %0d cycles after the park",
+               variant, trk, took);
+      if (!sent_back) begin
+        fail($sformatf(
+             "variant %0d: merged read of tracker %0d woken with a snoop parked", variant, trk));
+      end
+      if (took > longint'(SnoopReleaseBound)) begin
+        fail($sformatf(
+             "variant %0d: snoop parked on tracker %0d waited %0d cycles for the release",
+             variant,
+             trk,
+             took
+             ));
+      end
+      wait_until(cyc + 20);
+    end
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -626,7 +764,9 @@ module tb_mshr_directed #(
 
     if (CaseIndex == 0) case_release_depth();
     else if (CaseIndex == 1) case_reissue_wake();
-    else case_parked_reuse();
+    else if (CaseIndex == 2) case_parked_reuse();
+    else if (CaseIndex == 3) case_snoop_held_read();
+    else case_snoop_member_wake();
 
     if (failures == 0) begin
       $display("TEST PASSED mshr_directed");

@@ -1,0 +1,1 @@
+-f dv/unit/mshr/files.f
