@@ -144,7 +144,8 @@ Field                               Meaning
 
 ``dh_mshr`` keeps a count of general credits (at most 3) and the reserve credit of each
 port in flops. At F2 a completion that needs a slot uses the reserve credit when it names
-the completion's entry and a general credit otherwise. With neither it is pushed back.
+the completion's entry and a general credit otherwise. With neither, a non-cacheable read
+line is pushed back and a cacheable read is woken to be presented again.
 Both sides see the use in the cycle of the completion and apply a recall by the same
 rule, so the port's copy needs no acknowledge.
 
@@ -433,13 +434,16 @@ GO and data are recorded by index as they arrive. A tracker with a cacheable GO 
 data (GO alone for RdOwnNoData) joins the bank's fill queue. At F2 the line is written
 and its state set. What follows depends on the primary.
 
-* Read without merged requests: the state is set and the pending bit kept, the tracker
-  is freed with its address, and the port is woken to re-present the read with
-  ``replay``. The re-presented read finds the pending way without a tracker and is
-  served from it at T2, which clears the bit. Until then the line cannot be taken as a
-  victim, so only a snoop waiting for the release can take it first. The snoop is
-  answered from the way and leaves the bit set. If it left the line I, the read clears
-  the bit and returns to its port as a new request.
+* Read without merged requests: the pending bit is cleared and the tracker freed with
+  its address. When the port holds a return slot credit that the read can use (see
+  Engine ports), the read is answered from the fill line in the same F2, so no other
+  allocation can take the line before the read is served. Without one the port is woken
+  to re-present the read, which is then a hit unless the line has been taken. The line
+  is not kept for it, because a line kept for a read that waits for a return slot could
+  hold up the older requests of its port, whose lines the slots wait for. The oldest
+  line a port owes holds the reserve credit, so a read is answered from its fill at the
+  latest once it is its port's oldest, and reads of one set that take each other's lines
+  cannot do so for ever.
 * Write or atomic: the state is set but the pending bit is kept (``fill_state_t.keep``),
   the port re-presents the op with ``replay`` and its tracker, and T2 performs it as a
   hit on its own tracker. The pending bit is cleared and the address released by that
@@ -527,11 +531,14 @@ are still to be woken.
 
 * Read primary not yet past T2: the tracker settles as a reserve settle once the
   primary's wake has left and no back can follow, that is in the second cycle after the
-  wake left or at the park if that is later. Its F2 releases the address and the
-  credit but leaves the pending bit to the primary, which is re-presented as for a read
-  without merged requests. The primary still owns the tracker until the release, and a
-  decision made before the settle was seen can have kept the bit at the primary's T2.
-  The settle then clears it, because that T2 is known before the settle's F1, which
+  wake left or at the park if that is later. Its F2 releases the address and the credit
+  but leaves the pending bit to the primary. The primary holds the return slot it took
+  at its wake, so it is presented without waiting for its port's R channel, and its T2
+  serves it from the pending way and clears the bit. The snoop, answered first from the
+  way, leaves the bit set, and if it left the line I the primary clears the bit and goes
+  back to its port as a new request. The primary owns the tracker until the release,
+  and a decision made before the settle was seen can have kept the bit at the primary's
+  T2. The settle then clears it, because that T2 is known before the settle's F1, which
   comes at least four cycles after the settle is decided.
 * Merge wake still queued: the wake leaves as a retry wake, so the merged requests go
   back to their ports as new requests, and the tracker settles.
@@ -555,7 +562,8 @@ with merged requests, and the retry wake settles it when it leaves. A wake that 
 in the cycle of that F2 settles the tracker in the same cycle. Only a non-cacheable read
 line can be pushed back at F2, when its port has granted no credit that it can use (see
 Engine ports). Its data is discarded, the tracker is freed and a retry wake sends the
-read back to its port as a new request. Every other completion is delivered.
+read back to its port as a new request. A cacheable read without such a credit is
+woken to be presented again instead. Every other completion is delivered.
 
 Merge wakes leave ``dh_mshr`` through one queue, one wake per cycle, as a broadcast
 naming the tracker and the ports. Each tracker has at most one wake queued, and every
@@ -708,11 +716,11 @@ to the same-line interlock, which delays it by at most one read-modify-write.
 At T2 the snoop sees the tag state, the tracker CAM and the eviction CAM. A tracker with
 a cacheable GO parks the snoop until its release. When the tracker's primary is a write
 or atomic, the release comes from the primary's replay at T2, and that replay is woken as
-urgent (see Lookup pick). A read tracker releases without its primary's replay, and a
-line left pending for a re-presented read is answered from its way. A GO recorded by ``dh_h2drx`` is visible to the T2 decision
-of every snoop that reached the H2D Req input in the same cycle or later, which meets
-the GO-before-snoop rule. An eviction entry before its GO
-answers from its own state, takes the snoop's final state, forwards dirty data once
+urgent (see Lookup pick). A read tracker with a parked snoop is released without its
+primary's replay, and a line left pending for that replay is answered from its way. A GO recorded by
+``dh_h2drx`` is visible to the T2 decision of every snoop that reached the H2D Req input
+in the same cycle or later, which meets the GO-before-snoop rule. An eviction entry
+before its GO answers from its own state, takes the snoop's final state, forwards dirty data once
 (``tag_evict_snoop_t3``) and marks its later pull data stale. Forwarded data from a cached line is read from the RAM at T2
 and travels D3 to ``dh_evict`` and out on D2H Data, ahead of pull data.
 

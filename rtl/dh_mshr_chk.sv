@@ -70,7 +70,10 @@ module dh_mshr_chk
     input logic                               settle_f1,
     input trk_idx_t                           settle_f1_trk,
     input logic                               settle_f2,
-    input trk_idx_t                           settle_f2_trk
+    input trk_idx_t                           settle_f2_trk,
+    input logic                               serve_read_f2,
+    input logic                               slot_credit_f2,
+    input logic                               wake_f2
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -198,13 +201,6 @@ module dh_mshr_chk
                      mshr_tag_fill_f2[b].way == mshr_data_fill_f2[b].way &&
                      mshr_tag_fill_f2[b].set == mshr_data_fill_f2[b].set)
     else $error("dh_mshr: data fill without its state update");
-
-    // An installed line stays pending past F2, also for a read freed there
-    a_fill_keeps_line :
-    assert property (@(posedge clk) disable iff (!check_q)
-                     mshr_tag_fill_f2[b].valid && !mshr_tag_fill_f2[b].pending_only &&
-                     mshr_tag_fill_f2[b].state != MesiI |-> mshr_tag_fill_f2[b].keep)
-    else $error("dh_mshr: line installed without its pending bit");
 
     a_request_room :
     assert property (@(posedge clk) disable iff (!check_q)
@@ -525,6 +521,16 @@ module dh_mshr_chk
                    free_f2_valid && free_f2_trk == f2_trk)
   else $error("dh_mshr: read tracker %0d with a parked snoop kept past its F2", f2_trk);
 
+  // A read freed at F2 is answered from its fill when its port has a usable
+  // return slot credit, and woken to be presented again otherwise
+  a_fill_read_answered :
+  assert property (@(posedge clk) disable iff (!check_q)
+                   serve_read_f2 |-> free_f2_valid &&
+                                     (slot_credit_f2 ? mshr_port_cpl.valid &&
+                                                       mshr_port_cpl.has_data && !wake_f2 :
+                                                       !mshr_port_cpl.valid && wake_f2))
+  else $error("dh_mshr: read freed at F2 neither answered from its fill nor woken");
+
   // ===========================================================================
   // Snoops parked on trackers held for replays
   // ===========================================================================
@@ -653,5 +659,8 @@ bind dh_mshr dh_mshr_chk #(
     .settle_f1          (u_fill.f1_q.valid && u_fill.f1_q.settle),
     .settle_f1_trk      (u_fill.f1_q.trk),
     .settle_f2          (u_fill.f2_q.valid && u_fill.f2_q.pending_only),
-    .settle_f2_trk      (u_fill.f2_q.trk)
+    .settle_f2_trk      (u_fill.f2_q.trk),
+    .serve_read_f2      (u_fill.f2_q.valid && u_fill.f2_q.serve_read),
+    .slot_credit_f2     (u_fill.port_ready),
+    .wake_f2            (u_fill.port_wake_d)
 );

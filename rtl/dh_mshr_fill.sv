@@ -97,6 +97,7 @@ module dh_mshr_fill
     logic                 pending_only;
     mesi_e                tag_state;
     logic                 keep;
+    logic                 serve_read;
     logic                 replay;
     set_idx_t             set;
     way_idx_t             way;
@@ -533,6 +534,7 @@ module dh_mshr_fill
     logic      reissue;
     logic      members;
     logic      held_read;
+    logic      serve_read;
 
     go = fill_f1_go_state;
     cacheable_go = go_is_cacheable(go);
@@ -551,6 +553,14 @@ module dh_mshr_fill
     // snoop would otherwise wait for the primary's replay and the settle.
     held_read = members && fill_f1_entry.cacheable && cacheable_go &&
                 fill_f1_entry.primary_kind == OpRead && !snoop_parked_f1;
+    // A read primary freed here is answered from the fill when its port holds
+    // a return slot credit that it can use, so that no other allocation can
+    // take the line before the read is served. Without one it is woken to be
+    // presented again. Its line is not kept for it then, because a line kept
+    // for a read that waits for a return slot could hold up the older requests
+    // of its port, whose lines the slots wait for.
+    serve_read = fill_f1_entry.cacheable && cacheable_go &&
+                 fill_f1_entry.primary_kind == OpRead && !held_read;
 
     f2_d.valid = f1_q.valid;
     f2_d.trk = f1_q.trk;
@@ -559,19 +569,19 @@ module dh_mshr_fill
     f2_d.tag_update = fill_f1_entry.cacheable;
     f2_d.pending_only = 1'b0;
     f2_d.tag_state = cacheable_go ? go_to_mesi(go) : MesiI;
-    // Every installed line stays pending. A read freed here leaves the bit to
-    // its re-presented read, so that no other allocation can take the line first.
-    f2_d.keep = fill_f1_entry.cacheable && cacheable_go;
+    f2_d.serve_read = serve_read;
     f2_d.replay         = (fill_f1_entry.cacheable && cacheable_go &&
                            fill_f1_entry.primary_kind inside {OpWrite, OpAtomic}) ||
                           held_read || reissue;
+    f2_d.keep = f2_d.replay && cacheable_go;
     f2_d.set = set_idx_t'(fill_f1_entry.addr[BankWidth+:SetWidth]);
     f2_d.way = fill_f1_entry.way;
     f2_d.wake_fill = (fill_f1_entry.cacheable && cacheable_go && !held_read) || reissue;
-    f2_d.cpl_valid = nc_read || own_failed || is_write;
-    f2_d.slot_need = nc_read;
+    f2_d.cpl_valid = nc_read || own_failed || is_write || serve_read;
+    f2_d.slot_need = nc_read || serve_read;
     f2_d.resp = failed ? AxiRespSlvErr : AxiRespOkay;
-    f2_d.has_data = nc_read || (own_failed && fill_f1_entry.primary_kind == OpAtomic);
+    f2_d.has_data = nc_read || serve_read ||
+                    (own_failed && fill_f1_entry.primary_kind == OpAtomic);
     f2_d.port = fill_f1_entry.port;
     f2_d.slot = fill_f1_entry.slot;
     f2_d.flush = trk_is_flush(fill_f1_entry.kind);
@@ -595,6 +605,7 @@ module dh_mshr_fill
                             !table_reserved[f1_q.trk[RamAddrWidth-1:0]];
       f2_d.pending_only   = 1'b1;
       f2_d.keep           = 1'b0;
+      f2_d.serve_read      = 1'b0;
       f2_d.replay         = 1'b0;
       f2_d.wake_fill      = 1'b0;
       f2_d.cpl_valid      = 1'b0;
@@ -699,7 +710,7 @@ module dh_mshr_fill
     end
   end
 
-  assign nack = f2_q.valid && f2_q.cpl_valid && !port_ready;
+  assign nack = f2_q.valid && f2_q.cpl_valid && !port_ready && !f2_q.serve_read;
   assign free = f2_q.valid && !f2_q.replay && !f2_q.hold && !f2_q.wait_wake;
 
   // A re-issued write answered before the retry wake of its sent-back reads
@@ -748,7 +759,7 @@ module dh_mshr_fill
   logic port_wake_d;
   logic snoop_parked_f2;
 
-  assign port_wake_d = f2_q.valid && (f2_q.wake_fill || nack);
+  assign port_wake_d = f2_q.valid && ((f2_q.wake_fill && !(f2_q.serve_read && port_ready)) || nack);
 
   // A write or atomic replay whose tracker holds a parked snoop is sent as
   // urgent, because the snoop is answered only after the replay's release.

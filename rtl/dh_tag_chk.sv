@@ -25,7 +25,6 @@ module dh_tag_chk
     input way_idx_t     tag_way,
     input way_mask_t    pend_fwd,
     input way_mask_t    pend_new,
-    input fill_state_t  fill_q,
     input way_mask_t    busy_fwd,
     input way_mask_t    match_fwd,
     input mesi_e        state_fwd          [NumWays],
@@ -91,16 +90,11 @@ module dh_tag_chk
   // Victims and data ports
   // ===========================================================================
   // ===========================================================================
-  // Pending bits of installed lines
+  // Pending bits
   // ===========================================================================
-  // A filled line stays pending until its tracker settles or the request it
-  // was fetched for passes T2, the read of a tracker freed at the fill
-  // included, so no allocation takes it as a victim in between. A snoop may
-  // change its state but leaves the bit.
-  a_fill_keeps_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (fill_q.valid && !fill_q.pending_only && fill_q.state != MesiI) |-> fill_q.keep);
-
+  // Only a replay clears a pending bit at T2: the own replay of a tracker, or
+  // the read of a tracker that was released ahead of it. A snoop may change
+  // the line's state but leaves the bit.
   a_pending_cleared_by_replay :
   assert property (@(posedge clk) disable iff (!rst_n)
     (t2_valid_q && ((pend_fwd & ~pend_new) != '0)) |->
@@ -203,7 +197,6 @@ bind dh_tag_bank dh_tag_chk u_chk (
     .tag_way             (tag_way),
     .pend_fwd            (row_fwd.pend),
     .pend_new            (pend_new),
-    .fill_q              (fill_q),
     .busy_fwd            (t2_busy_q),
     .match_fwd           (t2_match_q),
     .state_fwd           (state_fwd),

@@ -263,9 +263,9 @@ module dh_tag_decide
             outcome.outcome = OutParkEvict;
             outcome.evict   = evict_lookup.evict;
           end else if (op.replay && (op.kind == OpRead) && (|pend_vec)) begin
-            // A read whose tracker was freed at its fill finds its way still
-            // pending and clears the bit. A snoop may have taken the line,
-            // and the read then goes back to its port as new.
+            // The read primary of a tracker released ahead of its replay for a
+            // waiting snoop finds the line kept pending for it and clears the
+            // bit. A snoop that left the line I sends the read back as new.
             if (!way_valid[hit_way]) begin
               pend_new[hit_way] = 1'b0;
             end else if (!hit_in_groups) begin

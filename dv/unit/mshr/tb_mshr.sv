@@ -248,10 +248,13 @@ module tb_mshr;
     CovReserveOwn,
     CovSnoopWakeRetry,
     CovReserveClear,
+    CovFillAnswer,
+    CovFillWake,
     NumCov
   } cov_e;
 
   longint cov[NumCov];
+  longint fill_cpl_cyc;
   longint errors_seen;
   longint checks;
 
@@ -1358,6 +1361,7 @@ module tb_mshr;
         int t;
         bit writer;
         bit held;
+        bit answer;
         pick = -1;
         if (grant_exp.size() == 0 || grant_exp[0].cyc != cyc || grant_exp[0].bank != b) begin
           fail("data fill three cycles after no grant");
@@ -1394,12 +1398,36 @@ module tb_mshr;
         // A read primary with a snoop parked by F1 (its T3 two cycles back or
         // earlier) is freed like one without merged requests
         held = !writer && tm[t].merged != 0 && !(tm[t].snoop && tm[t].snoop_cyc <= cyc - 2);
+        // Any other read is freed, and answered from the fill against a usable
+        // return slot credit or woken to be presented again without one
+        answer = 1'b0;
+        if (!writer && !held) begin
+          int p;
+          int id;
+          id     = tm[t].req;
+          p      = reqs[id].port;
+          answer = 1'b1;
+          if (credit_reserve[p] && credit_slot[p] == reqs[id].slot) begin
+            credit_reserve_used[p] = 1'b1;
+          end else if (credit_count[p] > 0) begin
+            credit_general_used[p] = 1'b1;
+          end else begin
+            answer = 1'b0;
+          end
+          if (mshr_port_cpl.valid != answer || (answer && (
+              mshr_port_cpl.port != port_idx_t'(p) || mshr_port_cpl.slot != port_slot_t'(reqs[id].slot) ||
+              mshr_port_cpl.resp != AxiRespOkay || !mshr_port_cpl.has_data ||
+              mshr_port_cpl_line != tm[t].line))) begin
+            fail($sformatf(
+                 "read of tracker %0d: answer at F2 %0b, model %0b", t, mshr_port_cpl.valid, answer
+                 ));
+          end
+          fill_cpl_cyc = cyc;
+        end
         if (mshr_data_fill_line_f2[b] != tm[t].line) fail("fill line differs from host data");
-        // Every installed line stays pending, also for a read freed here,
-        // whose re-presented read clears the bit
         if (!mshr_tag_fill_f2[b].valid || mshr_tag_fill_f2[b].state != state_mesi(
                 tm[t].go
-            ) || !mshr_tag_fill_f2[b].keep || mshr_tag_fill_f2[b].pending_only ||
+            ) || mshr_tag_fill_f2[b].keep != (writer || held) || mshr_tag_fill_f2[b].pending_only ||
                 mshr_tag_fill_f2[b].way != tm[t].way || mshr_tag_fill_f2[b].set != addr_set(
                 tm[t].addr
             )) begin
@@ -1420,7 +1448,13 @@ module tb_mshr;
         end else begin
           // Merged requests of a released read go back at its release broadcast
           if (tm[t].merged != 0) cov[CovSnoopReadFree]++;
-          expect_wake(t, cyc + 1, 1'b0);
+          if (answer) begin
+            finish_request(tm[t].req);
+            cov[CovFillAnswer]++;
+          end else begin
+            expect_wake(t, cyc + 1, 1'b0);
+            cov[CovFillWake]++;
+          end
           free_tracker(t, cyc, NumBanks);
         end
       end else if (mshr_tag_fill_f2[b].valid && mshr_tag_fill_f2[b].pending_only) begin
@@ -1536,6 +1570,8 @@ module tb_mshr;
     bit        ready;
     port_cpl_t due;
     due = cpl_due();
+    // The answer of a read from its fill is checked at F2
+    if (fill_cpl_cyc == cyc) return;
     if (!due.valid) begin
       if (mshr_port_cpl.valid) fail("completion with no tracker at F2");
       return;
@@ -2586,6 +2622,7 @@ module tb_mshr;
     ready_percent  = 85;
     new_percent    = 30;
     last_error_cyc = 0;
+    fill_cpl_cyc   = -1;
     for (int k = 0; k < NumCov; k++) begin
       cov[k] = 0;
     end

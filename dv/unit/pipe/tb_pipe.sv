@@ -1149,7 +1149,7 @@ module tb_pipe;
         if (f2_done_fill[b].pending_only) begin
           release_trk(t);
         end else if (f2_done_fill[b].keep && trk_m[t].primary == OpRead && trk_m[t].merged == 0) begin
-          // the read is freed, and its line stays pending for the re-presented read
+          // the tracker is released, and its line stays pending for the read
           release_trk(t);
           wake_port(t, 0);
         end else if (f2_done_fill[b].keep) begin
@@ -1186,7 +1186,11 @@ module tb_pipe;
         if (trk_m[t].go_state inside {GoS, GoE, GoM}) begin
           mshr_tag_fill_f2[b].state = (trk_m[t].go_state == GoS) ? MesiS :
                                       (trk_m[t].go_state == GoE) ? MesiE : MesiM;
-          mshr_tag_fill_f2[b].keep = 1;
+          // A read without merged requests is freed here and its port woken. A
+          // quarter keep the line pending, as a reserve settle leaves it to the
+          // read's replay, which must then be served from the pending way.
+          mshr_tag_fill_f2[b].keep = (trk_m[t].primary != OpRead) || (trk_m[t].merged != 0) ||
+                                     ($urandom_range(3) == 0);
         end else begin
           mshr_tag_fill_f2[b].state = MesiI;
           mshr_tag_fill_f2[b].keep  = 0;
