@@ -504,19 +504,19 @@ allows, but that is an estimate.
 The items below are open. Every test named as failing is listed in
 `dv/tests/known_fail.txt`.
 
-- Reads of more lines of one set than its free ways can livelock. A cacheable read
-  without merged requests frees its tracker at its fill, and its way stops being pending
-  there, so another allocation of the set can take the line as its victim before the
-  read is presented again. The read then misses and sends a new RdShared. With one
-  allowed way two such reads never finish. `livelock_set_reads` (seeds 1 to 3, also in
-  the reduced build), `fill_reserve_set` and `fill_reserve_ways` fail on it. A mend that
-  keeps the way pending until the read is presented again passed these tests, but in
-  `random_partitions` seed 3 it left a read of a line flushed by address unanswered
-  for 20,000 cycles. That hang was not analysed further, so the mend is not part of the
-  block.
-- A snoop that arrives with, or just after, the GO of a read tracker holding a merged
-  read waits for the read presented again and for the tracker's settle, and is answered
-  after more than 40 cycles (`snoop_go_merged_read` seeds 1 and 2, 54 to 73 cycles).
+- A cacheable read freed at its fill is answered from the fill line only when its port
+  holds a usable return-slot credit. Otherwise it is presented again, and until then
+  another allocation of the set can take its line as a victim, so the read misses and
+  sends a new RdShared. The port's oldest owed read always holds the reserve credit, so
+  every read is answered, but the rule that only a waiting snoop may take the line
+  between the fill and the read is not met in that case. With 16 reads of one set over
+  eight ways, 23 to 28 RdShared are sent (`set_reads_eight_ways`). Keeping the line for
+  a read that waits for a credit deadlocked `random_partitions`, and holding the tracker
+  until the read cut A1 to 0.54 lines per cycle.
+- A snoop whose park in T3 falls in the cycle in which a wake reaches its port does not
+  make that replay urgent, because the port marks only entries already waiting.
+- The rumur pipeline model still describes the read fill and the snoop release before
+  the read was answered from its fill line.
 - An interlocked partial write can take longer than the 240 cycles that the
   specification gives at 8 ports, N = 1 and W = 8 (`bound_interlock` seeds 303, 307,
   309 and 313, 242 to 259 cycles). A port held by the same-line interlock is passed by
@@ -525,22 +525,20 @@ The items below are open. Every test named as failing is listed in
   order of the ports' heads by age met the bound (143 to 158 cycles on seeds 301 to 320)
   but overrode the weights of same-line writes (`weight_zero` went 10.24% off a port's
   share), so it is not part of the block.
-- With two ports at weights 3:1 sharing a pool of 16 trackers that runs out (no pool cap
-  of their own), the credit shares miss the weights by more than 5%
-  (`credit_weight_share` seed 2). The same shares under a pool cap, with weights
-  written under traffic, and in the reduced build meet the bound.
+- The tracker credit shares of ports in a partition short of credits miss the weights by
+  more than 5% in three of the five runs of `credit_weight_share`: 6.25% at 3:1 under a
+  pool cap of 16 (seed 1), about 25% at 3:1 with a shared pool of 16 that runs out
+  (seed 2), and 6.27% at 4:2 under a cap of 48 in the reduced build. The runs with the
+  weights written under traffic (seed 3) and at 1:1 in the reduced build meet the bound.
+  A port now keeps its place in the credit order while a replay stands ahead of its
+  credit request, which brought the first case from 62% to 73% of the lines for the
+  port of weight 3.
 - A snoop parked on a tracker whose primary is a write or atomic is answered after the
   tracker's fill, the primary's urgent replay and the same-line interlock of that write.
   Its answer is bounded only through the 24-cycle fill bound that `dh_mshr_chk` asserts,
   and that bound together with the replay's path (about 18 cycles from F2 to the answer)
   exceeds 40 cycles, so the 40-cycle figure rests on fills that are granted well inside
   their bound.
-- `a2_snoop_latency` seed 309 is listed as a known failure. A SnpData arrives in the
-  cycle of the GO-E of an RdOwnNoData that serves a write of port 1, and is answered
-  with the written line. The write's B is held behind an older write of the same ID and
-  is sent after the answer, so the reference model cannot see at the pins when the
-  pending write was performed and measures from the GO, against which the answer is
-  late. Whether the bound, which counts from the pending write, is met is not decided.
 - Settings whose reserves leave a partition with misses no tracker, eviction entry or
   write-pull slot are not allowed by the specification, but the block does not refuse
   them. Such a partition's requests that need one wait without end.
