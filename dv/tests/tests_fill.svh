@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tests_fill.svh : reads of more lines of one set than its free ways
+// tests_fill.svh : reads of one set re-presented after their fills
 // -----------------------------------------------------------------------------
 
   // ===========================================================================
@@ -19,17 +19,19 @@
   endtask
 
   static task automatic fill_expect_done(tb_env env, eng_op ops[$], int requests, int first_count,
-                                         bit exact, string why);
-    int sent;
+                                         string why);
     foreach (ops[i]) begin
       env.wait_op(ops[i], FillOpCycles);
       expect_resp(env, ops[i], AxiRespOkay, why);
     end
-    sent = count_of(env, D2hRdShared) - first_count;
-    $display("[%0d] %s: %s, %0d RdShared for %0d reads", env.cycle, env.test_name, why, sent,
-             requests);
-    if (exact && sent != requests)
-      env.model.error($sformatf("%s: %0d RdShared for %0d reads without snoops", why, sent, requests
+    if (count_of(env, D2hRdShared) - first_count != requests)
+      env.model.error($sformatf(
+                      "%s: %0d RdShared for %0d reads without snoops",
+                      why,
+                      count_of(
+                          env, D2hRdShared
+                      ) - first_count,
+                      requests
                       ));
   endtask
 
@@ -37,11 +39,11 @@
   // Two reads of one set with one allowed way
   // ===========================================================================
   // Ports 0 and 1 read lines X and Y of one set in one cycle while the
-  // partition of every port may allocate way 0 only. Each read is its port's
-  // oldest, so it is answered from its fill after one RdShared. Otherwise each
-  // fill is taken as the victim of the other read's miss and the two reads are
-  // requested again for ever.
-  static task automatic t_set_reads_one_way(tb_env env);
+  // partition of every port may allocate way 0 only. A fill must keep its line
+  // until its read has been re-presented and served, so each read is answered
+  // after one RdShared. Without that, each fill is taken as the victim of the
+  // other read's miss and the two reads are requested again for ever.
+  static task automatic t_fill_reserve_set(tb_env env);
     start_up(env);
     env.set_way_mask(0, 8'h01);
     for (int round = 0; round < FillSetRounds; round++) begin
@@ -56,7 +58,7 @@
       ops.push_back(env.port_agent(1).read_line(y, 1, 8'h06));
       env.port_agent(0).push(ops[0]);
       env.port_agent(1).push(ops[1]);
-      fill_expect_done(env, ops, 2, first_count, 1, $sformatf("round %0d, one way", round));
+      fill_expect_done(env, ops, 2, first_count, $sformatf("round %0d, one way", round));
     end
     env.set_way_mask(0, 8'hff);
     env.finish();
@@ -67,10 +69,8 @@
   // ===========================================================================
   // Ports 0 and 1 each present eight reads with eight IDs, sixteen lines of
   // one set and bank in all, to a host that answers after a fixed 29 or 30
-  // cycles. Every read is answered. A read that finds no return slot credit
-  // at its fill can lose its line and be requested again, so the number of
-  // RdShared is reported rather than checked.
-  static task automatic t_set_reads_eight_ways(tb_env env);
+  // cycles. Every read is answered after one RdShared.
+  static task automatic t_fill_reserve_ways(tb_env env);
     start_up(env);
     for (int round = 0; round < FillWayRounds; round++) begin
       int    bank = round % 4;
@@ -86,7 +86,7 @@
           env.port_agent(p).push(op);
         end
       end
-      fill_expect_done(env, ops, 2 * FillWayReads, first_count, 0, $sformatf(
+      fill_expect_done(env, ops, 2 * FillWayReads, first_count, $sformatf(
                        "round %0d, eight ways", round));
     end
     env.finish();
@@ -98,8 +98,8 @@
   static task automatic run_fill_test(string name, tb_env env, output bit found);
     found = 1;
     case (name)
-      "set_reads_one_way":    t_set_reads_one_way(env);
-      "set_reads_eight_ways": t_set_reads_eight_ways(env);
-      default:               found = 0;
+      "fill_reserve_set":  t_fill_reserve_set(env);
+      "fill_reserve_ways": t_fill_reserve_ways(env);
+      default:             found = 0;
     endcase
   endtask
