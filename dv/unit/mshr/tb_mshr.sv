@@ -244,10 +244,17 @@ module tb_mshr;
     CovUrgentSkip,
     CovNoDataGoS,
     CovOwnGoS,
+    CovReserveSettle,
+    CovReserveOwn,
+    CovSnoopWakeRetry,
+    CovReserveClear,
+    CovFillAnswer,
+    CovFillWake,
     NumCov
   } cov_e;
 
   longint cov[NumCov];
+  longint fill_cpl_cyc;
   longint errors_seen;
   longint checks;
 
@@ -336,6 +343,10 @@ module tb_mshr;
     bit         snoop;
     longint     snoop_cyc;
     bit         settling;
+    bit         primary_woken;
+    bit         reserve;
+    longint     settle_cyc;
+    bit         clear_owed;
   } trk_model_t;
 
   trk_model_t tm[NumTrackers];
@@ -376,6 +387,10 @@ module tb_mshr;
     m.snoop        = 1'b0;
     m.snoop_cyc    = 0;
     m.settling     = 1'b0;
+    m.primary_woken = 1'b0;
+    m.reserve      = 1'b0;
+    m.settle_cyc   = 0;
+    m.clear_owed   = 1'b0;
     return m;
   endfunction
   int     order_queue [     NumBanks] [$];
@@ -742,6 +757,17 @@ module tb_mshr;
       int t;
       int b;
       t = int'($urandom_range(NumTrackers - 1));
+      // Half the snoops look for a tracker that holds merged requests
+      if (k < 8 && chance(50)) begin
+        for (int c = 0; c < NumTrackers; c++) begin
+          int u;
+          u = (t + c) % NumTrackers;
+          if (tm[u].live && tm[u].merged != 0 && tm[u].go_seen && state_cacheable(tm[u].go)) begin
+            t = u;
+            break;
+          end
+        end
+      end
       b = tm[t].bank;
       if (tm[t].live && tm[t].addr_live && !tm[t].snoop && !i_snoop[b] && !t1_snoop[b] &&
           !t2_snoop[b] && ((tm[t].go_seen && state_cacheable(
@@ -1003,6 +1029,11 @@ module tb_mshr;
       primary = tm[t].req == id;
       last    = primary && tm[t].merged == 0;
       if (!look.hit || look.trk != reqs[id].trk) fail("replayed request lost its tracker");
+      // A search made before the unit saw the reserve settle still counts the
+      // merged requests
+      if (primary && tm[t].reserve && cyc - tm[t].settle_cyc <= 2 && mshr_tag_member_t2[b].own) begin
+        last = mshr_tag_member_t2[b].last;
+      end
       if (!mshr_tag_member_t2[b].own || mshr_tag_member_t2[b].last != last) begin
         fail($sformatf(
              "replay of %0d on tracker %0d: own %0b last %0b, model last %0b",
@@ -1033,7 +1064,14 @@ module tb_mshr;
         cov[CovReissue]++;
       end else if (chance(75)) begin
         drive_outcome(b, OutDone, id, reqs[id].trk);
-        if (primary && tm[t].merged == 0) begin
+        if (primary && tm[t].reserve) begin
+          // The settle is on its way; it clears the pending bit if this
+          // decision kept it
+          tm[t].served     = 1'b1;
+          tm[t].clear_owed = !last;
+          cov[CovReserveOwn]++;
+          if (!last) cov[CovReserveClear]++;
+        end else if (primary && tm[t].merged == 0) begin
           pending_replay_release.push_back(t);
         end else if (primary) begin
           // Merged requests are woken only now, or sent back at the release
@@ -1323,6 +1361,7 @@ module tb_mshr;
         int t;
         bit writer;
         bit held;
+        bit answer;
         pick = -1;
         if (grant_exp.size() == 0 || grant_exp[0].cyc != cyc || grant_exp[0].bank != b) begin
           fail("data fill three cycles after no grant");
@@ -1359,6 +1398,32 @@ module tb_mshr;
         // A read primary with a snoop parked by F1 (its T3 two cycles back or
         // earlier) is freed like one without merged requests
         held = !writer && tm[t].merged != 0 && !(tm[t].snoop && tm[t].snoop_cyc <= cyc - 2);
+        // Any other read is freed, and answered from the fill against a usable
+        // return slot credit or woken to be presented again without one
+        answer = 1'b0;
+        if (!writer && !held) begin
+          int p;
+          int id;
+          id     = tm[t].req;
+          p      = reqs[id].port;
+          answer = 1'b1;
+          if (credit_reserve[p] && credit_slot[p] == reqs[id].slot) begin
+            credit_reserve_used[p] = 1'b1;
+          end else if (credit_count[p] > 0) begin
+            credit_general_used[p] = 1'b1;
+          end else begin
+            answer = 1'b0;
+          end
+          if (mshr_port_cpl.valid != answer || (answer && (
+              mshr_port_cpl.port != port_idx_t'(p) || mshr_port_cpl.slot != port_slot_t'(reqs[id].slot) ||
+              mshr_port_cpl.resp != AxiRespOkay || !mshr_port_cpl.has_data ||
+              mshr_port_cpl_line != tm[t].line))) begin
+            fail($sformatf(
+                 "read of tracker %0d: answer at F2 %0b, model %0b", t, mshr_port_cpl.valid, answer
+                 ));
+          end
+          fill_cpl_cyc = cyc;
+        end
         if (mshr_data_fill_line_f2[b] != tm[t].line) fail("fill line differs from host data");
         if (!mshr_tag_fill_f2[b].valid || mshr_tag_fill_f2[b].state != state_mesi(
                 tm[t].go
@@ -1383,7 +1448,13 @@ module tb_mshr;
         end else begin
           // Merged requests of a released read go back at its release broadcast
           if (tm[t].merged != 0) cov[CovSnoopReadFree]++;
-          expect_wake(t, cyc + 1, 1'b0);
+          if (answer) begin
+            finish_request(tm[t].req);
+            cov[CovFillAnswer]++;
+          end else begin
+            expect_wake(t, cyc + 1, 1'b0);
+            cov[CovFillWake]++;
+          end
           free_tracker(t, cyc, NumBanks);
         end
       end else if (mshr_tag_fill_f2[b].valid && mshr_tag_fill_f2[b].pending_only) begin
@@ -1455,6 +1526,15 @@ module tb_mshr;
     cov[CovSnoopSendBack]++;
   endtask
 
+  // A snoop parked on a filled read tracker after its primary was woken: the
+  // tracker settles, and the line stays pending for the primary's replay
+  task automatic settle_reserve(int t);
+    settle_send_back(t);
+    tm[t].reserve    = 1'b1;
+    tm[t].settle_cyc = cyc;
+    cov[CovReserveSettle]++;
+  endtask
+
   // A tracker with merged requests stays until its send-back wake has left
   task automatic settle_or_free(int t);
     if (tm[t].merged != 0) begin
@@ -1490,6 +1570,8 @@ module tb_mshr;
     bit        ready;
     port_cpl_t due;
     due = cpl_due();
+    // The answer of a read from its fill is checked at F2
+    if (fill_cpl_cyc == cyc) return;
     if (!due.valid) begin
       if (mshr_port_cpl.valid) fail("completion with no tracker at F2");
       return;
@@ -1653,6 +1735,13 @@ module tb_mshr;
         if (pick < 0 && mwake_exp[i].trk == mshr_port_merge_wake.trk) pick = i;
       end
       if (pick < 0) fail($sformatf("unexpected merge wake for tracker %0d", t));
+      // Merged requests not yet woken go back when a snoop has parked by the
+      // cycle the wake left
+      if (!mwake_exp[pick].primary && !mwake_exp[pick].retry && tm[t].snoop &&
+          tm[t].snoop_cyc <= cyc - 2) begin
+        mwake_exp[pick].retry = 1'b1;
+        cov[CovSnoopWakeRetry]++;
+      end
       if (mshr_port_merge_wake.ports[NumPorts-1:0] != mwake_exp[pick].ports[NumPorts-1:0] ||
           mshr_port_merge_wake.retry != mwake_exp[pick].retry) begin
         fail($sformatf(
@@ -1683,8 +1772,12 @@ module tb_mshr;
           end
           cov[CovMergeBack]++;
         end else begin
-          reqs[id].state    = ReqReplayWait;
-          reqs[id].ready_at = cyc + 1 + longint'($urandom_range(6));
+          reqs[id].state      = ReqReplayWait;
+          reqs[id].ready_at   = cyc + 1 + longint'($urandom_range(6));
+          tm[t].primary_woken = 1'b1;
+          // A snoop parked by now settles the tracker two cycles after the
+          // wake left, once no back can come
+          if (tm[t].snoop) settle_reserve(t);
         end
       end else begin
         for (int p = 0; p < NumPorts; p++) begin
@@ -1729,8 +1822,10 @@ module tb_mshr;
       int t;
       bit installed;
       t = int'(u_mshr.fill_free_f2.trk);
-      // A line installed by the tracker loses its pending bit, and nothing else
-      installed = tm[t].cacheable && state_cacheable(tm[t].go);
+      // A line installed by the tracker loses its pending bit, and nothing
+      // else, unless the bit is left to the read primary of a reserve settle
+      installed = tm[t].cacheable && state_cacheable(tm[t].go) &&
+                  (!tm[t].reserve || tm[t].clear_owed);
       if (mshr_tag_fill_f2[tm[t].bank].valid != installed) begin
         fail($sformatf(
              "settle of tracker %0d: pending clear %0b, model %0b",
@@ -1797,6 +1892,9 @@ module tb_mshr;
       tm[live_trk].snoop     = 1'b1;
       tm[live_trk].snoop_cyc = cyc;
       cov[CovSnoopWait]++;
+      if (tm[live_trk].primary_woken && !tm[live_trk].served && !tm[live_trk].settling) begin
+        settle_reserve(live_trk);
+      end
     end else begin
       tag_outcome_t3[b].outcome <= OutSnoopDone;
     end
@@ -2524,6 +2622,7 @@ module tb_mshr;
     ready_percent  = 85;
     new_percent    = 30;
     last_error_cyc = 0;
+    fill_cpl_cyc   = -1;
     for (int k = 0; k < NumCov; k++) begin
       cov[k] = 0;
     end
