@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tests_replay.svh : partition credits held for one port's replays
+// tests_replay.svh : replays behind held credits and parked snoops
 // -----------------------------------------------------------------------------
 
   // ===========================================================================
@@ -15,6 +15,18 @@
   localparam int ReplayHangCycles = 4000;
   localparam int ReplayOpCycles = 8000;
   localparam int ReplayMemberReads = 2;
+
+  localparam int LateParkDelays = 12;
+  localparam int LateParkKinds = 3;
+  localparam int LateParkLatency = 30;
+  localparam int LateParkDataDelay = 4;
+  localparam int LateParkWeight = 16;
+  localparam int LateParkLines = 4;
+  localparam int LateParkWarmup = 400;
+  localparam int LateParkWait = 4000;
+  localparam int LateParkHold = 200;
+  localparam int LateParkBound = 40;
+  localparam int LateParkBank = 1;
 
   // Tracker kinds: primary access and the access of port 0 merged into it
   localparam int ReplayRead = 0;
@@ -275,6 +287,191 @@
     env.finish();
   endtask
 
+
+  // ===========================================================================
+  // Snoop parked after the wake of a write or atomic replay
+  // ===========================================================================
+  static bit late_park_streaming;
+
+  // Every other port keeps its write queue full of full-line write hits on
+  // lines of its own in one bank. They need no return slot and reserve no way
+  // group, so those ports are ready in the bank in every cycle.
+  static task automatic late_park_stream(tb_env env);
+    late_park_streaming = 1;
+    fork
+      begin
+        int next[MaxPorts];
+        while (late_park_streaming) begin
+          for (int p = 1; p < int'(env.cfg.num_ports); p++)
+          if (env.ports[p].writes_open() < int'(env.cfg.max_writes)) begin
+            env.ports[p].push(env.ports[p].write_bytes(
+                              line_at(
+                                  env, LateParkBank, LateParkLines * p + next[p], 3000
+                              ),
+                              tb_rand::line(),
+                              '1,
+                              1,
+                              axi_id_t'(p * 16 + next[p])
+                              ));
+            next[p] = (next[p] + 1) % LateParkLines;
+          end
+          env.wait_cycles(1);
+        end
+      end
+    join_none
+  endtask
+
+  // Port 0 sends a partial write, an atomic or a full-line write that misses
+  // in bank 1, with R and B held and other reads of its own queued before and
+  // after it. The other ports stream write hits into bank 1 at weight 16
+  // against port 0's weight 1, so a replay that is not urgent waits there for
+  // a reload of the deficit counters. The host answers GO-E after 30 cycles,
+  // the data of an RdOwn 4 cycles later, and a snoop 0 to 11 cycles after the
+  // GO, so the snoop parks on the tracker before its F2, after it or while
+  // the replay waits. For the RdOwnNoData of a full-line write, a delay of 1
+  // parks it in the cycle in which the wake reaches the port. Every snoop
+  // must be answered within 40 cycles of its H2D Req or of the data it waits
+  // for.
+  static task automatic t_snoop_park_after_wake(tb_env env);
+    h2d_snp_opcode_e snoop_ops[3] = '{SnpInv, SnpData, SnpCur};
+    logic      [7:0] weights  [8];
+    eng_agent        agent = env.port_agent(0);
+    int              seed = limits_seed();
+    int              sets = int'(env.cfg.bank_sets);
+    longint          worst = 0;
+    int              late = 0;
+    if (env.cfg.num_ports < 2) begin
+      env.model.error("snoop_park_after_wake needs two ports");
+      env.finish();
+    end
+    env.cfg.valid_gap_max = 0;
+    env.cfg.ready_pct     = 100;
+    env.cfg.fixed_latency = 1;
+    env.cfg.fixed_lat     = LateParkLatency;
+    env.host.hold_own_data_cycles = LateParkDataDelay;
+    start_up(env);
+    for (int p = 0; p < 8; p++) weights[p] = (p == 0) ? 8'd1 : 8'(LateParkWeight);
+    env.set_weights(weights);
+
+    late_park_stream(env);
+    env.wait_cycles(LateParkWarmup);
+
+    for (int round = 0; round < LateParkKinds * LateParkDelays; round++) begin
+      int              kind = round % LateParkKinds;
+      int              delay = round / LateParkKinds;
+      int              tag = 3100 + seed * 64 + round;
+      int              offset = 8 * (round % 8);
+      line_addr_t      target = line_at(env, LateParkBank, (40 + round) % sets, tag);
+      d2h_req_opcode_e opcode = (kind == 2) ? D2hRdOwnNoData : D2hRdOwn;
+      h2d_snp_opcode_e snoop_op = snoop_ops[(round / LateParkKinds + seed) % 3];
+      int              history = env.model.req_history.size();
+      longint          from = env.cycle;
+      eng_op           ops[$];
+      eng_op           access;
+      host_txn         t;
+      pin_req          own;
+      longint          fill;
+      longint          answer;
+
+      env.host.snoop_after_go        = 1;
+      env.host.snoop_after_go_op     = snoop_op;
+      env.host.snoop_after_go_states = 5'b01100;
+      env.host.snoop_after_go_delay  = delay;
+      env.host.snoop_after_go_txn    = null;
+      agent.hold_r                   = 1;
+      agent.hold_b                   = 1;
+
+      // Reads of other banks ahead, the access, then reads of the same bank
+      for (int k = 0; k < 2; k++) begin
+        ops.push_back(agent.read_line(
+                      line_at(env, 2 + k, (20 + round) % sets, tag), 1, axi_id_t'('h20 + k)));
+        agent.push(ops[$]);
+      end
+      case (kind)
+        0:
+        access = agent.write_bytes(target, tb_rand::line(), mask_t'(64'hff) << offset, 1,
+                                   axi_id_t'('h30));
+        2: access = agent.write_bytes(target, tb_rand::line(), '1, 1, axi_id_t'('h30));
+        default:
+        access = agent.atomic(
+            paddr_of(target) + PaddrWidth'(offset),
+            (round % 2 == 0) ? AtopSwap : 6'b100000,
+            3,
+            {tb_rand::next(), tb_rand::next()},
+            {tb_rand::next(), tb_rand::next()},
+            axi_id_t'('h30)
+        );
+      endcase
+      agent.push(access);
+      ops.push_back(access);
+      for (int k = 0; k < 2; k++) begin
+        ops.push_back(
+            agent.read_line(
+            line_at(env, LateParkBank, (24 + round) % sets, tag + 1 + k), 1, axi_id_t'('h40 + k)));
+        agent.push(ops[$]);
+      end
+
+      // The GO, the snoop after it and its answer while R and B stay held
+      while ((env.host.snoop_after_go_txn == null || env.host.snoop_after_go_txn.t_snoop == 0) &&
+             env.cycle - from < longint'(LateParkWait))
+      env.wait_cycles(1);
+      t = env.host.snoop_after_go_txn;
+      env.host.snoop_after_go = 0;
+      own = first_req_from(env, target, opcode, history);
+      if (t == null || own == null || t.t_snoop == 0 || t.addr != target) begin
+        env.model.error($sformatf("round %0d: no snoop of line 0x%0h after its GO", round, target));
+        agent.hold_r = 0;
+        agent.hold_b = 0;
+        foreach (ops[i]) env.wait_op(ops[i]);
+        continue;
+      end
+      while (!t.got_rsp && env.cycle - t.t_snoop < longint'(LateParkHold)) env.wait_cycles(1);
+      fill   = (own.time_done > t.t_snoop) ? own.time_done : t.t_snoop;
+      answer = t.got_rsp ? t.t_rsp - fill : env.cycle - fill;
+      if (!t.got_rsp || answer > longint'(LateParkBound)) begin
+        late++;
+        env.model.error($sformatf(
+                        "round %0d: %s %s line 0x%0h %0d cycles after the GO, %s %0d cycles after the H2D Req at %0d, bound %0d",
+                        round,
+                        access.name(),
+                        snoop_op.name(),
+                        target,
+                        delay,
+                        t.got_rsp ? "answered" : "unanswered",
+                        answer,
+                        fill,
+                        LateParkBound
+                        ));
+      end
+      if (answer > worst) worst = answer;
+      $display(
+          "[%0d] %s: round %0d %s, %s sent %0d, %s %0d cycles after the GO at %0d, answered after %0d",
+          env.cycle, env.test_name, round, access.name(), opcode.name(), own.time_sent,
+          snoop_op.name(), delay, own.time_go, answer);
+
+      // R and B released: every access of port 0 completes
+      while (env.cycle - fill < longint'(LateParkHold)) env.wait_cycles(1);
+      agent.hold_r = 0;
+      agent.hold_b = 0;
+      foreach (ops[i]) begin
+        env.wait_op(ops[i]);
+        expect_resp(env, ops[i], AxiRespOkay, "access of port 0 beside the snoop");
+      end
+      env.wait_txn(t);
+    end
+
+    late_park_streaming = 0;
+    env.wait_quiet();
+    env.host.hold_own_data_cycles = 0;
+    env.cfg.fixed_latency = 0;
+    for (int p = 0; p < 8; p++) weights[p] = 8'd1;
+    env.set_weights(weights);
+    $display("snoop_park_after_wake: worst answer %0d cycles, %0d beyond %0d", worst, late,
+             LateParkBound);
+    env.measure("snoop_park_after_wake", real'(worst));
+    env.finish();
+  endtask
+
   // ===========================================================================
   // Selection
   // ===========================================================================
@@ -282,6 +479,7 @@
     found = 1;
     case (name)
       "credit_replay_deadlock": t_credit_replay_deadlock(env);
+      "snoop_park_after_wake":  t_snoop_park_after_wake(env);
       default:                  found = 0;
     endcase
   endtask
