@@ -853,24 +853,34 @@ The pick is work-conserving. A ready port without deficit is served whenever no 
 port with deficit is in the bank, so a tracker's write never waits for another port's
 credit. A flush never takes a slot a port is owed, yet it progresses in every round.
 
-A snoop parked on a tracker whose primary is a write or atomic is answered only after
-the primary's replay has passed T2 and released the line. The F2 wake of such a tracker
-is therefore marked urgent (``mshr_port_wake.urgent``) when a snoop is parked on it,
+A snoop parked on a tracker whose primary is a write or atomic is answered only after the
+primary's replay has passed T2 and released the line. The F2 wake of such a tracker is
+therefore marked urgent (``mshr_port_wake.urgent``) when a snoop is parked on it,
 counting a park at T3 in the F2 cycle. A snoop that parks later makes the replay urgent
-where it then waits, because the port compares every T3 snoop park with the tracker of
-its waiting replays and of its presentation register, and ``dh_arb`` compares it with
-its request stage and with the request presented in that cycle. The port presents the
-urgent replay ahead of all its other entries and withdraws a held request for it, the
-request stage moves it to the head, and the bank picks it right after the snoop rank. The replay is charged to its
-port's deficit like any other pick but leaves the rotation pointer where it was, so the
-port whose turn it took is still served next. The flag is cleared by the replay's
-outcome. A write woken by the release itself, such as a partial write parked on the
-same tracker, is not urgent and keeps its place behind the snoop. A write replay needs
-no return slot. An atomic that returns data takes its return slot at its first pick and
-keeps it through its parks, its tracker's fill and its replay until its line leaves on
-R, because the port drops a slot on a park or an owned outcome only for a read. No slot
-or completion credit therefore holds back an urgent replay, and ``dh_port_chk`` asserts
-that such an atomic never lacks its slot.
+wherever the replay then is. The port compares every T3 snoop park with the tracker of
+each entry the tracker owns and of each replay that waits, is presented or is issued, and
+``dh_arb`` compares it with its request stage and with the request presented in that
+cycle. An owned entry keeps such a park in its urgent flag, which takes effect when the
+entry is woken as a write or atomic replay by ``mshr_port_wake`` or as a replay by a
+merge wake. A park in the cycle in which the wake arrives, which the F2 decision cannot
+see, is therefore counted. So is a park on a tracker that holds merged requests or a read
+primary for a merge wake, since the snoop waits for their replays. A read woken by
+``mshr_port_wake`` is not made urgent in this way, because its tracker was freed at F2
+and that release woke the snoop. ``dh_port_chk`` asserts that a write or atomic replay
+that waits in the port while a snoop is parked on its tracker is urgent. The port
+presents the urgent replay ahead of all its other entries and withdraws a held request
+for it, the request stage moves it to the head, and the bank picks it right after the
+snoop rank. The replay is charged to its port's deficit like any other pick but leaves
+the rotation pointer where it was, so the port whose turn it took is still served next.
+The flag is cleared by the replay's outcome, except that a replay sent back to try both
+way groups stays urgent, and when the entry goes back to its port as a new request. A
+write woken by the release itself, such as a partial write parked on the same tracker, is
+not urgent and keeps its place behind the snoop. A write replay needs no return slot. An
+atomic that returns data takes its return slot at its first pick and keeps it through its
+parks, its tracker's fill and its replay until its line leaves on R, because the port
+drops a slot on a park or an owned outcome only for a read. No slot or completion credit
+therefore holds back an urgent replay, and ``dh_port_chk`` asserts that such an atomic
+never lacks its slot.
 
 A snoop and a flush op both need the data ports of both way groups at P+3, which the
 writes of partial writes and atomics at P+8 can keep reserved in every cycle when the

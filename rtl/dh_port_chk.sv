@@ -525,6 +525,53 @@ module dh_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) !atomic_slot_lost)
   else $error("atomic that returns data without its return slot");
 
+  // A write or atomic replay that waits in the port while a snoop is parked on
+  // its tracker is urgent. A park lasts from its T3 outcome to the release
+  // broadcast of the tracker, and a release in the park's own cycle ends it.
+  logic       [MaxTrackers-1:0] snoop_parked_q;
+  line_addr_t                   snoop_line_q    [MaxTrackers];
+  logic       [MaxTrackers-1:0] snoop_park_now;
+  logic       [MaxTrackers-1:0] snoop_free_now;
+  line_addr_t                   snoop_line_now  [MaxTrackers];
+  logic                         replay_not_urgent;
+
+  always_comb begin
+    snoop_park_now = '0;
+    snoop_free_now = '0;
+    snoop_line_now = snoop_line_q;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (snoop_parks_on(tag_outcome_t3[b], tag_outcome_t3[b].trk)) begin
+        snoop_park_now[tag_outcome_t3[b].trk] = 1'b1;
+        snoop_line_now[tag_outcome_t3[b].trk] = tag_outcome_t3[b].addr;
+      end
+      if (mshr_rel_trk[b].valid) begin
+        snoop_free_now[mshr_rel_trk[b].trk] = 1'b1;
+      end
+    end
+    replay_not_urgent = 1'b0;
+    for (int unsigned e = 0; e < PortOutstanding; e++) begin
+      replay_not_urgent |= ent[e].replay && (ent[e].kind != OpRead) &&
+                           (ent[e].state inside {EntWait, EntPresent}) && !ent[e].urgent &&
+                           snoop_parked_q[ent[e].trk] && (snoop_line_q[ent[e].trk] == ent[e].addr);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_parked_q <= '0;
+    end else begin
+      snoop_parked_q <= (snoop_parked_q | snoop_park_now) & ~snoop_free_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    snoop_line_q <= snoop_line_now;
+  end
+
+  a_parked_replay_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n) !replay_not_urgent)
+  else $error("replay of a tracker with a parked snoop is not urgent");
+
   a_merge_found :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_mine |-> (|merge_hit) || back_trk_q[mshr_port_merge_wake.trk] ||

@@ -130,6 +130,7 @@ module dh_port_table
   entry_vec_t                wake_hit;
   entry_vec_t                merge_hit;
   entry_vec_t                data_hit;
+  entry_vec_t                park_vec;
   entry_vec_t                urge_vec;
 
   always_comb begin
@@ -146,9 +147,13 @@ module dh_port_table
       outcome_trk[e]  = tag_outcome_t3[bank].trk;
       outcome_both[e] = tag_outcome_t3[bank].retry_both_groups;
       outcome_primary[e] = !tag_outcome_t3[bank].credit_return;
-      // a snoop that parks after the wake still makes the waiting replay urgent
-      urge_vec[e]     = ent_q[e].replay && (ent_q[e].state inside {EntWait, EntPresent}) &&
-                        snoop_parks_on(tag_outcome_t3[bank], ent_q[e].trk);
+      // Snoop parks on the tracker that owns the entry or that its replay serves
+      park_vec[e]     = ((ent_q[e].state == EntOwned) &&
+                         snoop_parks_on(tag_outcome_t3[bank], ent_q[e].park_trk)) ||
+                        (ent_q[e].replay &&
+                         (ent_q[e].state inside {EntWait, EntPresent, EntIssued}) &&
+                         snoop_parks_on(tag_outcome_t3[bank], ent_q[e].trk));
+      urge_vec[e]     = park_vec[e] && (ent_q[e].state inside {EntWait, EntPresent});
       wake_hit[e]     = mshr_port_wake.valid && (mshr_port_wake.port == PortId) &&
                         (mshr_port_wake.slot == port_slot_t'(e));
       merge_hit[e]    = mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortId] &&
@@ -429,13 +434,15 @@ module dh_port_table
           end
         end
 
-        if (urge_vec[e]) begin
+        // An owned entry keeps a park on its tracker in the urgent flag, which
+        // takes effect only if the entry is woken as a replay
+        if (park_vec[e]) begin
           nxt.urgent = 1'b1;
         end
 
         // Outcome
         if (outcome_hit[e]) begin
-          nxt.urgent = 1'b0;
+          nxt.urgent = cur.urgent && (outcome_kind[e] == OutRetry) && outcome_both[e];
           case (outcome_kind[e])
             OutDone: nxt.state = EntDone;
             OutOwned: begin
@@ -485,6 +492,7 @@ module dh_port_table
           if ((cur.kind == OpRead) && !(outcome_kind[e] inside {OutDone, OutOwned}) &&
               !((outcome_kind[e] == OutRetry) && outcome_both[e])) begin
             nxt.replay = 1'b0;
+            nxt.urgent = 1'b0;
           end
         end
 
@@ -520,17 +528,23 @@ module dh_port_table
                 mshr_rel_trk[cur.addr[BankWidth-1:0]].addr == cur.addr) begin
               nxt.state  = EntWait;
               nxt.replay = 1'b0;
+              nxt.urgent = 1'b0;
               nxt.trk    = '0;
             end
+            // A snoop that parked after the F2 decision, up to the wake cycle,
+            // makes the write or atomic replay urgent. A read woken here had
+            // its tracker freed at F2, which also woke the snoop.
             if (wake_hit[e]) begin
               nxt.state  = EntWait;
               nxt.replay = !mshr_port_wake.retry;
-              nxt.urgent = mshr_port_wake.urgent;
+              nxt.urgent = !mshr_port_wake.retry &&
+                           (mshr_port_wake.urgent || ((cur.kind != OpRead) && nxt.urgent));
               nxt.trk    = mshr_port_wake.retry ? '0 : mshr_port_wake.trk;
             end
             if (merge_hit[e]) begin
               nxt.state  = EntWait;
               nxt.replay = !mshr_port_merge_wake.retry && !merge_back;
+              nxt.urgent = nxt.replay && nxt.urgent;
               nxt.trk    = nxt.replay ? mshr_port_merge_wake.trk : '0;
               if (merge_take) begin
                 nxt.has_slot = 1'b1;

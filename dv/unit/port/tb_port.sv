@@ -10,6 +10,8 @@ module tb_port;
   localparam int LatencyLimit = 10;
   localparam int UrgentLimit = 4;
   localparam int RandomTxns = 3000;
+  localparam int LateParkTxns = 600;
+  localparam int LateParkChecks = 20;
   localparam int ParkSetWait = 8;
 
   // ===========================================================================
@@ -126,6 +128,7 @@ module tb_port;
   longint      urgent_wake_cycle;
   longint      urgent_accept_cycle;
   int unsigned urgent_free_slots;
+  bit          late_parks;
   outcome_e    forced_outcome[          $];
   int          forced_action [          $];
   int          forced_delay  [          $];
@@ -690,6 +693,10 @@ module tb_port;
   bit       evict_busy   [longint];
   int       inflight     [line_addr_t];
   trk_idx_t replay_due   [int];
+  // replays whose tracker took a snoop park up to their wake
+  bit       urge_due     [int];
+  longint   late_parks_sent;
+  longint   late_parks_checked;
   park_rec  parked       [int];
   bit       want_both    [int];
   bit       trk_used     [int];
@@ -767,6 +774,7 @@ module tb_port;
     inflight.delete(op.req.addr);
     want_both.delete(int'(op.req.slot));
     replay_due.delete(int'(op.req.slot));
+    urge_due.delete(int'(op.req.slot));
   endfunction
 
   function automatic void on_accept(longint cycle);
@@ -796,6 +804,15 @@ module tb_port;
     if (op.req.replay) begin
       if (!replay_due.exists(slot) || (replay_due[slot] != op.req.trk)) begin
         $fatal(1, "replay without wake, slot %0d", slot);
+      end
+      if (urge_due.exists(slot)) begin
+        if (!op.req.urgent) begin
+          $fatal(1,
+                 "replay of slot %0d for tracker %0d presented without urgent after a snoop park",
+                 slot, op.req.trk);
+        end
+        urge_due.delete(slot);
+        late_parks_checked++;
       end
     end else if (replay_due.exists(slot)) begin
       $fatal(1, "slot %0d woken for replay but presented as new", slot);
@@ -970,7 +987,20 @@ module tb_port;
             act.kind = EvOwnedRelease;
             post(free_rel_cycle(bank, cycle + longint'(delay)), act);
           end else begin
-            post(free_cycle(wake_busy, cycle + longint'(delay)), act);
+            longint at;
+            at = free_cycle(wake_busy, cycle + longint'(delay));
+            post(at, act);
+            // Snoop park on the tracker in the wake cycle or up to two cycles before
+            if (late_parks && !act.retry &&
+                ((act.kind == EvMergeWake) || (op.req.kind != OpRead))) begin
+              model_ev park;
+              park      = new();
+              park.kind = EvSnoopPark;
+              park.op   = op;
+              park.trk  = trk;
+              park.bank = bank;
+              post(at - longint'($urandom_range(2)), park);
+            end
           end
         end
       end
@@ -1082,7 +1112,7 @@ module tb_port;
             slot: ev.op.req.slot,
             trk: ev.trk,
             retry: ev.retry,
-            urgent: !ev.retry && (urgent_wakes || ($urandom_range(3) == 0))
+            urgent: !ev.retry && !late_parks && (urgent_wakes || ($urandom_range(3) == 0))
         };
         if (urgent_wakes) begin
           urgent_wake_cycle = cycle;
@@ -1110,6 +1140,19 @@ module tb_port;
         merge_slot[int'(ev.trk)] = int'(ev.op.req.slot);
         merge_read[int'(ev.trk)] = (ev.op.req.kind == OpRead);
         post_release(ev.trk, ev.bank, cycle);
+      end
+      EvSnoopPark: begin
+        if (!out_next[ev.bank].valid) begin
+          out_next[ev.bank]         = '0;
+          out_next[ev.bank].valid   = 1'b1;
+          out_next[ev.bank].src     = SrcSnoop;
+          out_next[ev.bank].kind    = OpSnoop;
+          out_next[ev.bank].outcome = OutParkTrk;
+          out_next[ev.bank].trk     = ev.trk;
+          out_next[ev.bank].addr    = ev.op.req.addr;
+          urge_due[int'(ev.op.req.slot)] = 1'b1;
+          late_parks_sent++;
+        end
       end
       EvOwnedRelease: begin
         emit_release(ev);
@@ -1244,6 +1287,7 @@ module tb_port;
     evict_busy.delete();
     inflight.delete();
     replay_due.delete();
+    urge_due.delete();
     parked.delete();
     want_both.delete();
     trk_used.delete();
@@ -1281,6 +1325,7 @@ module tb_port;
           $fatal(1, "back for tracker %0d that woke no read here", trk);
         end
         replay_due.delete(merge_slot[trk]);
+        urge_due.delete(merge_slot[trk]);
         merge_backs++;
       end
       if (mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortIndex]) begin
@@ -1382,6 +1427,7 @@ module tb_port;
     noise_on      = 1'b1;
     park_set_quiet = 1'b0;
     urgent_wakes  = 1'b0;
+    late_parks    = 1'b0;
   endtask
 
   function automatic void force_next(outcome_e kind, int action, int delay);
@@ -1623,6 +1669,25 @@ module tb_port;
     forced_outcome.delete();
     forced_action.delete();
     forced_delay.delete();
+    default_controls();
+  endtask
+
+  // Random traffic in which a snoop parks on the tracker of every owned write,
+  // atomic or merged request in its wake cycle or up to two cycles before,
+  // and no wake is urgent. Each such replay must be presented as urgent.
+  task automatic directed_late_parks();
+    late_parks         = 1'b1;
+    late_parks_sent    = 0;
+    late_parks_checked = 0;
+    random_phase(LateParkTxns);
+    wait_all("snoop parks up to the wake");
+    if (late_parks_checked < longint'(LateParkChecks)) begin
+      $fatal(1,
+             "snoop parks up to the wake: %0d replays checked of %0d parks, at least %0d expected",
+             late_parks_checked, late_parks_sent, LateParkChecks);
+    end
+    $display("snoop parks up to the wake: %0d parks, %0d replays presented urgent",
+             late_parks_sent, late_parks_checked);
     default_controls();
   endtask
 
@@ -1887,6 +1952,7 @@ module tb_port;
     directed_wrap_lines();
     directed_atomics();
     directed_urgent_atomic();
+    directed_late_parks();
     directed_park_set();
     directed_port_full();
     directed_mid_reset();

@@ -261,7 +261,8 @@ package tb_port_pkg;
     EvMergeWake,
     EvWake,
     EvMcpl,
-    EvOwnedRelease
+    EvOwnedRelease,
+    EvSnoopPark
   } ev_kind_e;
 
   class model_ev;
