@@ -1163,8 +1163,10 @@ beats, the pipeline to D5 and B.
 Protocol model
 ==============
 
-Two rumur models in ``dv/model`` check the protocol. ``make model`` runs them through
-``dv/model/run.sh``, which fails on any error and on a run longer than five minutes.
+Rumur models in ``dv/model`` check the protocol: the message model below, and the
+pipeline and fill models that the architecture describes. ``make model`` runs them
+through ``dv/model/run.sh``, which fails on any error and on a run longer than five
+minutes.
 
 Message model
 -------------

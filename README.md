@@ -122,7 +122,7 @@ because a CI machine's disk once filled with every copy built together.
 | `make top TEST=name` | one top-level test |
 | `make formal` | the SymbiYosys proofs of `dv/formal/`; any result but a proof fails, except a counterexample to a proof listed in `dv/tests/known_fail.txt` |
 | `make coverage` | line, branch and functional coverage of the full test list in the three builds, per unit (outside CI) |
-| `make model` | the rumur message and bank pipeline models in `dv/model/` (outside CI) |
+| `make model` | the rumur message, bank pipeline and read fill models in `dv/model/` (outside CI) |
 | `make synth` | Yosys synthesis of every unit at full default size on its own, with cells, flops and macros per unit and a netlist for the flow (outside CI); `SYNTH_UNITS=dh_top` takes the whole design with one row per unit instance |
 | `make unit-timing UNIT=name` | one unit through the OpenROAD flow to floorplan with timing repair, with its worst paths; `NETLIST=1` hands the flow the netlist of `make synth` for that unit, and `NETLIST=top` the netlist of its first instance in the whole-design synthesis (outside CI) |
 | `make top-timing` | OpenSTA on the whole-design netlist of `make synth SYNTH_UNITS=dh_top` at the slow corner, with the worst slack, the violating endpoints and the worst path between every pair of unit instances (outside CI) |
@@ -333,25 +333,35 @@ names a partition. Every unit has at least four rows, as listed below.
 
 ### Models
 
-`make model` runs the rumur models of `dv/model/` (three threads each). The figures below
-are from one run on the present models, on a machine shared with other builds. The models
-were not changed for the third request stage entry, the lookup hold for a waiting snoop
-or flush op and the line hold of a flush by address, and were not run after them.
+`make model` runs the rumur models of `dv/model/` (three threads each, the
+counterexample runs on one). The figures below are from one run on a machine shared with
+other builds. The message and pipeline models were not changed for the third request
+stage entry, the lookup hold for a waiting snoop or flush op and the line hold of a flush
+by address. The fill model checks the fill of a read against the port's return slots.
 
 | Run | Scope | States | Time | Result |
 | --- | --- | --- | --- | --- |
-| `msg_line` | host, two trackers and a host cache on one line, with liveness | 23,316 | 4 s | no error |
-| `msg_set` | two lines in one way, bounded at depth 19 | 3,991,915 | 175 s | no error |
-| `pipe` | one bank with the request stage, credits and T2 merges, two requests on port 0 and one on port 1, one snoop | 1,397,122 | 181 s | no error |
-| `pipe_stage` | two entries per port, one credit | 82,501 | 17 s | no error |
-| `pipe_fail` | as `pipe` without the snoop, one GO-I or GO-Err | 364,966 | 25 s | no error |
-| `pipe_fail_snoop` | one request per port, one snoop, one GO-I or GO-Err | 425,367 | 67 s | no error |
+| `msg_line` | host, two trackers and a host cache on one line, with liveness | 23,316 | 0 s | no error |
+| `msg_set` | two lines in one way, bounded at depth 19 | 3,709,030 | 45 s | no error |
+| `pipe` | one bank with the request stage, credits and T2 merges, two requests on port 0 and one on port 1, one snoop | 1,397,122 | 89 s | no error |
+| `pipe_stage` | two entries per port, one credit | 82,501 | 9 s | no error |
+| `pipe_fail` | as `pipe` without the snoop, one GO-I or GO-Err | 364,966 | 17 s | no error |
+| `pipe_fail_snoop` | one request per port, one snoop, one GO-I or GO-Err | 425,367 | 28 s | no error |
+| `fill` | one way, two return slots per port, three reads on port 0 (one in another set), two reads and a write on port 1, one snoop, with liveness | 136,933 | 22 s | no error |
+| `fill_three` | as `fill` with three reads on port 1 | 423,655 | 82 s | no error |
+| `fill_ways` | as `fill` with two ways | 1,268,113 | 161 s | no error |
+| `fill_set` | as `fill` with all of port 0's reads in the set | 264,260 | 31 s | no error |
+| `fill_kept` | the line kept for a read whose tracker is freed at its fill | 28,523 | 1.7 s | deadlock after 10 events, as required |
+| `fill_free` | the line of such a read not kept | 771 | 0.05 s | kept line taken after 4 events, as required |
 
-The state count of `msg_set` differs from run to run by a few percent, because the
-bounded search runs on three threads. Each of the pipeline model's rules P1 to P10 was
-removed once from the present model, on a copy, and each removal gives a counterexample
-(the architecture's table of the rules lists the forms used, from 657 to 40,184 states).
-On a heavily loaded machine `pipe` can pass its state search and still not finish its
+The fill model describes the design in which a read without a usable credit at its fill
+keeps its tracker and line until its replay or its back. The block does not yet work
+that way (see Known issues), so the model checks the intended design, not the RTL. The
+state count of `msg_set` differs from run to run by a few percent, because the bounded
+search runs on three threads. Each of the pipeline model's rules P1 to P10 was removed
+once from the pipeline model, on a copy, and each removal gives a counterexample (the
+architecture's table of the rules lists the forms used, from 657 to 40,184 states). On a
+heavily loaded machine `pipe` can pass its state search and still not finish its
 liveness check within the five-minute limit.
 
 ### Timing
@@ -592,8 +602,7 @@ The items below are open. Every test named as failing is listed in
 - The pool-wide credit proof runs at two ports, and its six-port form was undecided after
   ten minutes. The free-list proof runs at four trackers only.
 - The rumur pipeline model still has a two-entry request stage without the permit drop,
-  and `make model` was not run after the changes of the request stage, the lookup pick
-  and the flush hold.
+  and does not hold the changes of the request stage, the lookup pick and the flush hold.
 - The Verible flags remove the column alignment of `localparam` lines in packages and
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
