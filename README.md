@@ -512,36 +512,30 @@ at most 14 s in the run above.
 The items below are open. Every test named as failing is listed in
 `dv/tests/known_fail.txt`.
 
-- Reads of more lines of one set than its free ways can livelock. A cacheable read
-  without merged requests frees its tracker at its fill, and its way stops being pending
-  there, so another allocation of the set can take the line as its victim before the
-  read is presented again. The read then misses and sends a new RdShared. With one
-  allowed way two such reads never finish. `livelock_set_reads` (seeds 1 to 3, also in
-  the reduced build), `fill_reserve_set` and `fill_reserve_ways` fail on it. Two mends
-  were built and left out. Keeping the way pending until the read is presented again
-  left a read of a line flushed by address unanswered for 20,000 cycles in
-  `random_partitions` seed 3. Answering the read from its fill line when its port holds
-  a return-slot credit passed these tests and `random_partitions`, but took the
-  slowest interlocked write of `bound_interlock` seed 1 from 232 to 278 cycles, and 8
-  of the seeds 1 to 3 and 301 to 320 then exceeded 240 cycles, against 4 of the seeds
-  301 to 320 without it.
-- A snoop that arrives with, or just after, the GO of a read tracker holding a merged
-  read waits for the read presented again and for the tracker's settle, and is answered
-  after more than 40 cycles (`snoop_go_merged_read` seeds 1 and 2, 54 to 73 cycles).
-  Its mend, which releases the tracker once the primary's wake has left, builds on the
-  way kept pending for the read and was left out with the mends above.
-- An interlocked partial write can take longer than the 240 cycles that the
-  specification gives at 8 ports, N = 1 and W = 8 (`bound_interlock` seeds 303, 307,
-  309 and 313, 242 to 259 cycles). A port held by the same-line interlock is passed by
-  its bank's rotation pointer while the other ports are picked, so at each release the
-  port whose write made the hold can take the line again until its deficit is spent. An
-  order of the ports' heads by age met the bound (143 to 158 cycles on seeds 301 to 320)
-  but overrode the weights of same-line writes (`weight_zero` went 10.24% off a port's
-  share), so it is not part of the block.
-- With two ports at weights 3:1 sharing a pool of 16 trackers that runs out (no pool cap
-  of their own), the credit shares miss the weights by more than 5%
-  (`credit_weight_share` seed 2). The same shares under a pool cap, with weights
-  written under traffic, and in the reduced build meet the bound.
+- A cacheable read whose port holds no usable return-slot credit at its fill is woken
+  to be presented again, and its line is not kept for it, so another miss of the set can
+  take the line first. The read then misses and sends a new RdShared. Every read is
+  still answered, because the oldest line that a port owes on R holds the port's reserve
+  credit and is answered from its fill. The specification (section GO outcomes) allows
+  only a snoop to take the line. `fill_reserve_ways` fails on it (28 RdShared for 16
+  reads of one set). A port lends a general credit only while no entry waits for its
+  pick and two slots stay free for the pick, so in streaming most fills find none. The
+  design of the fill model (a read without a credit keeps its tracker and line until its
+  replay, or until it goes back for want of a slot) passes the model, but built in
+  `dh_mshr` it cut `a1_stream` from 0.807 to 0.532 lines per cycle, because 6,163 of
+  7,091 fills found no credit and 94% of their wakes found no slot. Keeping only reads
+  of sets that requests had parked on kept A1 at 0.807 but still took 22 RdShared for
+  16 reads, so neither form is part of the block.
+- The bound of section "Bounds under contention" for a write held by the same-line
+  interlock counts one pick per other port and turn, which holds at equal weights (the
+  reset setting) and is met there (`bound_interlock`, seeds 1 to 3 and 301 to 320, 143
+  to 152 cycles against 240). With unequal weights a turn of another port takes up to
+  its weight in picks, and the formula is exceeded: 323 cycles against 272 at weights 1
+  to 4, 955 against 288 with eight writers of two lines, and 54 against 44 beside read
+  floods at weight 8 (`bound_interlock_ports` seeds 3, 4 and 8).
+- A snoop of a line that several ports write with interlocked partial write hits can
+  wait past 40 cycles behind those writes (`contention_snoops` seeds 1 and 2, 42 and 41
+  cycles).
 - A snoop parked on a tracker whose primary is a write or atomic is answered after the
   tracker's fill, the primary's urgent replay and the same-line interlock of that write.
   Its answer is bounded only through the 24-cycle fill bound that `dh_mshr_chk` asserts,
