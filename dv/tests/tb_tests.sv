@@ -1686,6 +1686,7 @@ package dh_tb_tests_pkg;
     `include "tests_boundary.svh"
     `include "tests_fill.svh"
     `include "tests_repairs.svh"
+    `include "tests_vfill.svh"
 
     // ===========================================================================
     // Selection
@@ -1713,6 +1714,7 @@ package dh_tb_tests_pkg;
       if (!found) run_boundary_test(name, env, found);
       if (!found) run_fill_test(name, env, found);
       if (!found) run_repairs_test(name, env, found);
+      if (!found) run_vfill_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
