@@ -1687,6 +1687,7 @@ package dh_tb_tests_pkg;
     `include "tests_fill.svh"
     `include "tests_repairs.svh"
     `include "tests_varb.svh"
+    `include "tests_vfill.svh"
 
     // ===========================================================================
     // Selection
@@ -1715,6 +1716,7 @@ package dh_tb_tests_pkg;
       if (!found) run_fill_test(name, env, found);
       if (!found) run_repairs_test(name, env, found);
       if (!found) run_varb_test(name, env, found);
+      if (!found) run_vfill_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
