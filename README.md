@@ -518,7 +518,9 @@ The items below are open. Every test named as failing is listed in
   still answered, because the oldest line that a port owes on R holds the port's reserve
   credit and is answered from its fill. The specification (section GO outcomes) allows
   only a snoop to take the line. `fill_reserve_ways` fails on it (28 RdShared for 16
-  reads of one set). A port lends a general credit only while no entry waits for its
+  reads of one set), and so do `fill_set_stall` and `fill_set_flush` (every seed, also
+  in the reduced build), in which engines hold R at random while their reads crowd one
+  set. A port lends a general credit only while no entry waits for its
   pick and two slots stay free for the pick, so in streaming most fills find none. The
   design of the fill model (a read without a credit keeps its tracker and line until its
   replay, or until it goes back for want of a slot) passes the model, but built in
@@ -571,6 +573,11 @@ The items below are open. Every test named as failing is listed in
   read whose completion finds no usable credit has its data discarded and is sent again,
   as it was when a slot was refused.
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
+- The reference model checks the data of a write pull when the pull is sent, not when
+  the old value of an atomic on that line is known from its R. An atomic whose R is held
+  while its line is evicted would therefore be flagged falsely, so the crowded-set tests
+  send atomics only to bytes whose value the model knows, and the random stress tests
+  could meet such a case under long R holds.
 - The random generator skips an atomic whose own bytes the reference model still holds
   open after a line dropped on GO-Err, so those bytes see fewer atomics until a later drop
   settles them.
