@@ -386,6 +386,7 @@ builds.
 | `dh_csr` | +386.6 ps | +1229.8 ps | `make unit-timing UNIT=dh_csr NETLIST=1` |
 | `dh_snp` | +301.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_snp NETLIST=1` |
 | `dh_d2hreq` | +151.2 ps | +1233.1 ps | `make unit-timing UNIT=dh_d2hreq NETLIST=1` |
+| `dh_evict` | -621.5 ps (160 endpoints) | +1224.3 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
 
 `dh_port` and `dh_arb` changed in the mend of the credit order, and `dh_mshr` and
 `dh_evict` in the mends of the GO state of RdOwnNoData and the pull after GO-Err. They
@@ -416,9 +417,11 @@ Setup and recovery are at the slow corner, hold and removal at the fast corner.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `dh_d2hreq` | 189.1 um² | 557.4 um² | 41.2% | +68.8 ps | +6.3 ps | +1166.0 ps | +6.3 ps | 0 | about 20 min, 1.8 GB |
 | `dh_h2drx` | 834.2 um² | 6,506.7 um² | 13.5% | +244.6 ps | +1.8 ps | +963.8 ps | +1.8 ps | 0 | about 48 min, 5.1 GB |
+| `dh_snp` | 2,701.8 um² | 7,807.1 um² | 36.4% | -27.1 ps (20 endpoints) | +0.5 ps | +739.6 ps | +0.5 ps | 0 | about 77 min, 7.7 GB |
 
 `dh_h2drx` is placed at low utilization because its pins do not fit the edge of a
-denser core. `dh_snp`, `dh_csr` and `dh_amo` were routed only with the earlier
+denser core. `dh_snp` closes setup at floorplan (+301.0 ps) but misses it by 27.1 ps after
+detailed route. `dh_csr` and `dh_amo` were routed only with the earlier
 constraints, which took an input minimum delay of 5% of the period and cut the reset,
 and `dh_evict` could not be routed in two attempts on its earlier logic (hold repair at
 its register-file macros hit its buffer limit, then global routing overflowed).
