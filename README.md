@@ -386,7 +386,7 @@ builds.
 | `dh_csr` | +386.6 ps | +1229.8 ps | `make unit-timing UNIT=dh_csr NETLIST=1` |
 | `dh_snp` | +301.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_snp NETLIST=1` |
 | `dh_d2hreq` | +151.2 ps | +1233.1 ps | `make unit-timing UNIT=dh_d2hreq NETLIST=1` |
-| `dh_evict` | -621.5 ps (160 endpoints) | +1224.3 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
+| `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
 
 `dh_port` and `dh_arb` changed in the mend of the credit order, and `dh_mshr` and
 `dh_evict` in the mends of the GO state of RdOwnNoData and the pull after GO-Err. They
