@@ -933,8 +933,12 @@ flag is set for the next cycle when a snoop clear of the same-line interlock is 
 picked, and the flush flag when a flush op clear of the interlock is not picked. While
 either flag is set, no partial write or atomic is picked in the bank, so no new P+8
 reservation is made and the reservations drain within the five-cycle reservation
-window. A port held back in this way keeps its deficit and holds the reload back, as a
-port held by its data port does. The bounds that follow are given in the table below,
+window. A write or atomic to the line of the snoop presented in the bank is held back as
+well, from the cycle the snoop reaches the bank until it is picked. Otherwise such a
+write could be picked while the snoop waits for the data ports and renew the interlock
+at every release, so a snoop clear of the interlock stays clear until it is picked. A
+port held back in either way keeps its deficit and holds the reload back, as a port
+held by its data port does. The bounds that follow are given in the table below,
 asserted in ``dh_arb_bank_chk`` and proved with the bank pick.
 
 ============ ============================================================================

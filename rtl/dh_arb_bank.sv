@@ -98,16 +98,23 @@ module dh_arb_bank
   );
 
   // ===========================================================================
-  // Reservation hold
+  // Reservation and snoop line holds
   // ===========================================================================
   // A snoop or flush op that waited in the last cycle, clear of the interlock,
   // holds back every new partial write and atomic, so the data ports drain
   // within ResvDepth cycles. The flags are registered to keep the interlock
   // compare and the pick out of the port pick.
+  //
+  // A write or atomic to the line of the presented snoop is held as well.
+  // Otherwise it could be picked in a cycle the snoop waits for the data
+  // ports and interlock the line again, which repeats at each release. The
+  // compare uses the registered snoop address, not the snoop's own interlock
+  // compare.
   logic                snoop_hold_q;
   logic                flush_hold_q;
   logic                resv_hold;
   logic [NumPorts-1:0] port_rmw;
+  logic [NumPorts-1:0] port_snooped;
   logic [NumPorts-1:0] port_held;
   logic [NumPorts-1:0] port_urgent_req;
 
@@ -115,9 +122,11 @@ module dh_arb_bank
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_rmw[p]  = (port_req[p].kind == OpAtomic) ||
-                     ((port_req[p].kind == OpWrite) && !port_req[p].full);
-      port_held[p] = resv_hold && port_rmw[p];
+      port_rmw[p]     = (port_req[p].kind == OpAtomic) ||
+                        ((port_req[p].kind == OpWrite) && !port_req[p].full);
+      port_snooped[p] = snp_op.valid && writes_line(port_req[p].kind) &&
+                        (port_req[p].addr == snp_op.addr);
+      port_held[p]    = (resv_hold && port_rmw[p]) || port_snooped[p];
       port_urgent_req[p] = port_req[p].urgent;
     end
   end

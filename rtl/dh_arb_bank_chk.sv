@@ -14,6 +14,7 @@ module dh_arb_bank_chk
     input logic       [    NumPorts-1:0] port_has_deficit,
     input logic       [    NumPorts-1:0] port_accept,
     input logic                          snp_valid,
+    input line_addr_t                    snp_addr,
     input logic                          snp_ready,
     input logic                          flush_present,
     input logic                          flush_ready,
@@ -103,6 +104,16 @@ module dh_arb_bank_chk
   assign flush_passed = snp_ready || fill_grant || urgent_pick ||
                         ((port_accept & port_has_deficit) != '0);
 
+  // presented snoop changed
+  line_addr_t snp_addr_q;
+  logic       snoop_moved;
+
+  always_ff @(posedge clk) begin
+    snp_addr_q <= snp_addr;
+  end
+
+  assign snoop_moved = !snp_valid || (snp_addr != snp_addr_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snoop_wait_q <= '0;
@@ -170,6 +181,13 @@ module dh_arb_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n || !check_q) int'(snoop_wait_q) <= HoldBound)
   else $error("dh_arb_bank: snoop clear of the interlock waited over %0d cycles", HoldBound);
 
+  // A waiting snoop that is clear of the interlock must stay clear, so no
+  // write to its line may overtake it.
+  a_snoop_stays_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
+                   snoop_clear && !snp_ready |=> snoop_clear || snoop_moved)
+  else $error("dh_arb_bank: snoop clear of the interlock interlocked again by a write to its line");
+
   a_flush_within :
   assert property (@(posedge clk) disable iff (!rst_n || !check_q) int'(flush_wait_q) <= HoldBound)
   else $error("dh_arb_bank: flush op clear of the interlock passed over %0d times", HoldBound);
@@ -193,6 +211,7 @@ bind dh_arb_bank dh_arb_bank_chk #(
     .port_has_deficit(port_has_deficit),
     .port_accept     (port_accept),
     .snp_valid       (snp_op.valid),
+    .snp_addr        (snp_op.addr),
     .snp_ready       (snp_ready),
     .flush_present   (flush_present),
     .flush_ready     (flush_ready),
