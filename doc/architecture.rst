@@ -866,8 +866,8 @@ and a port puts its replay ahead of its new request, so no class of one port's
 operations ranks ahead of another port. The exception is the urgent replay described
 below. A port is ready in a bank when its head entry is for that bank, the same-line
 interlock does not hold it, a new write or atomic does not yield its line to an older
-head of another port (see below), the way groups it reserves are free, and it holds a
-credit permit or needs no credit. The fill lane's request
+head of another port or to a parked snoop (see below), the way groups it reserves are
+free, and it holds a credit permit or needs no credit. The fill lane's request
 arrives late in the cycle, so each bank forms one pick for every way group a fill may
 take and one for no fill, and the fill request only selects among them. The ranks are
 given in the table below.
@@ -925,6 +925,14 @@ parks, its tracker's fill and its replay until its line leaves on R, because the
 drops a slot on a park or an owned outcome only for a read. No slot or completion credit
 therefore holds back an urgent replay, and ``dh_port_chk`` asserts that such an atomic
 never lacks its slot.
+
+A parked snoop is presented again only after its tracker's release, and a new write to
+its line picked before then would renew the interlock and hold the snoop back a second
+time. ``dh_arb`` therefore keeps the line of each snoop queue entry from a T3 outcome
+of OutParkTrk until the snoop is picked again, and a new write or atomic to such a line
+is not presented to the banks. Replays are not held, because the tracker that releases
+the snoop may need them. A write woken by the release, or a new one, therefore follows
+the snoop.
 
 A snoop and a flush op both need the data ports of both way groups at P+3, which the
 writes of partial writes and atomics at P+8 can keep reserved in every cycle when the

@@ -350,6 +350,53 @@ module dh_arb
   end
 
   // ===========================================================================
+  // Lines of parked snoops
+  // ===========================================================================
+  // A snoop parked on a tracker is presented again only after the release,
+  // and a new write to its line picked in between would interlock it once
+  // more. Each snoop queue entry therefore keeps the line of its park until
+  // the snoop is picked again, and new writes and atomics to that line wait.
+  // Replays are never held, because the tracker that releases the snoop may
+  // need them.
+  logic       [SnoopQueueDepth-1:0] park_valid_q;
+  line_addr_t                       park_addr_q  [SnoopQueueDepth];
+  logic       [       NumPorts-1:0] port_parked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (arb_snp_ready[b]) begin
+          park_valid_q[snp_arb_op[b].snp_idx] <= 1'b0;
+        end
+        if (tag_outcome_t3[b].valid && (tag_outcome_t3[b].src == SrcSnoop)) begin
+          park_valid_q[tag_outcome_t3[b].snp_idx] <= (tag_outcome_t3[b].outcome == OutParkTrk);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (tag_outcome_t3[b].valid && (tag_outcome_t3[b].src == SrcSnoop)) begin
+        park_addr_q[tag_outcome_t3[b].snp_idx] <= tag_outcome_t3[b].addr;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_parked[p] = 1'b0;
+      for (int i = 0; i < SnoopQueueDepth; i++) begin
+        port_parked[p] = port_parked[p] | (park_valid_q[i] && park_addr_q[i] == req[p].addr);
+      end
+      port_parked[p] = port_parked[p] && !req[p].replay &&
+                       ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
+    end
+  end
+
+  // ===========================================================================
   // Weighted round-robin
   // ===========================================================================
   dh_arb_wrr #(
@@ -376,7 +423,7 @@ module dh_arb
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
         port_present[p] = req_valid[p] && !port_interlock[p] && !port_yield[p] &&
-                          port_bank[p] == BankWidth'(b);
+                          !port_parked[p] && port_bank[p] == BankWidth'(b);
       end
     end
 
