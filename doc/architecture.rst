@@ -866,8 +866,8 @@ and a port puts its replay ahead of its new request, so no class of one port's
 operations ranks ahead of another port. The exception is the urgent replay described
 below. A port is ready in a bank when its head entry is for that bank, the same-line
 interlock does not hold it, a new write or atomic does not yield its line to an older
-head of another port (see below), the way groups it reserves are free, and it holds a
-credit permit or needs no credit. The fill lane's request
+head of another port or to a parked snoop (see below), the way groups it reserves are
+free, and it holds a credit permit or needs no credit. The fill lane's request
 arrives late in the cycle, so each bank forms one pick for every way group a fill may
 take and one for no fill, and the fill request only selects among them. The ranks are
 given in the table below.
@@ -926,6 +926,14 @@ drops a slot on a park or an owned outcome only for a read. No slot or completio
 therefore holds back an urgent replay, and ``dh_port_chk`` asserts that such an atomic
 never lacks its slot.
 
+A parked snoop is presented again only after its tracker's release, and a new write to
+its line picked before then would renew the interlock and hold the snoop back a second
+time. ``dh_arb`` therefore keeps the line of each snoop queue entry from a T3 outcome
+of OutParkTrk until the snoop is picked again, and a new write or atomic to such a line
+is not presented to the banks. Replays are not held, because the tracker that releases
+the snoop may need them. A write woken by the release, or a new one, therefore follows
+the snoop.
+
 A snoop and a flush op both need the data ports of both way groups at P+3, which the
 writes of partial writes and atomics at P+8 can keep reserved in every cycle when the
 two groups alternate. Each bank therefore has two registered hold flags. The snoop
@@ -933,8 +941,12 @@ flag is set for the next cycle when a snoop clear of the same-line interlock is 
 picked, and the flush flag when a flush op clear of the interlock is not picked. While
 either flag is set, no partial write or atomic is picked in the bank, so no new P+8
 reservation is made and the reservations drain within the five-cycle reservation
-window. A port held back in this way keeps its deficit and holds the reload back, as a
-port held by its data port does. The bounds that follow are given in the table below,
+window. A write or atomic to the line of the snoop presented in the bank is held back as
+well, from the cycle the snoop reaches the bank until it is picked. Otherwise such a
+write could be picked while the snoop waits for the data ports and renew the interlock
+at every release, so a snoop clear of the interlock stays clear until it is picked. A
+port held back in either way keeps its deficit and holds the reload back, as a port
+held by its data port does. The bounds that follow are given in the table below,
 asserted in ``dh_arb_bank_chk`` and proved with the bank pick.
 
 ============ ============================================================================
