@@ -538,9 +538,12 @@ The items below are open. Every test named as failing is listed in
   its weight in picks, and the formula is exceeded: 323 cycles against 272 at weights 1
   to 4, 955 against 288 with eight writers of two lines, and 54 against 44 beside read
   floods at weight 8 (`bound_interlock_ports` seeds 3, 4 and 8).
-- A snoop of a line that several ports write with interlocked partial write hits can
-  wait past 40 cycles behind those writes (`contention_snoops` seeds 1 and 2, 42 and 41
-  cycles).
+- A snoop of a line that several ports write with interlocked partial write hits, and
+  that parks on a write tracker there, is answered within 40 cycles with little margin
+  (`contention_snoops` seeds 1 to 6, 32 to 39 cycles). About 10 of those cycles pass
+  between the tracker's release and the snoop's next presentation. The hold of new
+  writes to the line of a parked snoop compares the head of every port with the 16
+  snoop queue lines, which is 128 line compares in `dh_arb`, and no proof covers it.
 - A snoop parked on a tracker whose primary is a write or atomic is answered after the
   tracker's fill, the primary's urgent replay and the same-line interlock of that write.
   Its answer is bounded only through the 24-cycle fill bound that `dh_mshr_chk` asserts,
