@@ -557,6 +557,19 @@ The items below are open. Every test named as failing is listed in
   stream of fills into one bank would hold it, and with it the bank's partial writes and
   atomics. The flush bound of the specification counts only the cycles in which the bank
   serves no snoop, fill or port with deficit.
+- A port stays in the credit order of its partition for 8 cycles after its last credit
+  request, so a credit freed in that time can wait up to 8 cycles for it while another
+  port could use it. The shares by weight rest on that hold (`credit_share_weights`,
+  worst 0.90% against 5%), and `weight_zero` is 0.23% to 0.29% off its share where it
+  was exact before.
+- A new write or atomic is held while an older head of another port for the same line
+  has deficit. The age order of the heads adds 64 flops and 56 line compares ahead of
+  the bank pick, and `dh_arb` has not been timed with them.
+- At the top level only a full-line write (RdOwnNoData) parks its snoop in exactly the
+  cycle of its wake (`snoop_park_after_wake`). For RdOwn trackers the park lands a cycle
+  before or after, and the wake-cycle case is reached only in the `port` unit test.
+- The crowded-set tests keep B ready, so they check the snoop bound only against held R
+  channels.
 - The request stage of each port holds a third full entry (the aside), with its line of
   write data, so that a replay is never refused behind two credit requests. This adds
   about 5,200 flops to `dh_arb`.
