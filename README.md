@@ -145,32 +145,36 @@ specification.
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
-| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.806 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 26, 23, 25, 27, 27, 26, 26, 18, 27, 27, 28, 26 and 26 cycles | `a2_snoop_latency` |
-| Snoop answer while a partition's quota is exhausted | at most 40 cycles | 26 cycles | `quota_snoops` |
+| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.805 | `a1_stream` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 28, 26, 25, 28, 30, 20, 24, 27, 26, 25, 26, 28 and 25 cycles | `a2_snoop_latency` |
+| Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
+| Snoop parked on a write tracker in the cycle of its wake, R and B held | at most 40 cycles | seeds 1 and 2: 26 cycles | `snoop_park_after_wake` |
+| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1 and 2: 38 and 37 cycles | `contention_snoops` |
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles (31 after the data alone) | `snoop_data_parked` |
 | Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 14 cycles | `starve_snoop_partial` |
-| Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 149 and 167 cycles (seeds 1 and 2) | `starve_flush_partial` |
-| A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 33 cycles alone and 31 beside A, bandwidth loss 0.58% | `a3_isolation` |
-| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.03% (misses with equal weights), at most 0.01% in the other three phases | `a4_fairness` |
+| Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 152 and 185 cycles (seeds 1 and 2) | `starve_flush_partial` |
+| A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 31 cycles alone and 32 beside A (3.2%), bandwidth loss 0.72% | `a3_isolation` |
+| A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.14% (misses at 4:2:1:1), at most 0.01% in the other three phases | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.00% | `credit_order` |
-| Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.102, and 0.100 in the reduced build (seeds 1 to 3, before the reset stages and the credit order mend) | `writeback_rate` |
-| Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205, and 0.196 in the reduced build (seeds 1 to 3, before the reset stages and the credit order mend) | `pull_rate` |
+| Completions per port against its weight share, partition short of credits by cap or by the shared pool, 2 to 8 ports, weights rewritten under traffic, R held | within 5% | seeds 1 to 6: 0.10%, 0.16%, 0.32%, 0.39%, 0.96% and 0.00% | `credit_share_weights` |
+| Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.101 (0.100 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `writeback_rate` |
+| Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205 (0.196 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `pull_rate` |
 | Eviction request, credited cycles without a send after its allocation | at most 4 | 2 cycles | `bound_evict_request` |
-| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | seed 1: p99 179, worst 232 cycles (4,101 writes); seeds 303, 307, 309 and 313 fail (see Known issues) | `bound_interlock` |
-| Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 5 (221 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
+| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | seed 1: p99 133, worst 144 cycles (4,151 writes) | `bound_interlock` |
+| The same bound at several writer counts, weights, W and N | 16 + W x (18 N + `NumPorts` + 2) | met in seeds 1, 2, 5, 6 and 7 (106 of 128, 348 of 384, 35 of 80, 260 of 288 and 227 of 384 cycles, 6 and 7 at equal weights), missed in seeds 3, 4 and 8 at unequal weights (see Known issues) | `bound_interlock_ports` |
+| Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 3 (222 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 212 MB, as Verilator reports it | `a4_fairness` |
 
 The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/params.txt`,
 so their reduced-build figures were read from its simulator, built by
 `scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
-`make test` runs 275 simulations: the 18 unit tests of `dv/unit/`, the 201 top-level runs
-of `dv/tests/list.txt` in the default build (139 tests, some of them with several seeds),
-43 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
+`make test` runs 332 simulations: the 21 unit tests of `dv/unit/`, the 241 top-level runs
+of `dv/tests/list.txt` in the default build (148 tests, some of them with several seeds),
+57 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
 wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro models of
 `dv/unit/ram/asap7`, and 13 in a wide build (5 ports, 96 trackers, 256 KiB, 3
-partitions). In the `.ci/run` of the present design 259 passed and the 16 runs listed in
+partitions). In the `.ci/run` of the present design 314 passed and the 18 runs listed in
 `dv/tests/known_fail.txt` failed as listed. The reference model checks every read
 value, every beat of every burst (wrapped beats included, each byte counted against the
 burst's size), every D2H message and every snoop answer, and the bound checkers hold the
