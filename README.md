@@ -281,7 +281,12 @@ unit boundaries and the urgent replay. Each was run alone with `MUTANT_IDS`
 the changes moved follow their lines. Row 145 first ran against the port unit test,
 which does not reach the case, and survived an earlier `.ci/run`. It now runs
 against `random_mixed`, whose first seed takes the reserve slot under the fault and is
-stopped by the `a_slot_reserve` assertion in cycle 1015.
+stopped by the `a_slot_reserve` assertion in cycle 1015. Row 122 ran against
+`merge_writes` until the fill answer and the early tracker release changed when banks
+starve, after which none of that test's seeds 1 to 12 reached the case and the row
+survived one `.ci/run`. It now runs against `snoop_data_parked`, which fills all 128
+trackers and is stopped under the fault by the `a_spill_progress` assertion of the free
+list checker in cycle 10705.
 
 | Rows | Unit | Logic | Test |
 | --- | --- | --- | --- |
@@ -300,7 +305,7 @@ stopped by the `a_slot_reserve` assertion in cycle 1015.
 | 118 | `dh_port` | park wait counter | `unit:port` |
 | 119, 120 | `dh_port` | line count released at B, last R beat flag | `unit:port_review` |
 | 121 | `dh_port` | count mask of the held line requests | `unit:port` |
-| 122 | `dh_mshr` | offers kept at a starved bank | `merge_writes` |
+| 122 | `dh_mshr` | offers kept at a starved bank | `snoop_data_parked` |
 | 123, 124 | `dh_tag` | offer candidate choice, eviction bypass of the op one ahead | `unit:pipe` |
 | 125 to 127 | `dh_evict` | GO patch of the T1 search, candidate take, hold of an entry named by a T3 snoop record | `unit:evict` |
 | 128, 129, 131 to 133 | `dh_mshr` | allocation compare at T1, release gate at T2, request queue head, merged flag with the T3 merge, GO patch | `unit:mshr` |
