@@ -397,13 +397,14 @@ builds.
 | `dh_d2hreq` | +151.2 ps | +1233.1 ps | `make unit-timing UNIT=dh_d2hreq NETLIST=1` |
 | `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
 
-`dh_port` and `dh_arb` changed in the mend of the credit order, and `dh_mshr` and
-`dh_evict` in the mends of the GO state of RdOwnNoData and the pull after GO-Err. They
-have not been timed since. Their last runs, on the logic before these mends, missed
-575 MHz (`dh_port` -377.6 ps, `dh_arb` -116.8 ps, `dh_evict` -572.0 ps, and `dh_mshr`
--108.6 ps on an older form). `dh_tag` (-4.6 ps on its `tag_data_op_t2` outputs),
-`dh_data` (+99.0 ps) and `dh_amo` (+457 ps) are unchanged and were timed under the
-earlier constraints, which did not time the reset release.
+`dh_arb` changed for the credit order, the line yield and the hold of writes to the line
+of a waiting or parked snoop, `dh_mshr` and `dh_tag` for the fill answer and the early
+release of a tracker, and `dh_port` for the urgent flag of a late snoop park. They have
+not been timed since. Their last runs missed 575 MHz: `dh_port` -472.2 ps on the logic
+just before its change, with these constraints, and on older logic and the earlier
+constraints `dh_arb` -116.8 ps, `dh_mshr` -108.6 ps and `dh_tag` -4.6 ps (on its
+`tag_data_op_t2` outputs). `dh_data` (+99.0 ps) and `dh_amo` (+457 ps) are unchanged and
+were timed under the earlier constraints, which did not time the reset release.
 
 `make top-timing` times the whole-design netlist of `make synth SYNTH_UNITS=dh_top` with
 OpenSTA: setup at the slow corner, hold at the fast corner, the worst path of each pair
