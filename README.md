@@ -637,13 +637,14 @@ The items below are open. Every test named as failing is listed in
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
 - The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
-  `dh_tag` and `dh_mshr` missed it, and all but `dh_tag` changed since without being
-  timed again (see Timing).
+  `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps under the present
+  constraints, and all but `dh_evict` changed since without being timed again (see
+  Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
-  present RTL, and only `dh_d2hreq` and `dh_h2drx` have been routed with the present
-  constraints, so the sign-off of the reset release, the zero input minimum and the hold
-  across unit boundaries has not been repeated for the other units. Hold across the boundaries with the real clock latencies of the
-  separately built trees cannot be checked without a layout of the whole block, which
+  present RTL, and only `dh_d2hreq`, `dh_h2drx` and `dh_snp` have been routed with the
+  present constraints, so the sign-off of the reset release, the zero input minimum and
+  the hold across unit boundaries has not been repeated for the other units. Hold
+  across the boundaries with the real clock latencies of the separately built trees cannot be checked without a layout of the whole block, which
   does not fit the machine.
 - The fanout buffering of the synthesis recipe builds chains of buffers instead of
   balanced trees (17 levels on `tag_outcome_t3` and 14 on `h2drx_mshr_go` inside
