@@ -499,9 +499,10 @@ the GO is dropped, and the request waits for a GO that it allows. A read that fi
 return slot when non-cacheable data arrives has the data discarded, its tracker freed,
 and goes back to its port as a new request, which sends a new D2H request.
 
-After the fill of a cacheable read the read is re-presented and served as a hit. A snoop
-that was waiting for the same line is served first, so the re-presented read can find
-the line gone. It is then a new request and sends a new D2H request.
+After the fill of a cacheable read the read is answered from the fill data when its port
+has set a return slot aside for it, and is otherwise re-presented and served as a hit. A
+snoop that was waiting for the same line is served first, so the re-presented read can
+find the line gone. It is then a new request and sends a new D2H request.
 
 Secondary merges
 ----------------
@@ -1218,8 +1219,9 @@ specification.
    be taken as a victim in between.
 2. A tracker of a read request is freed only after both GO and data have arrived, also
    with GO-I and GO-Err, because the host always sends the data.
-3. A cacheable read is served by re-presenting it after the fill. If a waiting snoop has
-   taken the line first, the read leaves T2 with OutRetry and no side effect, and its
+3. A cacheable read is answered from its fill when its port holds a return-slot credit
+   for it, and is otherwise served by re-presenting it after the fill. If a waiting
+   snoop has taken the line first, the read leaves T2 with OutRetry and no side effect, and its
    port presents it again as a new request (``replay`` = 0, taking a credit).
 4. The fill of an RdOwn upgrade installs the H2D data and never keeps the old S copy,
    because a snoop may have invalidated the copy while the upgrade waited.
