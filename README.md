@@ -511,16 +511,15 @@ and a half times the memory of the reduced build's.
 ### CI time
 
 `.ci/run` was run on the present design in a fresh clone with an empty HOME (`env -i
-HOME=<empty folder> PATH=$PATH CI=true JOBS=8 bash .ci/run`), on an eight-core machine
-shared with other builds. It closed with `263 passed, 0 failed` after about 50 min:
-`make test` (259 passed, 16 listed known failures) in 1,062 s with lint (53 s), elab
-(331 s) and the proofs (74 s) beside it, then 1,664 s for the mutants (128 killed, 0
-survived). The known-failure list was then cut by three runs that passed in it
-(`a2_snoop_latency` seed 309 and two `credit_weight_share` runs).
+HOME=<empty folder> PATH=$PATH CI=true bash .ci/run`, `JOBS` the eight cores of the
+machine), beside one layout run. It closed with `318 passed, 0 failed` after 25 min 8 s:
+`make test` (314 passed, 18 listed known failures) in 735 s with lint (42 s), elab
+(145 s) and the proofs (77 s) beside it, then 773 s for the mutants (128 killed, 0
+survived). The run took 8,190 s of user and 952 s of system time.
 
-No two-core run was made on the present design, and its time on two cores is not known.
-The test list grew by 20 top-level runs and one unit test, each of the new runs taking
-at most 14 s in the run above.
+No two-core run was made on the present design. Its 9,142 s of processor time spread over
+two cores give about 76 min, which assumes that two cores are kept as busy as eight and
+is an estimate, not a measurement.
 
 ## Known issues
 
