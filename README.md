@@ -398,14 +398,14 @@ builds.
 | `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
 | `dh_mshr` (128 trackers) | -190.4 ps (310 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
 | `dh_tag` | -84.0 ps (166 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
+| `dh_port` (one port) | -436.8 ps (600 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
 
 The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input, and that of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
-where the unit run gives 70%. `dh_arb` changed for the credit order, the line yield and
-the hold of writes to the line of a waiting or parked snoop, and `dh_port` for the urgent
-flag of a late snoop park. They have not been timed since. Their last runs missed
-575 MHz: `dh_port` -472.2 ps on the logic just before its change, with these
-constraints, and `dh_arb` -116.8 ps on older logic and the earlier constraints. `dh_data` (+99.0 ps) and `dh_amo` (+457 ps) are unchanged and
+where the unit run gives 70%. The worst paths of `dh_port` start at its `tag_outcome_t3`
+input. `dh_arb` changed for the credit order, the line yield and the hold of writes to
+the line of a waiting or parked snoop, and has not been timed since. Its last run, on
+older logic and the earlier constraints, missed 575 MHz by 116.8 ps. `dh_data` (+99.0 ps) and `dh_amo` (+457 ps) are unchanged and
 were timed under the earlier constraints, which did not time the reset release.
 
 `make top-timing` times the whole-design netlist of `make synth SYNTH_UNITS=dh_top` with
@@ -639,8 +639,8 @@ The items below are open. Every test named as failing is listed in
   strings that Verible does not break.
 - The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
   `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps, `dh_mshr` by 190.4 ps and
-  `dh_tag` by 84.0 ps under the present constraints, and `dh_port` and `dh_arb` changed
-  since without being timed again (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after detailed route.
+  `dh_tag` by 84.0 ps and `dh_port` by 436.8 ps under the present constraints, and
+  `dh_arb` changed since without being timed again (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and only `dh_d2hreq`, `dh_h2drx` and `dh_snp` have been routed with the
   present constraints, so the sign-off of the reset release, the zero input minimum and
