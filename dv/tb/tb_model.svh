@@ -1641,10 +1641,11 @@ class dh_ref_model;
       end else if (data.stale) begin
         error({what, ": write data marked stale"});
       end
+      // Pulled lines are judged like snoop data, so an atomic performed in
+      // the line before it left waits for the old value its R brings.
       if (!data.stale)
-        void'(check_bytes(
-            r.req.addr, ecc_unflip(r.req.addr, data.data), data.byte_en, r.time_sent, now, 0, what
-        ));
+        judge_read(r.req.addr, ecc_unflip(r.req.addr, data.data), data.byte_en, r.time_sent, now,
+                   what, -1, 0);
       try_retire(r);
       return;
     end
