@@ -1688,6 +1688,7 @@ package dh_tb_tests_pkg;
     `include "tests_repairs.svh"
     `include "tests_varb.svh"
     `include "tests_vfill.svh"
+    `include "tests_vfill2.svh"
 
     // ===========================================================================
     // Selection
@@ -1717,6 +1718,7 @@ package dh_tb_tests_pkg;
       if (!found) run_repairs_test(name, env, found);
       if (!found) run_varb_test(name, env, found);
       if (!found) run_vfill_test(name, env, found);
+      if (!found) run_vfill2_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
