@@ -1689,6 +1689,7 @@ package dh_tb_tests_pkg;
     `include "tests_varb.svh"
     `include "tests_vfill.svh"
     `include "tests_vpark.svh"
+    `include "tests_vfill2.svh"
 
     // ===========================================================================
     // Selection
@@ -1719,6 +1720,7 @@ package dh_tb_tests_pkg;
       if (!found) run_varb_test(name, env, found);
       if (!found) run_vfill_test(name, env, found);
       if (!found) run_vpark_test(name, env, found);
+      if (!found) run_vfill2_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
