@@ -130,6 +130,7 @@ class pin_snoop;
   mesi_e    tag_state;
   bit       tag_may_m;
   bit       met_tracker;
+  bit       write_pending;
 endclass
 
 class dh_ref_model;
@@ -1488,6 +1489,7 @@ class dh_ref_model;
     s.entry_go    = d.ev_go;
     s.entry_state = d.ev_state;
     s.met_tracker = d.req_live > 0;
+    s.write_pending = writes_pending(req.addr);
     snoops[req.uqid] = s;
   endfunction
 
@@ -1595,10 +1597,15 @@ class dh_ref_model;
       else rsp_count[key] = 1;
     end
     s.ref_time = (d.last_fill > s.time_sent) ? d.last_fill : s.time_sent;
-    // A snoop held for a fill also waits for the write that the fill serves. A
-    // fill completed in the snoop's own cycle counts as well, because a GO and a
-    // snoop of one cycle are ordered GO first.
-    if (d.last_fill >= s.time_sent && last_write_done.exists(
+    // A snoop also waits for a write to its line that was pending when it
+    // arrived, or that a fill it waits for serves. A fill completed in the
+    // snoop's own cycle counts as well, because a GO and a snoop of one cycle
+    // are ordered GO first. The pins show only the B of the write, which
+    // follows the cycle the write is performed, so the last B of the line
+    // bounds that cycle from above. A B that is not held behind older writes
+    // of its ID leaves within a fixed delay of the write, so the bound is
+    // close there, and only a held B loosens it.
+    if ((d.last_fill >= s.time_sent || s.write_pending) && last_write_done.exists(
             s.req.addr
         ) && last_write_done[s.req.addr] > s.ref_time)
       s.ref_time = last_write_done[s.req.addr];
