@@ -10,4 +10,6 @@ rtl/dh_arb_chk.sv
 rtl/dh_arb_bank_chk.sv
 rtl/dh_arb_req_chk.sv
 dv/unit/arb_permit/lint.vlt
+dv/unit/arb_common/tb_arb_if.sv
+dv/unit/arb_common/tb_arb_harness.sv
 dv/unit/arb_permit/tb_arb_permit.sv

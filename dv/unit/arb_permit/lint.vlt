@@ -4,5 +4,7 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/dh_pkg.sv"
 // The bench drives at the falling edge with blocking updates
 lint_off -rule BLKSEQ -file "*dv/unit/arb_permit/*"
+lint_off -rule BLKSEQ -file "*dv/unit/arb_common/*"
 // The bench reads only the outputs it checks
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/arb_permit/*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/arb_common/*"

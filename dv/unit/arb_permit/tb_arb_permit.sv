@@ -21,81 +21,20 @@ module tb_arb_permit;
   localparam trk_idx_t ReplayTracker = trk_idx_t'(9);
 
   // ===========================================================================
-  // Clock and reset
-  // ===========================================================================
-  logic clk;
-  logic rst_n;
-  int   cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > MaxCycles) begin
-        $fatal(1, "watchdog: %0d cycles", cycle);
-      end
-    end
-  end
-
-  // ===========================================================================
   // Device under test
   // ===========================================================================
-  logic                 port_arb_req_valid [     NumPorts];
-  port_req_t            port_arb_req       [     NumPorts];
-  line_data_t           port_arb_req_wdata [     NumPorts];
-  line_strb_t           port_arb_req_wstrb [     NumPorts];
-  logic                 arb_port_req_ready [     NumPorts];
-  pipe_op_t             snp_arb_op         [     NumBanks];
-  logic                 arb_snp_ready      [     NumBanks];
-  pipe_op_t             csr_arb_flush_op;
-  logic                 arb_csr_flush_ready;
-  logic                 mshr_arb_fill_req  [     NumBanks];
-  logic                 mshr_arb_fill_group[     NumBanks];
-  logic                 arb_mshr_fill_grant[     NumBanks];
-  pipe_op_t             arb_tag_op_i       [     NumBanks];
-  line_data_t           arb_data_wdata_i   [     NumBanks];
-  line_strb_t           arb_data_wstrb_i   [     NumBanks];
-  outcome_t             tag_outcome_t3     [     NumBanks];
-  credit_return_t       mshr_arb_credit    [   NumBanks+1];
-  part_idx_t            csr_arb_port_part  [     NumPorts];
-  logic           [7:0] csr_arb_port_weight[     NumPorts];
-  part_cfg_t            part_cfg           [NumPartitions];
-  logic                 arb_csr_trk_full   [NumPartitions];
+  tb_arb_if #(
+      .NumPorts     (NumPorts),
+      .NumPartitions(NumPartitions),
+      .MaxCycles    (MaxCycles)
+  ) bus ();
 
-  dh_arb #(
+  tb_arb_harness #(
       .NumPorts     (NumPorts),
       .NumPartitions(NumPartitions),
       .NumTrackers  (NumTrackers)
-  ) u_arb (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .port_arb_req_valid (port_arb_req_valid),
-      .port_arb_req       (port_arb_req),
-      .port_arb_req_wdata (port_arb_req_wdata),
-      .port_arb_req_wstrb (port_arb_req_wstrb),
-      .arb_port_req_ready (arb_port_req_ready),
-      .snp_arb_op         (snp_arb_op),
-      .arb_snp_ready      (arb_snp_ready),
-      .csr_arb_flush_op   (csr_arb_flush_op),
-      .arb_csr_flush_ready(arb_csr_flush_ready),
-      .mshr_arb_fill_req  (mshr_arb_fill_req),
-      .mshr_arb_fill_group(mshr_arb_fill_group),
-      .arb_mshr_fill_grant(arb_mshr_fill_grant),
-      .arb_tag_op_i       (arb_tag_op_i),
-      .arb_data_wdata_i   (arb_data_wdata_i),
-      .arb_data_wstrb_i   (arb_data_wstrb_i),
-      .tag_outcome_t3     (tag_outcome_t3),
-      .mshr_arb_credit    (mshr_arb_credit),
-      .csr_arb_port_part  (csr_arb_port_part),
-      .csr_arb_port_weight(csr_arb_port_weight),
-      .csr_arb_part_cfg   (part_cfg),
-      .arb_csr_trk_full   (arb_csr_trk_full)
+  ) u_harness (
+      .bus(bus)
   );
 
   // ===========================================================================
@@ -126,23 +65,23 @@ module tb_arb_permit;
   endfunction
 
   // Accepts and picks, sampled on the clock edge that makes them
-  always @(posedge clk) begin
-    if (rst_n) begin
+  always @(posedge bus.clk) begin
+    if (bus.rst_n) begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (port_arb_req_valid[p] && arb_port_req_ready[p]) begin
+        if (bus.port_arb_req_valid[p] && bus.arb_port_req_ready[p]) begin
           accepted[p]++;
-          if (port_arb_req[p].replay) begin
+          if (bus.port_arb_req[p].replay) begin
             replay_in = 1'b1;
           end
           void'(queue[p].pop_front());
         end
       end
       for (int b = 0; b < NumBanks; b++) begin
-        if (arb_tag_op_i[b].valid && (arb_tag_op_i[b].src == SrcPort)) begin
-          if (arb_tag_op_i[b].credit) begin
-            taken[arb_tag_op_i[b].port]++;
+        if (bus.arb_tag_op_i[b].valid && (bus.arb_tag_op_i[b].src == SrcPort)) begin
+          if (bus.arb_tag_op_i[b].credit) begin
+            taken[bus.arb_tag_op_i[b].port]++;
           end
-          if (arb_tag_op_i[b].replay) begin
+          if (bus.arb_tag_op_i[b].replay) begin
             replay_picked = 1'b1;
           end
         end
@@ -151,10 +90,10 @@ module tb_arb_permit;
   end
 
   // Presentation of each queue head
-  always @(negedge clk) begin
+  always @(negedge bus.clk) begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_arb_req_valid[p] = (queue[p].size() != 0);
-      port_arb_req[p]       = (queue[p].size() != 0) ? queue[p][0] : '0;
+      bus.port_arb_req_valid[p] = (queue[p].size() != 0);
+      bus.port_arb_req[p]       = (queue[p].size() != 0) ? queue[p][0] : '0;
     end
   end
 
@@ -162,37 +101,19 @@ module tb_arb_permit;
   // Test
   // ===========================================================================
   task automatic idle_inputs();
+    bus.idle();
     for (int p = 0; p < NumPorts; p++) begin
-      port_arb_req_valid[p]  = 1'b0;
-      port_arb_req[p]        = '0;
-      port_arb_req_wdata[p]  = '0;
-      port_arb_req_wstrb[p]  = '0;
-      csr_arb_port_part[p]   = (p < Members) ? part_idx_t'(0) : part_idx_t'(1);
-      csr_arb_port_weight[p] = 8'd1;
-      accepted[p]            = 0;
-      taken[p]               = 0;
+      bus.csr_arb_port_part[p] = (p < Members) ? part_idx_t'(0) : part_idx_t'(1);
+      accepted[p]              = 0;
+      taken[p]                 = 0;
     end
-    for (int b = 0; b < NumBanks; b++) begin
-      snp_arb_op[b]          = '0;
-      mshr_arb_fill_req[b]   = 1'b0;
-      mshr_arb_fill_group[b] = 1'b0;
-      tag_outcome_t3[b]      = '0;
-    end
-    for (int r = 0; r <= NumBanks; r++) begin
-      mshr_arb_credit[r] = '0;
-    end
-    for (int n = 0; n < NumPartitions; n++) begin
-      part_cfg[n]          = '0;
-      part_cfg[n].way_mask = '1;
-    end
-    part_cfg[0].trk_reserve = 8'(Credits);
-    csr_arb_flush_op        = '0;
+    bus.part_cfg[0].trk_reserve = 8'(Credits);
     replay_in               = 1'b0;
     replay_picked           = 1'b0;
   endtask
 
   task automatic fail(string message);
-    $display("[%0d] FAIL: %s", cycle, message);
+    $display("[%0d] FAIL: %s", bus.cycle, message);
     $fatal(1, "tb_arb_permit failed");
   endtask
 
@@ -200,17 +121,17 @@ module tb_arb_permit;
     port_req_t replay;
     int        waited;
 
-    rst_n = 1'b0;
+    bus.rst_n = 1'b0;
     idle_inputs();
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (20) @(negedge clk);
+    repeat (4) @(negedge bus.clk);
+    bus.rst_n = 1'b1;
+    repeat (20) @(negedge bus.clk);
 
     // Bank 1 held by a snoop while port 4 fills both stage entries
-    snp_arb_op[1].valid = 1'b1;
-    snp_arb_op[1].src   = SrcSnoop;
-    snp_arb_op[1].kind  = OpSnoop;
-    snp_arb_op[1].addr  = make_line(200, 1);
+    bus.snp_arb_op[1].valid = 1'b1;
+    bus.snp_arb_op[1].src   = SrcSnoop;
+    bus.snp_arb_op[1].kind  = OpSnoop;
+    bus.snp_arb_op[1].addr  = make_line(200, 1);
     for (int p = 0; p < Members; p++) begin
       if (p == Victim) begin
         queue[p].push_back(read_req(1, 1));
@@ -219,23 +140,24 @@ module tb_arb_permit;
         queue[p].push_back(read_req(10 + p, 0));
       end
     end
-    repeat (6) @(negedge clk);
+    repeat (6) @(negedge bus.clk);
     if (accepted[Victim] != 2) begin
       fail($sformatf("port %0d stage took %0d of its two reads", Victim, accepted[Victim]));
     end
-    snp_arb_op[1] = '0;
+    bus.snp_arb_op[1] = '0;
 
     // Every credit of the partition is now held by the reads of the other ports
     waited = 0;
     while ((taken[0] + taken[1] + taken[2] + taken[3] < Credits) && (waited < 100)) begin
-      @(negedge clk);
+      @(negedge bus.clk);
       waited++;
     end
-    $display("[%0d] credits taken per port: %0d %0d %0d %0d %0d", cycle, taken[0], taken[1],
+    $display("[%0d] credits taken per port: %0d %0d %0d %0d %0d", bus.cycle, taken[0], taken[1],
              taken[2], taken[3], taken[4]);
-    $display("[%0d] port %0d stage: head %0b spare %0b, permit %0b", cycle, Victim,
-             u_arb.g_req[Victim].u_req.head_valid_q, u_arb.g_req[Victim].u_req.spare_valid_q,
-             u_arb.port_permit[Victim]);
+    $display("[%0d] port %0d stage: head %0b spare %0b, permit %0b", bus.cycle, Victim,
+             u_harness.u_arb.g_req[Victim].u_req.head_valid_q,
+             u_harness.u_arb.g_req[Victim].u_req.spare_valid_q,
+             u_harness.u_arb.port_permit[Victim]);
 
     // The trackers holding those credits wait for a replay of port 4. The
     // replay must enter the stage and be picked, or no credit ever returns.
@@ -249,7 +171,7 @@ module tb_arb_permit;
     queue[Victim].push_back(replay);
     waited = 0;
     while (!replay_picked && (waited < ReplayLimit)) begin
-      @(negedge clk);
+      @(negedge bus.clk);
       waited++;
     end
     if (!replay_picked) begin
@@ -266,14 +188,14 @@ module tb_arb_permit;
 
     // Credits come back once the replay is done, and the reads follow
     for (int r = 0; r < Credits; r++) begin
-      mshr_arb_credit[NumBanks].valid = 1'b1;
-      mshr_arb_credit[NumBanks].part  = part_idx_t'(0);
-      @(negedge clk);
+      bus.mshr_arb_credit[NumBanks].valid = 1'b1;
+      bus.mshr_arb_credit[NumBanks].part  = part_idx_t'(0);
+      @(negedge bus.clk);
     end
-    mshr_arb_credit[NumBanks] = '0;
+    bus.mshr_arb_credit[NumBanks] = '0;
     waited                    = 0;
     while ((taken[Victim] < 2) && (waited < ReplayLimit)) begin
-      @(negedge clk);
+      @(negedge bus.clk);
       waited++;
     end
     if (taken[Victim] < 2) begin

@@ -31,81 +31,20 @@ module tb_arb_share;
   localparam int MaxCycles = 600000;
 
   // ===========================================================================
-  // Clock and reset
-  // ===========================================================================
-  logic clk;
-  logic rst_n;
-  int   cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > MaxCycles) begin
-        $fatal(1, "watchdog: %0d cycles", cycle);
-      end
-    end
-  end
-
-  // ===========================================================================
   // Device under test
   // ===========================================================================
-  logic                 port_arb_req_valid [     NumPorts];
-  port_req_t            port_arb_req       [     NumPorts];
-  line_data_t           port_arb_req_wdata [     NumPorts];
-  line_strb_t           port_arb_req_wstrb [     NumPorts];
-  logic                 arb_port_req_ready [     NumPorts];
-  pipe_op_t             snp_arb_op         [     NumBanks];
-  logic                 arb_snp_ready      [     NumBanks];
-  pipe_op_t             csr_arb_flush_op;
-  logic                 arb_csr_flush_ready;
-  logic                 mshr_arb_fill_req  [     NumBanks];
-  logic                 mshr_arb_fill_group[     NumBanks];
-  logic                 arb_mshr_fill_grant[     NumBanks];
-  pipe_op_t             arb_tag_op_i       [     NumBanks];
-  line_data_t           arb_data_wdata_i   [     NumBanks];
-  line_strb_t           arb_data_wstrb_i   [     NumBanks];
-  outcome_t             tag_outcome_t3     [     NumBanks];
-  credit_return_t       mshr_arb_credit    [   NumBanks+1];
-  part_idx_t            csr_arb_port_part  [     NumPorts];
-  logic           [7:0] csr_arb_port_weight[     NumPorts];
-  part_cfg_t            part_cfg           [NumPartitions];
-  logic                 arb_csr_trk_full   [NumPartitions];
+  tb_arb_if #(
+      .NumPorts     (NumPorts),
+      .NumPartitions(NumPartitions),
+      .MaxCycles    (MaxCycles)
+  ) bus ();
 
-  dh_arb #(
+  tb_arb_harness #(
       .NumPorts     (NumPorts),
       .NumPartitions(NumPartitions),
       .NumTrackers  (NumTrackers)
-  ) u_arb (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .port_arb_req_valid (port_arb_req_valid),
-      .port_arb_req       (port_arb_req),
-      .port_arb_req_wdata (port_arb_req_wdata),
-      .port_arb_req_wstrb (port_arb_req_wstrb),
-      .arb_port_req_ready (arb_port_req_ready),
-      .snp_arb_op         (snp_arb_op),
-      .arb_snp_ready      (arb_snp_ready),
-      .csr_arb_flush_op   (csr_arb_flush_op),
-      .arb_csr_flush_ready(arb_csr_flush_ready),
-      .mshr_arb_fill_req  (mshr_arb_fill_req),
-      .mshr_arb_fill_group(mshr_arb_fill_group),
-      .arb_mshr_fill_grant(arb_mshr_fill_grant),
-      .arb_tag_op_i       (arb_tag_op_i),
-      .arb_data_wdata_i   (arb_data_wdata_i),
-      .arb_data_wstrb_i   (arb_data_wstrb_i),
-      .tag_outcome_t3     (tag_outcome_t3),
-      .mshr_arb_credit    (mshr_arb_credit),
-      .csr_arb_port_part  (csr_arb_port_part),
-      .csr_arb_port_weight(csr_arb_port_weight),
-      .csr_arb_part_cfg   (part_cfg),
-      .arb_csr_trk_full   (arb_csr_trk_full)
+  ) u_harness (
+      .bus(bus)
   );
 
   // ===========================================================================
@@ -150,12 +89,12 @@ module tb_arb_share;
 
   function automatic longint loop_delay();
     longint due;
-    due = longint'(cycle) + longint'(LoopCycles) +
+    due = longint'(bus.cycle) + longint'(LoopCycles) +
         (jitter ? longint'($urandom_range(LoopJitter)) : 0);
     if (group_cycles > 1) begin
       due = (due + longint'(group_cycles) - 1) / longint'(group_cycles) * longint'(group_cycles);
     end
-    return due - longint'(cycle);
+    return due - longint'(bus.cycle);
   endfunction
 
   function automatic longint replay_delay();
@@ -163,41 +102,41 @@ module tb_arb_share;
   endfunction
 
   // Accepts, takes and replays, sampled on the clock edge that makes them
-  always @(posedge clk) begin
-    if (rst_n) begin
+  always @(posedge bus.clk) begin
+    if (bus.rst_n) begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (port_arb_req_valid[p] && arb_port_req_ready[p]) begin
+        if (bus.port_arb_req_valid[p] && bus.arb_port_req_ready[p]) begin
           void'(queue[p].pop_front());
         end
       end
       for (int b = 0; b < NumBanks; b++) begin
-        if (arb_tag_op_i[b].valid && (arb_tag_op_i[b].src == SrcPort)) begin
+        if (bus.arb_tag_op_i[b].valid && (bus.arb_tag_op_i[b].src == SrcPort)) begin
           int p;
-          p = int'(arb_tag_op_i[b].port);
-          if (arb_tag_op_i[b].credit) begin
+          p = int'(bus.arb_tag_op_i[b].port);
+          if (bus.arb_tag_op_i[b].credit) begin
             taken[p]++;
-            event_cycle.push_back(longint'(cycle) + loop_delay());
+            event_cycle.push_back(longint'(bus.cycle) + loop_delay());
             event_port.push_back(p);
-            event_addr.push_back(arb_tag_op_i[b].addr);
-          end else if (arb_tag_op_i[b].replay) begin
+            event_addr.push_back(bus.arb_tag_op_i[b].addr);
+          end else if (bus.arb_tag_op_i[b].replay) begin
             queue[p].push_back(read_req(p));
           end
         end
       end
-      if (arb_csr_trk_full[0]) begin
+      if (bus.arb_csr_trk_full[0]) begin
         full_cycles++;
       end
     end
   end
 
   // Credit returns, replays and the presentation of each queue head
-  always @(negedge clk) begin
+  always @(negedge bus.clk) begin
     for (int r = 0; r <= NumBanks; r++) begin
-      mshr_arb_credit[r] = '0;
+      bus.mshr_arb_credit[r] = '0;
     end
-    if (rst_n) begin
+    if (bus.rst_n) begin
       for (int i = event_cycle.size() - 1; i >= 0; i--) begin
-        if (event_cycle[i] <= longint'(cycle)) begin
+        if (event_cycle[i] <= longint'(bus.cycle)) begin
           credit_due++;
           replay_cycle.push_back(event_cycle[i] + replay_delay());
           replay_port.push_back(event_port[i]);
@@ -208,12 +147,12 @@ module tb_arb_share;
         end
       end
       for (int r = 0; (r <= NumBanks) && (credit_due > 0); r++) begin
-        mshr_arb_credit[r].valid = 1'b1;
-        mshr_arb_credit[r].part  = part_idx_t'(0);
+        bus.mshr_arb_credit[r].valid = 1'b1;
+        bus.mshr_arb_credit[r].part  = part_idx_t'(0);
         credit_due--;
       end
       for (int i = replay_cycle.size() - 1; i >= 0; i--) begin
-        if (replay_cycle[i] <= longint'(cycle)) begin
+        if (replay_cycle[i] <= longint'(bus.cycle)) begin
           port_req_t replay;
           replay        = '0;
           replay.kind   = OpRead;
@@ -229,10 +168,10 @@ module tb_arb_share;
       end
     end
     for (int p = 0; p < NumPorts; p++) begin
-      port_arb_req_valid[p] = rst_n && (queue[p].size() != 0);
-      port_arb_req[p]       = (queue[p].size() != 0) ? queue[p][0] : '0;
+      bus.port_arb_req_valid[p] = bus.rst_n && (queue[p].size() != 0);
+      bus.port_arb_req[p]       = (queue[p].size() != 0) ? queue[p][0] : '0;
       for (int k = 1; k < queue[p].size(); k++) begin
-        port_arb_req[p].credit_wait |= !queue[p][k].replay;
+        bus.port_arb_req[p].credit_wait |= !queue[p][k].replay;
       end
     end
   end
@@ -241,31 +180,13 @@ module tb_arb_share;
   // Test
   // ===========================================================================
   task automatic idle_inputs();
+    bus.idle();
     for (int p = 0; p < NumPorts; p++) begin
-      port_arb_req_valid[p]  = 1'b0;
-      port_arb_req[p]        = '0;
-      port_arb_req_wdata[p]  = '0;
-      port_arb_req_wstrb[p]  = '0;
-      csr_arb_port_part[p]   = (p < Members) ? part_idx_t'(0) : part_idx_t'(1);
-      csr_arb_port_weight[p] = 8'd1;
+      bus.csr_arb_port_part[p] = (p < Members) ? part_idx_t'(0) : part_idx_t'(1);
       queue[p].delete();
       line_next[p] = 0;
       taken[p]     = 0;
     end
-    for (int b = 0; b < NumBanks; b++) begin
-      snp_arb_op[b]          = '0;
-      mshr_arb_fill_req[b]   = 1'b0;
-      mshr_arb_fill_group[b] = 1'b0;
-      tag_outcome_t3[b]      = '0;
-    end
-    for (int r = 0; r <= NumBanks; r++) begin
-      mshr_arb_credit[r] = '0;
-    end
-    for (int n = 0; n < NumPartitions; n++) begin
-      part_cfg[n]          = '0;
-      part_cfg[n].way_mask = '1;
-    end
-    csr_arb_flush_op = '0;
     full_cycles      = 0;
     credit_due       = 0;
     event_cycle.delete();
@@ -277,7 +198,7 @@ module tb_arb_share;
   endtask
 
   task automatic fail(string message);
-    $display("[%0d] FAIL: %s", cycle, message);
+    $display("[%0d] FAIL: %s", bus.cycle, message);
     $fatal(1, "tb_arb_share failed");
   endtask
 
@@ -300,29 +221,29 @@ module tb_arb_share;
     if (group_cycles > 1) begin
       label = {name, ", grouped returns"};
     end
-    rst_n = 1'b0;
+    bus.rst_n = 1'b0;
     idle_inputs();
     for (int p = 0; p < Members; p++) begin
-      csr_arb_port_weight[p] = warm_weight[p];
+      bus.csr_arb_port_weight[p] = warm_weight[p];
     end
-    part_cfg[0].trk_pool_cap = 8'(cap);
-    part_cfg[1].trk_reserve  = 8'(other_reserve);
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (4) @(negedge clk);
+    bus.part_cfg[0].trk_pool_cap = 8'(cap);
+    bus.part_cfg[1].trk_reserve  = 8'(other_reserve);
+    repeat (4) @(negedge bus.clk);
+    bus.rst_n = 1'b1;
+    repeat (4) @(negedge bus.clk);
     for (int p = 0; p < Members; p++) begin
       for (int k = 0; k < Outstanding; k++) begin
         queue[p].push_back(read_req(p));
       end
     end
 
-    repeat (WarmCycles) @(negedge clk);
+    repeat (WarmCycles) @(negedge bus.clk);
     for (int p = 0; p < Members; p++) begin
-      csr_arb_port_weight[p] = weight[p];
+      bus.csr_arb_port_weight[p] = weight[p];
       start[p]               = taken[p];
     end
     full_start = full_cycles;
-    repeat (WindowCycles) @(negedge clk);
+    repeat (WindowCycles) @(negedge bus.clk);
 
     total      = 0.0;
     weight_sum = 0.0;
