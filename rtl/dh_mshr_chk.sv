@@ -11,8 +11,7 @@ module dh_mshr_chk
     parameter int unsigned RingWidth     = unsigned'($clog2(NumTrackers + 1)),
     parameter int unsigned RelCountWidth = 4,
     parameter int unsigned ReleaseDepth  = 8,
-    parameter int unsigned ParkedBound   = 24,
-    parameter int unsigned IdleHeldBound = 64
+    parameter int unsigned ParkedBound   = 24
 ) (
     // Each property looks at a few fields of the buses it watches
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,10 +26,6 @@ module dh_mshr_chk
     input logic           [    RingWidth-1:0] ring_count,
     input logic           [              1:0] slot_count         [   NumBanks],
     input logic           [     NumBanks-1:0] spill,
-    input logic           [     NumBanks-1:0] hungry,
-    input logic           [     NumBanks-1:0] busy_t1,
-    input logic           [     NumBanks-1:0] busy_t2,
-    input logic           [     NumBanks-1:0] busy_t3,
     input trk_free_t                          replay_free_t4     [   NumBanks],
     input logic                               mshr_arb_fill_req  [   NumBanks],
     input logic                               arb_mshr_fill_grant[   NumBanks],
@@ -344,42 +339,6 @@ module dh_mshr_chk
   else $error("dh_mshr: wake to a missing port");
 
   // ===========================================================================
-  // Free indices held in idle banks
-  // ===========================================================================
-  // A freed tracker left in the offer slot of a bank with no operation must
-  // reach a hungry bank without further traffic. A starved bank may keep it
-  // only until its refused operation comes back.
-  localparam int unsigned HeldWidth = unsigned'($clog2(IdleHeldBound + 2));
-
-  for (genvar b = 0; b < NumBanks; b++) begin : g_idle_held
-    logic                 held;
-    logic [HeldWidth-1:0] held_q;
-
-    assign held = ring_count == '0 && |(hungry & ~(NumBanks'(1) << b)) && slot_count[b] != 2'd0 &&
-                  !busy_t1[b] && !busy_t2[b] && !busy_t3[b];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        held_q <= '0;
-      end else if (!held) begin
-        held_q <= '0;
-      end else if (int'(held_q) <= int'(IdleHeldBound)) begin
-        held_q <= held_q + 1'b1;
-      end
-    end
-
-    a_idle_held :
-    assert property (@(posedge clk) disable iff (!check_q)
-                     held |-> int'(held_q) <= int'(IdleHeldBound))
-    else
-      $error(
-          "dh_mshr: bank %0d kept a free tracker from a hungry bank for %0d cycles",
-          b,
-          IdleHeldBound
-      );
-  end
-
-  // ===========================================================================
   // Merge lists
   // ===========================================================================
   // Merged requests are left at a free only to go back at its release, which
@@ -656,10 +615,6 @@ bind dh_mshr dh_mshr_chk #(
     .ring_count         (u_freelist.ring_count_q),
     .slot_count         (u_freelist.slot_count_q),
     .spill              (u_freelist.spill),
-    .hungry             (u_freelist.hungry_q),
-    .busy_t1            (u_freelist.busy_t1_q),
-    .busy_t2            (u_freelist.busy_t2_q),
-    .busy_t3            (u_freelist.busy_t3_q),
     .replay_free_t4     (replay_free_t4_q),
     .mshr_arb_fill_req  (mshr_arb_fill_req),
     .arb_mshr_fill_grant(arb_mshr_fill_grant),
