@@ -130,6 +130,9 @@ because a CI machine's disk once filled with every copy built together.
 | `make netlist-sim` | the whole-design netlist of `make synth SYNTH_UNITS=dh_top` from X in Icarus with the ASAP7 cell models (reset, an APB read and an AXI miss and hit), and `smoke_rdshared` of the class-based testbench on the same netlist in Verilator; `DH_SYNTH_PARAMS` must be those of the synthesis (outside CI) |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree |
 
+`scripts/sweep.sh [config:]test first last` builds a test's simulator once and runs a
+range of seeds, two at a time (`SWEEP_JOBS`), failing on any failing or timed-out seed.
+
 A test or proof listed in `dv/tests/known_fail.txt` runs as usual, and its failure is
 reported but does not fail the run. Every such entry is in the known-issues list below.
 
@@ -399,13 +402,14 @@ builds.
 | `dh_mshr` (128 trackers) | -190.4 ps (310 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
 | `dh_tag` | -84.0 ps (166 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
 | `dh_port` (one port) | -436.8 ps (600 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
+| `dh_arb` | -205.8 ps (19,108 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
 The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input, and that of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
 where the unit run gives 70%. The worst paths of `dh_port` start at its `tag_outcome_t3`
-input. `dh_arb` changed for the credit order, the line yield and the hold of writes to
-the line of a waiting or parked snoop, and has not been timed since. Its last run, on
-older logic and the earlier constraints, missed 575 MHz by 116.8 ps. `dh_data` (+99.0 ps) and `dh_amo` (+457 ps) are unchanged and
+input. The worst paths of `dh_arb` start at its `snp_arb_op` input, whose line is
+compared with the head of every port to hold writes to the line of the presented snoop,
+and run through the bank pick. `dh_data` (+99.0 ps) and `dh_amo` (+457 ps) are unchanged and
 were timed under the earlier constraints, which did not time the reset release.
 
 `make top-timing` times the whole-design netlist of `make synth SYNTH_UNITS=dh_top` with
@@ -430,12 +434,12 @@ Setup and recovery are at the slow corner, hold and removal at the fast corner.
 | `dh_d2hreq` | 189.1 um² | 557.4 um² | 41.2% | +68.8 ps | +6.3 ps | +1166.0 ps | +6.3 ps | 0 | about 20 min, 1.8 GB |
 | `dh_h2drx` | 834.2 um² | 6,506.7 um² | 13.5% | +244.6 ps | +1.8 ps | +963.8 ps | +1.8 ps | 0 | about 48 min, 5.1 GB |
 | `dh_snp` | 2,701.8 um² | 7,807.1 um² | 36.4% | -27.1 ps (20 endpoints) | +0.5 ps | +739.6 ps | +0.5 ps | 0 | about 77 min, 7.7 GB |
+| `dh_csr` | 3,877.9 um² | 10,495.2 um² | 38.6% | +60.7 ps | +0.7 ps | +620.5 ps | +10.7 ps | 0 | about 93 min, 9.6 GB |
 
 `dh_h2drx` is placed at low utilization because its pins do not fit the edge of a
 denser core. `dh_snp` closes setup at floorplan (+301.0 ps) but misses it by 27.1 ps after
-detailed route. `dh_csr` and `dh_amo` were routed only with the earlier
-constraints, which took an input minimum delay of 5% of the period and cut the reset,
-and `dh_evict` could not be routed in two attempts on its earlier logic (hold repair at
+detailed route. `dh_amo` was routed only with the earlier constraints, which took an
+input minimum delay of 5% of the period and cut the reset, and `dh_evict` could not be routed in two attempts on its earlier logic (hold repair at
 its register-file macros hit its buffer limit, then global routing overflowed).
 
 ### Synthesis
@@ -534,27 +538,43 @@ The items below are open. Every test named as failing is listed in
   only a snoop to take the line. `fill_reserve_ways` fails on it (28 RdShared for 16
   reads of one set), and so do `fill_set_stall` and `fill_set_flush` (every seed, also
   in the reduced build), in which engines hold R at random while their reads crowd one
-  set. A port lends a general credit only while no entry waits for its
-  pick and two slots stay free for the pick, so in streaming most fills find none. The
-  design of the fill model (a read without a credit keeps its tracker and line until its
-  replay, or until it goes back for want of a slot) passes the model, but built in
-  `dh_mshr` it cut `a1_stream` from 0.807 to 0.532 lines per cycle, because 6,163 of
-  7,091 fills found no credit and 94% of their wakes found no slot. Keeping only reads
-  of sets that requests had parked on kept A1 at 0.807 but still took 22 RdShared for
-  16 reads, so neither form is part of the block.
+  set, and `fill_part_reads`, `fill_part_mixed` and `fill_part_credits` (seeds 1, 2 and
+  4 of the first, seed 4 of the others, and the wide build's `fill_part_reads` 2 and
+  `fill_part_credits` 1), in which two partitions share one set under way masks of one
+  and two ways. A port lends a general credit only while no entry waits for its pick
+  and two slots stay free for the pick, so in streaming most fills find none. The design
+  of the fill model (a read without a credit keeps its tracker and line until its
+  replay, or until it goes back for want of a slot) passes the model. Built in
+  `dh_mshr` with a back that frees the tracker on its bank's replay free lane, it gives
+  0.765 lines per cycle in `a1_stream` against 0.8, `credit_weight_share` seed 1 16.8%
+  off against 5%, and still 18 RdShared for 16 reads in `fill_reserve_ways`, because a
+  read that goes back for want of a slot loses its line. Lending general credits while
+  new reads wait for the pick raised the fills answered from the fill line in
+  `a1_stream` from 29.9% to 35.0% and cut `fill_reserve_ways` to 18 to 20 RdShared per
+  round, but the `port` unit test's urgent atomic replay was then not presented while R
+  was held. Neither change is part of the block.
 - The bound of section "Bounds under contention" for a write held by the same-line
   interlock counts one pick per other port and turn, which holds at equal weights (the
   reset setting) and is met there (`bound_interlock`, seeds 1 to 3 and 301 to 320, 143
   to 152 cycles against 240). With unequal weights a turn of another port takes up to
   its weight in picks, and the formula is exceeded: 323 cycles against 272 at weights 1
   to 4, 955 against 288 with eight writers of two lines, and 54 against 44 beside read
-  floods at weight 8 (`bound_interlock_ports` seeds 3, 4 and 8).
+  floods at weight 8 (`bound_interlock_ports` seeds 3, 4 and 8). A write head held on
+  the interlock by another port waits while ports with deficit take the line at each
+  release (seed 4 met up to 88 holds in one wait). Keeping such a head owed until its
+  pick, with a turn counted as the sum of the weights, met every seed but broke the
+  lookup share of `weight_zero` (5.34% off), and limiting the owed head to one weight of
+  debt restored that share but took 178 cycles against 160 in seed 1, so no change of
+  `dh_arb` is part of the block.
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
-  (`contention_snoops` seeds 1 to 6, 32 to 39 cycles). About 10 of those cycles pass
+  (`contention_snoops` seeds 1 to 30, 30 to 39 cycles; seeds 14, 15 and 20 take 39 and
+  are in the test list). About 10 of those cycles pass
   between the tracker's release and the snoop's next presentation. The hold of new
   writes to the line of a parked snoop compares the head of every port with the 16
   snoop queue lines, which is 128 line compares in `dh_arb`, and no proof covers it.
+  The compare of the presented snoop's line with the port heads lies on the worst path
+  of `dh_arb` (see Timing).
 - A snoop parked on a tracker whose primary is a write or atomic is answered after the
   tracker's fill, the primary's urgent replay and the same-line interlock of that write.
   Its answer is bounded only through the 24-cycle fill bound that `dh_mshr_chk` asserts,
@@ -575,12 +595,21 @@ The items below are open. Every test named as failing is listed in
   was exact before.
 - A new write or atomic is held while an older head of another port for the same line
   has deficit. The age order of the heads adds 64 flops and 56 line compares ahead of
-  the bank pick, and `dh_arb` has not been timed with them.
-- At the top level only a full-line write (RdOwnNoData) parks its snoop in exactly the
-  cycle of its wake (`snoop_park_after_wake`). For RdOwn trackers the park lands a cycle
-  before or after, and the wake-cycle case is reached only in the `port` unit test.
-- The crowded-set tests keep B ready, so they check the snoop bound only against held R
-  channels.
+  the bank pick.
+- `snoop_park_wake` sends snoops 0 to 6 cycles after the GO of read, partial-write and
+  atomic trackers with merged reads, but no cover point shows which of those snoops
+  parked in exactly the cycle of the wake. That case is shown at the top level only for
+  a full-line write (RdOwnNoData, `snoop_park_after_wake`) and otherwise in the `port`
+  unit test.
+- `fill_set_b_held` takes a write as done in the cache at its first BVALID, which it can
+  do because each port keeps one write open. The snoop reference of the other tests
+  bounds the cycle a pending write is performed by the line's last B, which is lenient
+  when that B is held behind older writes of its ID or belongs to a write begun after
+  the snoop.
+- The free list's `a_idle_held` assertion requires a bank that holds a spare tracker
+  with no operation in T1 to T3 to give it up within 64 cycles while another bank needs
+  one. It was not run against the design before the starved flag was mended, and a
+  starved bank whose refused request takes longer than 64 cycles to return would fire it.
 - The request stage of each port holds a third full entry (the aside), with its line of
   write data, so that a replay is never refused behind two credit requests. This adds
   about 5,200 flops to `dh_arb`.
@@ -603,11 +632,6 @@ The items below are open. Every test named as failing is listed in
   read whose completion finds no usable credit has its data discarded and is sent again,
   as it was when a slot was refused.
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
-- The reference model checks the data of a write pull when the pull is sent, not when
-  the old value of an atomic on that line is known from its R. An atomic whose R is held
-  while its line is evicted would therefore be flagged falsely, so the crowded-set tests
-  send atomics only to bytes whose value the model knows, and the random stress tests
-  could meet such a case under long R holds.
 - The random generator skips an atomic whose own bytes the reference model still holds
   open after a line dropped on GO-Err, so those bytes see fewer atomics until a later drop
   settles them.
@@ -639,11 +663,11 @@ The items below are open. Every test named as failing is listed in
   strings that Verible does not break.
 - The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
   `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps, `dh_mshr` by 190.4 ps and
-  `dh_tag` by 84.0 ps and `dh_port` by 436.8 ps under the present constraints, and
-  `dh_arb` changed since without being timed again (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after detailed route.
+  `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 205.8 ps under the present
+  constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
-  present RTL, and only `dh_d2hreq`, `dh_h2drx` and `dh_snp` have been routed with the
-  present constraints, so the sign-off of the reset release, the zero input minimum and
+  present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp` and `dh_csr` have been routed
+  with the present constraints, so the sign-off of the reset release, the zero input minimum and
   the hold across unit boundaries has not been repeated for the other units. Hold
   across the boundaries with the real clock latencies of the separately built trees cannot be checked without a layout of the whole block, which
   does not fit the machine.
@@ -660,5 +684,4 @@ The items below are open. Every test named as failing is listed in
   timing run of the unit's netlist with a common clock latency of 492 ps on every flop
   and macro gives the same -455 ps. The constraints now measure the port delays from the
   clock pin of a flop in the unit, so they carry the tree latency after clock tree
-  synthesis, but no layout has been run with them. The routed units of the Layout table
-  were laid out with the earlier constraints.
+  synthesis, but `dh_evict` has not been laid out with them.
