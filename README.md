@@ -152,7 +152,9 @@ specification.
 | A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 28, 26, 25, 28, 30, 20, 24, 27, 26, 25, 26, 28 and 25 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on a write tracker in the cycle of its wake, R and B held | at most 40 cycles | seeds 1 and 2: 26 cycles | `snoop_park_after_wake` |
-| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1 and 2: 38 and 37 cycles | `contention_snoops` |
+| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20 and 1008: 28, 30, 29, 28, 39 and 28 cycles | `contention_snoops` |
+| Snoop 0 to 6 cycles after the GO of a read, partial-write or atomic tracker with merged reads, R ready and held | at most 40 cycles | seeds 1 and 2: 24 cycles | `snoop_park_wake` |
+| Snoop of a crowded set of writes with B held for 10 to 1500 cycles | at most 40 cycles | seeds 1 to 3: 28, 30 and 31 cycles | `fill_set_b_held` |
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles (31 after the data alone) | `snoop_data_parked` |
 | Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 14 cycles | `starve_snoop_partial` |
 | Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 152 and 185 cycles (seeds 1 and 2) | `starve_flush_partial` |
@@ -172,12 +174,12 @@ The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/pa
 so their reduced-build figures were read from its simulator, built by
 `scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
-`make test` runs 332 simulations: the 21 unit tests of `dv/unit/`, the 241 top-level runs
-of `dv/tests/list.txt` in the default build (148 tests, some of them with several seeds),
-57 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
+`make test` runs 361 simulations: the 21 unit tests of `dv/unit/`, the 262 top-level runs
+of `dv/tests/list.txt` in the default build (155 tests, some of them with several seeds),
+61 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
 wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro models of
-`dv/unit/ram/asap7`, and 13 in a wide build (5 ports, 96 trackers, 256 KiB, 3
-partitions). In the `.ci/run` of the present design 314 passed and the 18 runs listed in
+`dv/unit/ram/asap7`, and 17 in a wide build (5 ports, 96 trackers, 256 KiB, 3
+partitions). In the `.ci/run` of the present design 335 passed and the 26 runs listed in
 `dv/tests/known_fail.txt` failed as listed. The reference model checks every read
 value, every beat of every burst (wrapped beats included, each byte counted against the
 burst's size), every D2H message and every snoop answer, and the bound checkers hold the
@@ -516,14 +518,15 @@ and a half times the memory of the reduced build's.
 
 `.ci/run` was run on the present design in a fresh clone with an empty HOME (`env -i
 HOME=<empty folder> PATH=$PATH CI=true bash .ci/run`, `JOBS` the eight cores of the
-machine), beside one layout run. It closed with `318 passed, 0 failed` after 25 min 8 s:
-`make test` (314 passed, 18 listed known failures) in 735 s with lint (42 s), elab
-(145 s) and the proofs (77 s) beside it, then 773 s for the mutants (128 killed, 0
-survived). The run took 8,190 s of user and 952 s of system time.
+machine), with a compiler cache that earlier builds had filled (`CCACHE_DIR` outside the
+clone). It closed with `339 passed, 0 failed` after 19 min 41 s: `make test` (335
+passed, 26 listed known failures) in 581 s with lint (29 s), elab (104 s) and the proofs
+(53 s) beside it, then 600 s for the mutants (128 killed, 0 survived). The run took
+7,284 s of user and 876 s of system time.
 
-No two-core run was made on the present design. Its 9,142 s of processor time spread over
-two cores give about 76 min, which assumes that two cores are kept as busy as eight and
-is an estimate, not a measurement.
+No two-core run was made on the present design. Its 8,160 s of processor time spread over
+two cores give about 68 min, which assumes that two cores are kept as busy as eight and
+is an estimate, not a measurement. A run without a filled compiler cache takes longer.
 
 ## Known issues
 
@@ -568,8 +571,8 @@ The items below are open. Every test named as failing is listed in
   `dh_arb` is part of the block.
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
-  (`contention_snoops` seeds 1 to 30, 30 to 39 cycles; seeds 14, 15 and 20 take 39 and
-  are in the test list). About 10 of those cycles pass
+  (`contention_snoops` seeds 1 to 30 took 30 to 39 cycles when measured from the H2D
+  Req alone; seed 20 still takes 39 cycles measured from the pending write). About 10 of those cycles pass
   between the tracker's release and the snoop's next presentation. The hold of new
   writes to the line of a parked snoop compares the head of every port with the 16
   snoop queue lines, which is 128 line compares in `dh_arb`, and no proof covers it.
@@ -581,6 +584,16 @@ The items below are open. Every test named as failing is listed in
   and that bound together with the replay's path (about 18 cycles from F2 to the answer)
   exceeds 40 cycles, so the 40-cycle figure rests on fills that are granted well inside
   their bound.
+- The tracker free list marks a bank starved when its request reaches T1 with no tracker
+  offered, also when the ring refills the bank in that cycle, and the request then
+  allocates and leaves the flag set. A starved bank never hands a spare tracker back to
+  another bank that needs one, so a tracker freed into it is held until the bank's next
+  request. `merge_snoop` seed 1233 fails on it: 127 of 128 trackers are free in its
+  quiet-block check, and the 128th read waits about 700 cycles. Setting the flag only
+  when no refill is granted passes that seed and seeds 1000 to 1300, but the assertion
+  written for the case (a bank holds a spare tracker without requests for at most 64
+  cycles while another bank needs one) fired in `a1_stream` and in the reduced build's
+  `credit_full`, so the change is not part of the block.
 - Settings whose reserves leave a partition with misses no tracker, eviction entry or
   write-pull slot are not allowed by the specification, but the block does not refuse
   them. Such a partition's requests that need one wait without end.
