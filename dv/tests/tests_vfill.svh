@@ -169,10 +169,9 @@
   endfunction
 
   // An atomic goes only to bytes whose value the model holds alone, with no
-  // write of the line open, and no write follows it until it is done. The
-  // model otherwise takes the old value from R, and pull data sent while
-  // that R is held would be judged without the atomic's result. A read is
-  // sent in place of an atomic that finds its bytes unsettled.
+  // write of the line open, and no write follows it until it is done, so the
+  // model knows its old value before R. A read is sent in place of an atomic
+  // that finds its bytes unsettled.
   static function automatic eng_op vfill_atomic(tb_env env, int port, line_addr_t line);
     eng_agent    agent = env.ports[port];
     int unsigned kind = tb_rand::below(4);
