@@ -20,6 +20,13 @@ package dh_tb_tests_pkg;
       env.wait_cycles(40);
     endtask
 
+    // Seed of the run, as tb_top reads it
+    static function automatic int test_seed();
+      int seed;
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      return seed;
+    endfunction
+
     // Line address from bank, set and tag for the built capacity
     static function automatic line_addr_t line_at(tb_env env, int bank, int set, int tag);
       return line_addr_t'(tag) * line_addr_t'(env.cfg.bank_sets * NumBanks) +

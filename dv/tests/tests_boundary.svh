@@ -10,12 +10,6 @@
   localparam int BoundaryTimings = 3;
   localparam int BoundaryGaps = 10;
 
-  static function automatic int boundary_seed();
-    int seed;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    return seed;
-  endfunction
-
   // First request of an opcode for the line at or after a history position
   static function automatic pin_req first_req_from(tb_env env, line_addr_t line,
                                                    d2h_req_opcode_e op, int from);
@@ -33,7 +27,7 @@
   // data and the snoop follows the data by the offset, which moves the F2 across
   // the snoop's T2 from the other side.
   static task automatic t_go_snoop_adjacent(tb_env env);
-    h2d_snp_opcode_e snoop_op = (boundary_seed() % 2 == 1) ? SnpInv : SnpData;
+    h2d_snp_opcode_e snoop_op = (test_seed() % 2 == 1) ? SnpInv : SnpData;
     int              cases = 0;
     longint          worst = 0;
     start_up(env);
@@ -43,7 +37,7 @@
       for (int timing = 0; timing < BoundaryTimings; timing++) begin
         for (int offset = 0; offset < BoundaryOffsets; offset++) begin
           int         index = (kind * BoundaryTimings + timing) * BoundaryOffsets + offset;
-          line_addr_t line = line_at(env, index % 4, 10 + index, 60 + boundary_seed());
+          line_addr_t line = line_at(env, index % 4, 10 + index, 60 + test_seed());
           line_t      data = tb_rand::line();
           mask_t      mask = (mask_t'(tb_rand::next()) & 64'h00ff_ffff_ffff_ff00) | 64'h0100;
           mesi_e      granted = (kind == 0) ? MesiS : MesiM;

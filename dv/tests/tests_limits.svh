@@ -28,12 +28,6 @@
   localparam int HeldRounds = 8;
   localparam int HeldSnoopBound = 40;
 
-  static function automatic int limits_seed();
-    int seed;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    return seed;
-  endfunction
-
   // ===========================================================================
   // Tracker credits shared by weight
   // ===========================================================================
@@ -49,7 +43,7 @@
     logic   [7:0] weights[8] = '{8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
     logic   [7:0] start_weights[8];
     string        variant;
-    int           seed = limits_seed();
+    int           seed = test_seed();
     bit           one_part = env.cfg.num_partitions < 2;
     int unsigned  warmup = ShareWarmup;
     int unsigned  window = ShareWindow;
@@ -292,7 +286,7 @@
   static task automatic t_snoop_atomic_rready_held(tb_env env);
     h2d_snp_opcode_e snoop_ops[3] = '{SnpInv, SnpData, SnpCur};
     logic      [5:0] atops[3] = '{6'b100000, AtopSwap, AtopCompare};
-    int              seed = limits_seed();
+    int              seed = test_seed();
     eng_agent        agent = env.port_agent(0);
     eng_agent        writer = env.port_agent(1);
     longint          worst = 0;

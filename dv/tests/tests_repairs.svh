@@ -38,12 +38,6 @@
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  static function automatic int fill_seed();
-    int seed;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    return seed;
-  endfunction
-
   static function automatic int fill_ceil(int value, int step);
     return (value + step - 1) / step;
   endfunction
@@ -125,7 +119,7 @@
   // again as a hit. The rounds run one after another, and the bound is twice
   // their sum. +BOUND gives another bound, to follow a failing run further.
   static task automatic t_livelock_set_reads(tb_env env);
-    int          seed = fill_seed();
+    int          seed = test_seed();
     int          variant = (seed - 1) % 3;
     int          reads_per_port = (variant == 0) ? 1 : 8;
     int          host = (variant == 0) ? FillHostShort : (variant == 1 ? 29 : 30);
@@ -232,7 +226,7 @@
   // presented again nor a merged request may hold the answer. +OFFSETS sets
   // the number of snoop offsets and +BUSY_WEIGHT the weight, 0 for no reads.
   static task automatic t_snoop_go_merged_read(tb_env env);
-    int     seed = fill_seed();
+    int     seed = test_seed();
     int     lead = (seed % 2 == 1) ? FillDataLead : FillDataLeadShort;
     int     offsets = FillSnoopOffsets;
     int     busy_weight = FillBusyWeight;
@@ -388,7 +382,7 @@
   // per reset, so each GO-S is the first error in PROTO_ERR_LOG.
   static task automatic t_go_s_rdownnodata(tb_env env);
     go_state_e finals[4] = '{GoE, GoM, GoI, GoErr};
-    int        seed = fill_seed();
+    int        seed = test_seed();
     int        hold = (seed % 2 == 1) ? FillOwnHold : FillOwnHoldShort;
     env.cfg.fixed_latency = 1;
     env.cfg.fixed_lat     = 4;

@@ -336,7 +336,7 @@
     h2d_snp_opcode_e snoop_ops[3] = '{SnpInv, SnpData, SnpCur};
     logic      [7:0] weights  [8];
     eng_agent        agent = env.port_agent(0);
-    int              seed = limits_seed();
+    int              seed = test_seed();
     int              sets = int'(env.cfg.bank_sets);
     longint          worst = 0;
     int              late = 0;

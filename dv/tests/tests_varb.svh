@@ -32,12 +32,6 @@
   static line_addr_t  contention_next[8];
   static int          contention_held = -1;
 
-  static function automatic int contention_seed();
-    int seed;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    return seed;
-  endfunction
-
   // ===========================================================================
   // Shared steps
   // ===========================================================================
@@ -111,7 +105,7 @@
   // case is picked by +INTERLOCK or by the seed.
   static task automatic t_bound_interlock_ports(tb_env env);
     logic [7:0] weights[8] = '{8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
-    int         seed = contention_seed();
+    int         seed = test_seed();
     bit         reduced = env.cfg.num_ports < 8;
     int         ports = int'(env.cfg.num_ports);
     int         variant;
@@ -279,7 +273,7 @@
     logic   [7:0] weights[8] = '{8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
     logic   [7:0] start_weights[8];
     string        variant;
-    int           seed = contention_seed();
+    int           seed = test_seed();
     bit           reduced = env.cfg.num_ports < 8 || env.cfg.num_partitions < 2;
     int           last = 2;
     int           cap = 12;

@@ -77,12 +77,6 @@
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  static function automatic int vfill_seed();
-    int seed;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    return seed;
-  endfunction
-
   static function automatic logic [7:0] vfill_mask(int ways);
     case (ways)
       1:       return 8'h01;
@@ -651,7 +645,7 @@
   // that requests merge, and snoops them at random and after GOs.
   // fill_set_mixed is fill_set_snoop with the flushes.
   static task automatic vfill_run(tb_env env, int kind);
-    int         seed = vfill_seed();
+    int         seed = test_seed();
     int         variant = (seed - 1) % 6;
     int         ways = (variant % 3 == 0) ? 1 : (variant % 3 == 1 ? 2 : int'(NumWays));
     bit         fixed = variant < 3;

@@ -63,12 +63,6 @@
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  static function automatic int pset_seed();
-    int seed;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    return seed;
-  endfunction
-
   static function automatic logic [7:0] pset_mask(int ways, int first);
     logic [7:0] mask = (ways == 1) ? 8'h01 : 8'h03;
     return mask << first;
@@ -425,7 +419,7 @@
   // between them, or the read may have gone back to its port for want of a
   // return slot, which needs a younger read of its port open meanwhile.
   static task automatic pset_run(tb_env env, int kind);
-    int         seed = pset_seed();
+    int         seed = test_seed();
     int         variant = (seed - 1) % 4;
     int         ways[2];
     bit         group_b = (seed % 2 == 0);

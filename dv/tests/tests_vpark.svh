@@ -45,12 +45,6 @@
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  static function automatic int vpark_seed();
-    int seed;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    return seed;
-  endfunction
-
   static function automatic string vpark_kind_name(int kind);
     case (kind)
       VparkRead:  return "read with merged reads";
@@ -91,7 +85,7 @@
   // of the H2D Req, of the fill or of the primary's B when the snoop waits
   // for the write, and every read returns the model's data once R is free.
   static task automatic t_snoop_park_wake(tb_env env);
-    int         seed = vpark_seed();
+    int         seed = test_seed();
     bit         r_held = seed % 2 == 0;
     int         sets = int'(env.cfg.bank_sets);
     int         cases = 0;
@@ -424,7 +418,7 @@
   // on) and the host, at a fixed 17 to 30 cycles for seeds 1 to 3 modulo 6
   // and at 5 to 60 cycles otherwise. +CYCLES sets the traffic cycles.
   static task automatic t_fill_set_b_held(tb_env env);
-    int     seed = vpark_seed();
+    int     seed = test_seed();
     int     variant = (seed - 1) % 6;
     int     ways = (variant % 3 == 0) ? 1 : (variant % 3 == 1 ? 2 : int'(NumWays));
     bit     fixed = variant < 3;
@@ -553,7 +547,7 @@
   // data is forwarded and the pull is stale. The pulled and forwarded lines
   // are judged when R brings the old value, and A is read back at the end.
   static task automatic t_atomic_r_held_evict(tb_env env);
-    int       seed = vpark_seed();
+    int       seed = test_seed();
     eng_agent atomics = env.port_agent(0);
     eng_agent writer = env.port_agent(1);
     longint   worst = 0;
