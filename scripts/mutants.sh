@@ -123,6 +123,7 @@ PY
   # any failing seed kills; a build error or a wall-clock time-out decides nothing
   if grep -q "build.log)" "$dir/run.log"; then
     echo "mutant $id ($f:$at): does not build"
+    find "$dir/build" -name build.log -exec tail -n 5 {} + >"$dir/build_tail.txt" 2>/dev/null
   elif grep -q "^FAIL .*wall-clock time-out" "$dir/run.log" || ! grep -q "^\(PASS\|FAIL\) " "$dir/run.log"; then
     echo "mutant $id ($f:$at): undecided, time-out"
   elif grep -q "^FAIL " "$dir/run.log"; then
@@ -170,9 +171,27 @@ run() {
     [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]] && continue
     grep -qx "${test#*:}" "$joined" 2>/dev/null || { echo "mutant $id: not joined ($test)" >>"$out"; continue; }
     while [ "$(jobs -rp | wc -l)" -ge "$copies" ]; do wait -n; done
+    # a copy's objects take up to a few gigabytes until its verdict
+    while [ "$(jobs -rp | wc -l)" -gt 0 ] && [ "$(df -Pk "$build" | awk 'NR == 2 { print $4 }')" -lt 4000000 ]; do
+      wait -n
+    done
     run_one "$id" "$f" "$n" "$cls" "$old" "$new" "$test" >>"$out" &
   done < <(awk -F'\t' 'NR > 1 { print ($7 ~ /^unit:/) "\t" $0 }' "$table" | sort -s -k1,1n | cut -f2-)
   wait
+
+  # A build that failed beside the other copies can have run out of memory or
+  # disk, so it is built once more alone before it counts
+  local again
+  again=$(sed -n 's/^mutant \([0-9]*\) .*: does not build$/\1/p' "$out")
+  for id in $again; do
+    sed -i "/^mutant $id (.*: does not build\$/d" "$out"
+    IFS=$'\t' read -r _ f n cls old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    run_one "$id" "$f" "$n" "$cls" "$old" "$new" "$test" >>"$out"
+    if grep -q "^mutant $id (.*: does not build\$" "$out"; then
+      echo "mutant $id: last lines of its build logs"
+      sed 's/^/  /' "$build/m$id/build_tail.txt" 2>/dev/null
+    fi
+  done
   sort -t' ' -k2n "$out"
   local killed survived other
   killed=$(grep -c "killed by" "$out")

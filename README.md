@@ -275,7 +275,11 @@ faults on copies of the tree, most drawn by `scripts/mutants.sh`) and runs its t
 table holds 132 rows. In the `.ci/run` of the present design (see CI time) 128 rows were
 killed and none survived. Rows 2 and 30 are waived, each with a reason in
 `dv/mutants/waived.txt` that holds for every input, and rows 58 and 61 were proved
-equivalent by eqy (`dv/mutants/m58.eqy` and `m61.eqy`, run in the same stage).
+equivalent by eqy (`dv/mutants/m58.eqy` and `m61.eqy`, run in the same stage). A copy
+that does not build is built again alone after the others, because copies built side
+by side can run short of memory or disk, and a second failure counts as a failed stage
+with the last lines of its build logs printed. No new copy starts while the build
+folder has less than 4 GB free and another copy is running.
 
 Rows 96 and 99 left the table with their lines, and so did rows 9 and 71 to 73, whose
 lines of the tracker search went with the reduce at T2, and row 80, whose room compare
