@@ -426,10 +426,13 @@ always has a candidate that the op ahead of it did not take. When the free list 
 and a credited request of one bank found no offer, every bank with no operation at T1, T2
 or T3 returns one held index per cycle to the free list, and the starved bank is refilled
 first. The T3 stage is included because the T3 record of an op can still name either
-held index. A starved bank hands back nothing until its next credited request reaches T1,
-because its retried requests leave the pipeline between attempts and the index would
-otherwise go back before they return. An idle tracker is therefore never held back by a
-bank without requests.
+held index. A bank is starved when its credited request reaches T1 with no offer and
+the free list does not refill it in that cycle, so the request is refused at T2. A
+starved bank hands back nothing until its next credited request reaches T1, because its
+retried requests leave the pipeline between attempts and the index would otherwise go
+back before they return. A request refilled in its T1 cycle finds its offer at T2 and
+leaves the bank unstarved. An idle tracker is therefore never held back by a bank
+without requests.
 
 GO and data are recorded by index as they arrive. A tracker with a cacheable GO and its
 data (GO alone for RdOwnNoData) joins the bank's fill queue. At F2 the line is written

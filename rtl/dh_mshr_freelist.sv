@@ -107,8 +107,9 @@ module dh_mshr_freelist
       for (int unsigned b = 0; b < NumBanks; b++) begin
         hungry_q[b] <= !refill_grant[b] &&
                        (hungry_q[b] || (demand_t1_q[b] && slot_count_q[b] == 2'd0));
+        // An operation refilled in its own T1 cycle finds an offer at T2
         if (demand_t1_q[b]) begin
-          starved_q[b] <= slot_count_q[b] == 2'd0;
+          starved_q[b] <= slot_count_q[b] == 2'd0 && !refill_grant[b];
         end
       end
     end

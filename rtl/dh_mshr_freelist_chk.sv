@@ -14,6 +14,8 @@ module dh_mshr_freelist_chk
     input logic       [NumBanks-1:0] take_valid,
     input trk_idx_t                  take_trk      [  NumBanks],
     input logic       [NumBanks-1:0] op_valid_i,
+    input logic       [NumBanks-1:0] demand_t1_q,
+    input logic       [NumBanks-1:0] starved_q,
     input logic       [NumBanks-1:0] spill,
     input logic       [ NumFree-1:0] free_valid,
     input trk_idx_t                  free_trk      [   NumFree],
@@ -55,6 +57,7 @@ module dh_mshr_freelist_chk
   logic [   NumBanks-1:0] op_t1_q;
   logic [   NumBanks-1:0] op_t2_q;
   logic [   NumBanks-1:0] op_t3_q;
+  logic [   NumBanks-1:0] demand_t2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,8 +65,10 @@ module dh_mshr_freelist_chk
       op_t1_q <= '0;
       op_t2_q <= '0;
       op_t3_q <= '0;
+      demand_t2_q <= '0;
     end else begin
       op_t1_q <= op_valid_i;
+      demand_t2_q <= demand_t1_q;
       op_t2_q <= op_t1_q;
       op_t3_q <= op_t2_q;
       for (int unsigned k = 0; k < NumFree; k++) begin
@@ -233,6 +238,13 @@ module dh_mshr_freelist_chk
   else $error("dh_mshr_freelist: offers handed back in %0d cycles with no allocation", spill_run_q);
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    // A bank is starved only while the credited op that set the flag finds no
+    // offer, so the flag cannot outlive an allocation of that op
+    a_starved_empty :
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q)
+                     demand_t2_q[b] && starved_q[b] |-> slot_count_q[b] == 2'd0)
+    else $error("dh_mshr_freelist: bank %0d starved with an offer at T2", b);
+
     a_slot_count_range :
     assert property (@(posedge clk) disable iff (!rst_n || !check_q) slot_count_q[b] <= 2'd2)
     else $error("dh_mshr_freelist: bank %0d holds more than two offers", b);
@@ -272,6 +284,8 @@ bind dh_mshr_freelist dh_mshr_freelist_chk #(
     .take_valid    (take_valid),
     .take_trk      (take_trk),
     .op_valid_i    (op_valid_i),
+    .demand_t1_q   (demand_t1_q),
+    .starved_q     (starved_q),
     .spill         (spill),
     .free_valid    (free_valid),
     .free_trk      (free_trk),

@@ -75,6 +75,9 @@ module dh_mshr_freelist_formal
   logic        [   NumBanks-1:0] op_t1_q;
   logic        [   NumBanks-1:0] op_t2_q;
   logic        [   NumBanks-1:0] op_t3_q;
+  logic        [   NumBanks-1:0] credit_t1_q;
+  logic        [   NumBanks-1:0] credit_t2_q;
+  logic        [   NumBanks-1:0] credit_t3_q;
   logic        [   NumBanks-1:0] taken;
   logic        [   NumBanks-1:0] take_q;
   trk_idx_t    [   NumBanks-1:0] take_trk_q;
@@ -103,6 +106,9 @@ module dh_mshr_freelist_formal
       op_t1_q     <= '0;
       op_t2_q     <= '0;
       op_t3_q     <= '0;
+      credit_t1_q <= '0;
+      credit_t2_q <= '0;
+      credit_t3_q <= '0;
       take_q      <= '0;
       take_trk_q  <= '0;
       offer_q     <= '0;
@@ -110,6 +116,9 @@ module dh_mshr_freelist_formal
       op_t1_q     <= op_valid_i;
       op_t2_q     <= op_t1_q;
       op_t3_q     <= op_t2_q;
+      credit_t1_q <= op_credit_i;
+      credit_t2_q <= credit_t1_q;
+      credit_t3_q <= credit_t2_q;
       take_q      <= take_valid;
       take_trk_q  <= take_trk;
       for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -246,6 +255,7 @@ module dh_mshr_freelist_formal
       a_busy_t1 : assert (u_freelist.busy_t1_q == op_t1_q);
       a_busy_t2 : assert (u_freelist.busy_t2_q == op_t2_q);
       a_busy_t3 : assert (u_freelist.busy_t3_q == op_t3_q);
+      a_demand_t1 : assert (u_freelist.demand_t1_q == credit_t1_q);
       a_index_once : assert (copies == TotalWidth'(1));
     end
   end
@@ -262,6 +272,21 @@ module dh_mshr_freelist_formal
     always_comb begin
       if (!reset_q) begin
         a_slot_count_range : assert (u_freelist.slot_count_q[b] <= 2'd2);
+      end
+    end
+
+    // A bank is starved only while the credited op that found it empty is
+    // refused. The op at T2 that set the flag sees no offer, and an op that
+    // allocates at T3 with no credited op behind it leaves the bank unstarved,
+    // so an index refilled into the bank later can be handed back.
+    always_comb begin
+      if (!reset_q) begin
+        if (credit_t2_q[b] && u_freelist.starved_q[b]) begin
+          a_starved_empty : assert (u_freelist.slot_count_q[b] == 2'd0);
+        end
+        if (credit_t3_q[b] && taken[b] && !credit_t2_q[b]) begin
+          a_starved_served : assert (!u_freelist.starved_q[b]);
+        end
       end
     end
 
