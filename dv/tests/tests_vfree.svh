@@ -429,6 +429,11 @@
       int    bank = 2 * int'(tb_rand::below(NumBanks / 2)) + part;
       int    first;
       int    other = 0;
+      int    count;
+      longint pushed;
+      longint t_first;
+      longint t_last;
+      longint go_first;
       bit    lines[line_addr_t];
       eng_op ops[$];
 
@@ -437,12 +442,21 @@
       live[part].delete();
       env.wait_cycles(2);
       foreach (live[1-part][i]) if (!live[1-part][i].done) other++;
-      first = env.model.req_history.size();
+      first  = env.model.req_history.size();
+      pushed = env.cycle;
       vfree_push_reads(env, bank, share, tb_rand::chance(50), ports[part], ops, lines);
       foreach (ops[i]) live[part].push_back(ops[i]);
       vfree_wait_sent(env, first, lines, share, $sformatf("burst %0d", burst));
       vfree_judge(env, first, lines, share, bank, VfreeOtherOpCycles * other, $sformatf(
                   "burst %0d of partition %0d", burst, part));
+
+      // wait of the bank, from the push to the last request
+      vfree_sent(env, first, lines, count, t_first, t_last, go_first);
+      $display(
+          "[%0d] %s: burst %0d, partition %0d, bank %0d: requests %0d to %0d after the push, %0d reads of the other partition live",
+          env.cycle, env.test_name, burst, part, bank, t_first - pushed, t_last - pushed, other);
+      env.measure($sformatf("%s_burst%0d_bank%0d_wait", env.test_name, burst, bank),
+                  real'(t_last - pushed));
     end
     foreach (live[part]) foreach (live[part][i]) env.wait_op(live[part][i]);
     env.wait_quiet();
