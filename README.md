@@ -200,7 +200,7 @@ run.
 | Proof | Sizes | Properties | Result |
 | --- | --- | --- | --- |
 | `dh_fifo` | depth 3 and 4, width 3 | no write when full, no read when empty, order kept, count in range | proved (PDR) |
-| `dh_mshr_freelist` | 4 trackers | no index handed out twice, every freed index returns, free count matches the free vector, partition reserve and pool cap held | proved (k-induction, depth 1) |
+| `dh_mshr_freelist` | 4 trackers | no index handed out twice, every freed index returns, free count matches the free vector, partition reserve and pool cap held, a bank starved only while the request that starved it finds no offer | proved (k-induction, depth 1) |
 | `dh_d2hreq` | 4 banks and the eviction buffer, 64 credits | no send without a credit, counters never above their maximum or wrapping, a waiting source granted before 5 sends to others | proved (PDR) |
 | `dh_arb_req` | 3-bit entry | no request lost or duplicated in the three-entry stage, a replay refused only behind an entry that needs no credit | proved (PDR) |
 | `dh_arb_bank` with `dh_arb_wrr` | 3 ports | a grant only to a requester, at most one grant per bank per cycle, a ready port with deficit picked within NumPorts cycles without a snoop pick, a snoop clear of the interlock picked within 6 cycles, a flush op within 6 cycles without a snoop, fill or owed port, deficit within -256 to 255 | proved (PDR) |
@@ -584,16 +584,6 @@ The items below are open. Every test named as failing is listed in
   and that bound together with the replay's path (about 18 cycles from F2 to the answer)
   exceeds 40 cycles, so the 40-cycle figure rests on fills that are granted well inside
   their bound.
-- The tracker free list marks a bank starved when its request reaches T1 with no tracker
-  offered, also when the ring refills the bank in that cycle, and the request then
-  allocates and leaves the flag set. A starved bank never hands a spare tracker back to
-  another bank that needs one, so a tracker freed into it is held until the bank's next
-  request. `merge_snoop` seed 1233 fails on it: 127 of 128 trackers are free in its
-  quiet-block check, and the 128th read waits about 700 cycles. Setting the flag only
-  when no refill is granted passes that seed and seeds 1000 to 1300, but the assertion
-  written for the case (a bank holds a spare tracker without requests for at most 64
-  cycles while another bank needs one) fired in `a1_stream` and in the reduced build's
-  `credit_full`, so the change is not part of the block.
 - Settings whose reserves leave a partition with misses no tracker, eviction entry or
   write-pull slot are not allowed by the specification, but the block does not refuse
   them. Such a partition's requests that need one wait without end.
@@ -619,10 +609,6 @@ The items below are open. Every test named as failing is listed in
   bounds the cycle a pending write is performed by the line's last B, which is lenient
   when that B is held behind older writes of its ID or belongs to a write begun after
   the snoop.
-- The free list's `a_idle_held` assertion requires a bank that holds a spare tracker
-  with no operation in T1 to T3 to give it up within 64 cycles while another bank needs
-  one. It was not run against the design before the starved flag was mended, and a
-  starved bank whose refused request takes longer than 64 cycles to return would fire it.
 - The request stage of each port holds a third full entry (the aside), with its line of
   write data, so that a replay is never refused behind two credit requests. This adds
   about 5,200 flops to `dh_arb`.
