@@ -588,6 +588,16 @@ The items below are open. Every test named as failing is listed in
   and that bound together with the replay's path (about 18 cycles from F2 to the answer)
   exceeds 40 cycles, so the 40-cycle figure rests on fills that are granted well inside
   their bound.
+- `free_spread_quiet`, `free_refill_race`, `free_storm` and `free_part_bursts` send 128
+  reads of one bank after a quiet period and require every D2H request within a bound
+  that the test derives from the free-list rules of the architecture (section Trackers),
+  taking each refused request's retry as 6 cycles and the partition's last four credits
+  as 8. The last tracker comes 3 cycles late in eight of the fifteen default runs (186
+  against 183 cycles), and the reduced and wide builds are 2 to 11 cycles late. The last
+  six trackers held by the other banks come back at gaps of 5 to 17 cycles, each after the
+  refused request has been presented again. The architecture states neither the retry
+  loop of a port nor the credit grants near a partition's last credit in cycles, so it is
+  not settled whether the block or the derived bound is off.
 - Settings whose reserves leave a partition with misses no tracker, eviction entry or
   write-pull slot are not allowed by the specification, but the block does not refuse
   them. Such a partition's requests that need one wait without end.
