@@ -415,8 +415,9 @@ ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the p
 where the unit run gives 70%. The worst paths of `dh_port` start at its `tag_outcome_t3`
 input. The worst paths of `dh_arb` start at its `snp_arb_op` input, whose line is
 compared with the head of every port to hold writes to the line of the presented snoop,
-and run through the bank pick. `dh_data` (+99.0 ps) and `dh_amo` (+457 ps) are unchanged and
-were timed under the earlier constraints, which did not time the reset release.
+and run through the bank pick. `dh_data` (+99.0 ps) is unchanged and was timed under the
+earlier constraints, which did not time the reset release. `dh_amo` closes setup after
+detailed route with the present constraints (see Layout).
 
 `make top-timing` times the whole-design netlist of `make synth SYNTH_UNITS=dh_top` with
 OpenSTA: setup at the slow corner, hold at the fast corner, the worst path of each pair
@@ -441,12 +442,15 @@ Setup and recovery are at the slow corner, hold and removal at the fast corner.
 | `dh_h2drx` | 834.2 um² | 6,506.7 um² | 13.5% | +244.6 ps | +1.8 ps | +963.8 ps | +1.8 ps | 0 | about 48 min, 5.1 GB |
 | `dh_snp` | 2,701.8 um² | 7,807.1 um² | 36.4% | -27.1 ps (20 endpoints) | +0.5 ps | +739.6 ps | +0.5 ps | 0 | about 77 min, 7.7 GB |
 | `dh_csr` | 3,877.9 um² | 10,495.2 um² | 38.6% | +60.7 ps | +0.7 ps | +620.5 ps | +10.7 ps | 0 | about 93 min, 9.6 GB |
+| `dh_amo` | 1,195.5 um² | 3,493.6 um² | 36.8% | +65.5 ps | -2.8 ps | +1066.2 ps | -2.8 ps | 0 | about 71 min, 4.4 GB |
 
 `dh_h2drx` is placed at low utilization because its pins do not fit the edge of a
 denser core. `dh_snp` closes setup at floorplan (+301.0 ps) but misses it by 27.1 ps after
-detailed route. `dh_amo` was routed only with the earlier constraints, which took an
-input minimum delay of 5% of the period and cut the reset, and `dh_evict` could not be routed in two attempts on its earlier logic (hold repair at
-its register-file macros hit its buffer limit, then global routing overflowed).
+detailed route. `dh_amo` (`make pnr UNIT=dh_amo NETLIST=1 SYNTH_UNITS=dh_amo`, one run)
+misses hold and removal at the fast corner by 2.8 ps after detailed route, so its
+layout is not signed off. `dh_evict` could not be routed in two attempts on its earlier
+logic (hold repair at its register-file macros hit its buffer limit, then global routing
+overflowed).
 
 ### Synthesis
 
@@ -677,10 +681,11 @@ The items below are open. Every test named as failing is listed in
 - The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
   `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps, `dh_mshr` by 190.4 ps and
   `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 205.8 ps under the present
-  constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after detailed route.
+  constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after
+  detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
-  present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp` and `dh_csr` have been routed
-  with the present constraints, so the sign-off of the reset release, the zero input minimum and
+  present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` have
+  been routed with the present constraints, so the sign-off of the reset release, the zero input minimum and
   the hold across unit boundaries has not been repeated for the other units. Hold
   across the boundaries with the real clock latencies of the separately built trees cannot be checked without a layout of the whole block, which
   does not fit the machine.
