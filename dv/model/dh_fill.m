@@ -7,10 +7,12 @@
 -- =============================================================================
 const
   -- fill of a read without a usable credit: tracker held, line kept pending
-  -- without the tracker, or line freed
+  -- without the tracker, line freed, or line kept and shared with hits while
+  -- the oldest read may bypass the set
   FormHeld    : 0;
   FormKept    : 1;
   FormFree    : 2;
+  FormShared  : 3;
 
   Form        : FormHeld;
   NumWays     : 1;
@@ -21,6 +23,10 @@ const
   WritePort   : 1;
   FarRead     : true;
   SnoopBudget : 1;
+  SharedLine  : false;
+
+  -- shared form: the oldest read also bypasses its line kept in I
+  CurrInvalid : true;
 
   -- write line last
 
@@ -35,7 +41,8 @@ type
   SlotUse : 0..NumSlots;
 
   Mesi    : enum { MI, MS, ME, MM };
-  EntSt   : enum { EsWait, EsOwned, EsParkTrk, EsParkSet, EsReplay, EsKept, EsSlot, EsDone };
+  EntSt   : enum { EsWait, EsOwned, EsParkTrk, EsParkSet, EsReplay, EsKept, EsCurr, EsSlot,
+                   EsDone };
   TrkSt   : enum { TkNone, TkWait, TkQueued, TkHeld, TkWoken, TkReplay, TkSettle };
   SnoopSt : enum { SnIdle, SnWait, SnParked };
   SnpKind : enum { SnpInv, SnpData };
@@ -46,7 +53,8 @@ type
     tag     : LineIdx;
   end;
 
-  -- each request has its own line, so it also holds the state of its tracker
+  -- a line has at most one live tracker, so a request also holds the state of
+  -- its own tracker
   Entry : record
     st        : EntSt;
     trk       : TrkSt;
@@ -103,10 +111,15 @@ begin
   return FarRead & p = 0 & k + 1 = Port0Reads;
 end;
 
+-- shared line: port 0's second read and port 1's first read use the line of
+-- port 0's first read
 function LineOf(p : PortIdx; k : EntIdx) : LineIdx;
 begin
   if IsWrite(p, k) then
     return WriteLine;
+  end;
+  if SharedLine & ((p = 0 & k = 1) | (p = 1 & k = 0)) then
+    return 0;
   end;
   return p * MaxReads + k;
 end;
@@ -123,7 +136,8 @@ end;
 -- =============================================================================
 function HasSlot(p : PortIdx; k : EntIdx) : boolean;
 begin
-  return port[p].ent[k].st = EsSlot | (port[p].ent[k].st = EsReplay & IsRead(p, k));
+  return port[p].ent[k].st = EsSlot | port[p].ent[k].st = EsCurr |
+         (port[p].ent[k].st = EsReplay & IsRead(p, k));
 end;
 
 -- Oldest read still owed on R
@@ -235,6 +249,47 @@ begin
   return ways[w].tag = a;
 end;
 
+-- pending way whose read was freed at F2
+function KeptWay(w : WayIdx) : boolean;
+begin
+  return exists p : PortIdx do exists k : EntIdx do
+    port[p].ent[k].st = EsKept & port[p].ent[k].way = w
+  endexists endexists;
+end;
+
+-- read served from a valid kept line, which stays pending
+function KeptHit(p : PortIdx; k : EntIdx) : boolean;
+begin
+  return Form = FormShared & IsRead(p, k) & !IsFar(p, k) & port[p].ent[k].trk = TkNone &
+         exists w : WayIdx do
+           Present(w, LineOf(p, k)) & ways[w].pending & ways[w].state != MI & KeptWay(w)
+         endexists;
+end;
+
+-- RdCurr of another request still owed its data
+function CurrLive(p : PortIdx; k : EntIdx) : boolean;
+begin
+  return exists q : PortIdx do exists j : EntIdx do
+    port[q].ent[j].st = EsCurr & LineOf(q, j) = LineOf(p, k) & !(q = p & j = k)
+  endexists endexists;
+end;
+
+-- oldest owed read that misses with every way pending, or finds its line
+-- kept and left I by a snoop
+function Bypasses(p : PortIdx; k : EntIdx) : boolean;
+var
+  a : LineIdx;
+begin
+  a := LineOf(p, k);
+  return Form = FormShared & IsRead(p, k) & IsHead(p, k) & !IsFar(p, k) &
+         port[p].ent[k].trk = TkNone &
+         (!exists u : WayIdx do Present(u, a) | !ways[u].pending endexists |
+          (CurrInvalid &
+           exists u : WayIdx do
+             Present(u, a) & ways[u].pending & ways[u].state = MI & KeptWay(u)
+           endexists));
+end;
+
 procedure WakeSet();
 begin
   for p : PortIdx do
@@ -288,6 +343,7 @@ end;
 
 procedure GoBack(p : PortIdx; k : EntIdx);
 begin
+  assert Form != FormShared | port[p].ent[k].snooped "read went back without a snoop";
   port[p].ent[k].st        := EsWait;
   port[p].ent[k].installed := false;
   port[p].ent[k].snooped   := false;
@@ -350,6 +406,14 @@ begin
     Serve(p, k);
   elsif port[p].ent[k].trk != TkNone then
     port[p].ent[k].st := EsParkTrk;
+  elsif CurrLive(p, k) then
+    port[p].ent[k].st := EsParkSet;
+  elsif KeptHit(p, k) then
+    Serve(p, k);
+  elsif Bypasses(p, k) then
+    -- RdCurr keeps the slot of the pick
+    port[p].ent[k].st  := EsCurr;
+    port[p].ent[k].trk := TkWait;
   elsif pend then
     port[p].ent[k].st := EsParkSet;
   elsif usable then
@@ -407,7 +471,7 @@ begin
   for p : PortIdx do
     for k : EntIdx do
       if LineOf(p, k) = a & port[p].ent[k].trk != TkNone & port[p].ent[k].trk != TkWait &
-         (IsRead(p, k) | IsWrite(p, k)) then
+         port[p].ent[k].st != EsCurr & (IsRead(p, k) | IsWrite(p, k)) then
         park     := true;
         snp.port := p;
         snp.ent  := k;
@@ -453,6 +517,13 @@ procedure FillF2(p : PortIdx; k : EntIdx);
 var
   w : WayIdx;
 begin
+  -- RdCurr data goes to its slot
+  if port[p].ent[k].st = EsCurr then
+    Serve(p, k);
+    Release(p, k);
+    return;
+  end;
+
   w := port[p].ent[k].way;
   assert ways[w].pending & ways[w].tag = LineOf(p, k) "fill without its pending way";
 
@@ -487,7 +558,7 @@ begin
   port[p].ent[k].installed := true;
   if Form = FormHeld then
     port[p].ent[k].trk := TkHeld;
-  elsif Form = FormKept then
+  elsif Form = FormKept | Form = FormShared then
     port[p].ent[k].st := EsKept;
     Release(p, k);
   else
@@ -663,15 +734,16 @@ invariant "a pending way belongs to a live tracker or a woken read"
   forall w : WayIdx do
     ways[w].pending ->
       exists p : PortIdx do exists k : EntIdx do
-        (port[p].ent[k].trk != TkNone | port[p].ent[k].st = EsReplay |
-         port[p].ent[k].st = EsKept) &
+        ((port[p].ent[k].trk != TkNone & port[p].ent[k].st != EsCurr) |
+         port[p].ent[k].st = EsReplay | port[p].ent[k].st = EsKept) &
         port[p].ent[k].way = w & LineOf(p, k) = ways[w].tag
       endexists endexists
   endforall;
 
 invariant "an owned or parked request has a live tracker"
   forall p : PortIdx do forall k : EntIdx do
-    (port[p].ent[k].st = EsOwned | port[p].ent[k].st = EsParkTrk) ->
+    (port[p].ent[k].st = EsOwned | port[p].ent[k].st = EsParkTrk |
+     port[p].ent[k].st = EsCurr) ->
       port[p].ent[k].trk != TkNone
   endforall endforall;
 
@@ -679,6 +751,16 @@ invariant "the reserve credit names the oldest owed line before its fill"
   forall p : PortIdx do
     port[p].reserve -> (IsHead(p, port[p].named) & Demands(p, port[p].named))
   endforall;
+
+-- no back for want of a slot when the line is kept
+invariant "a kept line leaves before its read is served only by a snoop"
+  Form = FormShared ->
+  forall p : PortIdx do forall k : EntIdx do
+    port[p].ent[k].installed ->
+      exists w : WayIdx do
+        ways[w].pending & ways[w].tag = LineOf(p, k) & ways[w].state != MI
+      endexists
+  endforall endforall;
 
 -- paths that every run must reach
 cover "fill of a read holding the reserve credit"
@@ -715,6 +797,21 @@ cover "kept line invalidated by a snoop"
 
 cover "snoop parked on a write before its replay"
   snp.st = SnParked & port[snp.port].ent[snp.ent].trk = TkReplay;
+
+cover "oldest read performed as RdCurr"
+  exists p : PortIdx do exists k : EntIdx do port[p].ent[k].st = EsCurr endexists endexists;
+
+cover "RdCurr past its line kept and left I"
+  exists p : PortIdx do exists k : EntIdx do
+    port[p].ent[k].st = EsCurr &
+    exists w : WayIdx do Present(w, LineOf(p, k)) & KeptWay(w) endexists
+  endexists endexists;
+
+-- a hit that may be presented is explored, so the cover holds the event
+cover "read served from another read's kept line"
+  exists p : PortIdx do exists k : EntIdx do
+    port[p].ent[k].st = EsWait & MayTake(p, k) & KeptHit(p, k)
+  endexists endexists;
 
 liveness "every request and the snoop can be answered"
   AllDone();

@@ -141,20 +141,33 @@ resize "$root/dv/model/dh_pipe.m" "$build/dh_pipe_fail_snoop.m" \
   -e 's/^  FailBudget *: 0;/  FailBudget  : 1;/'
 run_model pipe_fail_snoop "$build/dh_pipe_fail_snoop.m" --deadlock-detection off
 
-# Read fills against return slots: one way, port 0's youngest read in another set
+# Read fills against return slots: one way, port 0's youngest read in another
+# set. Each run drops the covers of the paths that its form does not have.
 fill=$root/dv/model/dh_fill.m
-run_model fill "$fill" --deadlock-detection stuck
+held_paths=(
+  -e '/^cover "read gone back for want of a slot/,/;$/d'
+  -e '/^cover "snoop parked on a held tracker/,/;$/d'
+  -e '/^cover "kept line of a woken read/,/;$/d'
+)
+shared_paths=(
+  -e '/^cover "oldest read performed as RdCurr/,/;$/d'
+  -e '/^cover "RdCurr past its line kept/,/;$/d'
+  -e '/^cover "read served from another read/,/;$/d'
+)
 
-resize "$fill" "$build/dh_fill_three.m" \
+resize "$fill" "$build/dh_fill.m" "${shared_paths[@]}"
+run_model fill "$build/dh_fill.m" --deadlock-detection stuck
+
+resize "$build/dh_fill.m" "$build/dh_fill_three.m" \
   -e 's/^  Port1Reads *: 2;/  Port1Reads  : 3;/'
 run_model fill_three "$build/dh_fill_three.m" --deadlock-detection stuck
 
-resize "$fill" "$build/dh_fill_ways.m" \
+resize "$build/dh_fill.m" "$build/dh_fill_ways.m" \
   -e 's/^  NumWays *: 1;/  NumWays     : 2;/'
 run_model fill_ways "$build/dh_fill_ways.m" --deadlock-detection stuck
 
 # Every read in the set: no read can lack a slot at its wake, so that cover goes
-resize "$fill" "$build/dh_fill_set.m" \
+resize "$build/dh_fill.m" "$build/dh_fill_set.m" \
   -e 's/^  FarRead *: true;/  FarRead     : false;/' \
   -e '/^cover "read gone back for want of a slot/,/;$/d'
 run_model fill_set "$build/dh_fill_set.m" --deadlock-detection stuck
@@ -168,6 +181,37 @@ resize "$fill" "$build/dh_fill_free.m" \
   -e 's/^  Form *: FormHeld;/  Form        : FormFree;/'
 run_counter fill_free "$build/dh_fill_free.m" "kept line taken before its read is served" \
   --deadlock-detection stuck
+
+# Line kept and served to hits, with three reads on one line
+resize "$fill" "$build/dh_fill_shared.m" "${held_paths[@]}" \
+  -e 's/^  Form *: FormHeld;/  Form        : FormShared;/' \
+  -e 's/^  SharedLine *: false;/  SharedLine  : true;/'
+run_model fill_shared "$build/dh_fill_shared.m" --deadlock-detection stuck
+
+resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_three.m" \
+  -e 's/^  Port1Reads *: 2;/  Port1Reads  : 3;/'
+run_model fill_shared_three "$build/dh_fill_shared_three.m" --deadlock-detection stuck
+
+resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_ways.m" \
+  -e 's/^  NumWays *: 1;/  NumWays     : 2;/'
+run_model fill_shared_ways "$build/dh_fill_shared_ways.m" --deadlock-detection stuck
+
+resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_set.m" \
+  -e 's/^  FarRead *: true;/  FarRead     : false;/'
+run_model fill_shared_set "$build/dh_fill_shared_set.m" --deadlock-detection stuck
+
+# Every read on a line of its own, as in the other forms: no hit on another
+# read's line, so those covers go
+resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_apart.m" \
+  -e 's/^  SharedLine *: true;/  SharedLine  : false;/' \
+  -e '/^cover "RdCurr past its line kept/,/;$/d' \
+  -e '/^cover "read served from another read/,/;$/d'
+run_model fill_shared_apart "$build/dh_fill_shared_apart.m" --deadlock-detection stuck
+
+# Oldest read that parks on its line kept in I
+resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_park.m" \
+  -e 's/^  CurrInvalid *: true;/  CurrInvalid : false;/'
+run_counter fill_shared_park "$build/dh_fill_shared_park.m" deadlock --deadlock-detection stuck
 
 if [ "$failures" -ne 0 ]; then
   echo "model: $failures failure(s)"
