@@ -25,8 +25,10 @@ const
   SnoopBudget : 1;
   SharedLine  : false;
 
-  -- shared form: the oldest read also bypasses its line kept in I
+  -- shared form: the oldest read also bypasses its line kept in I, and a read
+  -- parked on the set is woken when it becomes the oldest
   CurrInvalid : true;
+  WakeOldest  : true;
 
   -- write line last
 
@@ -668,6 +670,10 @@ ruleset p : PortIdx do
   ==>
   begin
     port[p].ent[Head(p)].st := EsDone;
+    if Form = FormShared & WakeOldest & HeadExists(p) &
+       port[p].ent[Head(p)].st = EsParkSet then
+      port[p].ent[Head(p)].st := EsWait;
+    end;
   end;
 
   rule "reserve credit to the oldest owed line"
@@ -804,6 +810,12 @@ cover "oldest read performed as RdCurr"
 cover "RdCurr past its line kept and left I"
   exists p : PortIdx do exists k : EntIdx do
     port[p].ent[k].st = EsCurr &
+    exists w : WayIdx do Present(w, LineOf(p, k)) & KeptWay(w) endexists
+  endexists endexists;
+
+cover "write parked on a kept line"
+  exists p : PortIdx do exists k : EntIdx do
+    IsWrite(p, k) & port[p].ent[k].st = EsParkSet &
     exists w : WayIdx do Present(w, LineOf(p, k)) & KeptWay(w) endexists
   endexists endexists;
 

@@ -152,6 +152,7 @@ held_paths=(
 shared_paths=(
   -e '/^cover "oldest read performed as RdCurr/,/;$/d'
   -e '/^cover "RdCurr past its line kept/,/;$/d'
+  -e '/^cover "write parked on a kept line/,/;$/d'
   -e '/^cover "read served from another read/,/;$/d'
 )
 
@@ -182,36 +183,54 @@ resize "$fill" "$build/dh_fill_free.m" \
 run_counter fill_free "$build/dh_fill_free.m" "kept line taken before its read is served" \
   --deadlock-detection stuck
 
-# Line kept and served to hits, with three reads on one line
+# Line kept and served to hits, with three reads on one line; the write has a
+# line of its own except in the write run
 resize "$fill" "$build/dh_fill_shared.m" "${held_paths[@]}" \
   -e 's/^  Form *: FormHeld;/  Form        : FormShared;/' \
   -e 's/^  SharedLine *: false;/  SharedLine  : true;/'
-run_model fill_shared "$build/dh_fill_shared.m" --deadlock-detection stuck
 
-resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_three.m" \
-  -e 's/^  Port1Reads *: 2;/  Port1Reads  : 3;/'
-run_model fill_shared_three "$build/dh_fill_shared_three.m" --deadlock-detection stuck
+shared_run() {
+  local name=$1
+  shift
+  resize "$build/dh_fill_shared.m" "$build/dh_$name.m" "$@"
+  run_model "$name" "$build/dh_$name.m" --deadlock-detection stuck
+}
+apart_write=(-e '/^cover "write parked on a kept line/,/;$/d')
+four_reads=(
+  -e 's/^  MaxReads *: 3;/  MaxReads    : 4;/'
+  -e 's/^  Port0Reads *: 3;/  Port0Reads  : 4;/'
+)
+two_ways=(-e 's/^  NumWays *: 1;/  NumWays     : 2;/')
 
-resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_ways.m" \
-  -e 's/^  NumWays *: 1;/  NumWays     : 2;/'
-run_model fill_shared_ways "$build/dh_fill_shared_ways.m" --deadlock-detection stuck
-
-resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_set.m" \
+shared_run fill_shared "${apart_write[@]}"
+shared_run fill_shared_three "${apart_write[@]}" -e 's/^  Port1Reads *: 2;/  Port1Reads  : 3;/'
+shared_run fill_shared_ways "${apart_write[@]}" "${two_ways[@]}"
+shared_run fill_shared_set "${apart_write[@]}" -e 's/^  FarRead *: true;/  FarRead     : false;/'
+shared_run fill_shared_four "${apart_write[@]}" "${four_reads[@]}"
+shared_run fill_shared_four_set "${apart_write[@]}" "${four_reads[@]}" \
   -e 's/^  FarRead *: true;/  FarRead     : false;/'
-run_model fill_shared_set "$build/dh_fill_shared_set.m" --deadlock-detection stuck
+shared_run fill_shared_snoops "${apart_write[@]}" "${two_ways[@]}" \
+  -e 's/^  SnoopBudget *: 1;/  SnoopBudget : 2;/'
+shared_run fill_shared_slots "${apart_write[@]}" "${two_ways[@]}" \
+  -e 's/^  NumSlots *: 2;/  NumSlots    : 3;/'
+shared_run fill_shared_write "${two_ways[@]}" -e 's/^  WriteLine *: 2 \* MaxReads;/  WriteLine   : 0;/'
 
-# Every read on a line of its own, as in the other forms: no hit on another
-# read's line, so those covers go
-resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_apart.m" \
+# Every request on a line of its own, as in the other forms: no request meets
+# another's line, so those covers go
+shared_run fill_shared_apart "${apart_write[@]}" \
   -e 's/^  SharedLine *: true;/  SharedLine  : false;/' \
   -e '/^cover "RdCurr past its line kept/,/;$/d' \
   -e '/^cover "read served from another read/,/;$/d'
-run_model fill_shared_apart "$build/dh_fill_shared_apart.m" --deadlock-detection stuck
 
-# Oldest read that parks on its line kept in I
+# Oldest read that parks on its line kept in I, and a read parked on the set
+# that is not woken when it becomes the oldest
 resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_park.m" \
   -e 's/^  CurrInvalid *: true;/  CurrInvalid : false;/'
 run_counter fill_shared_park "$build/dh_fill_shared_park.m" deadlock --deadlock-detection stuck
+
+resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_wake.m" "${four_reads[@]}" \
+  -e 's/^  WakeOldest *: true;/  WakeOldest  : false;/'
+run_counter fill_shared_wake "$build/dh_fill_shared_wake.m" deadlock --deadlock-detection stuck
 
 if [ "$failures" -ne 0 ]; then
   echo "model: $failures failure(s)"
