@@ -1361,17 +1361,20 @@ Fill model
 
 ``dv/model/dh_fill.m`` checks the fill path of cacheable reads against the return slots
 of the engine ports. It holds one set of a bank, shared by both ports, with one allowed
-way (two in one run), and two ports, each with two return slots and an R channel. Each
-request has a line of its own, so the state of its tracker is kept with the request.
+way (two in some runs), and two ports, each with two return slots and an R channel. A
+line has at most one live tracker, so the state of a tracker is kept with its request.
 Port 0 has three reads. Its youngest read lies in another set, so it is served as a hit
 whenever it is presented and can wait in a slot without holding a way. Port 1 has two
-reads and one write, and the host sends one SnpInv or SnpData to any line. Every step is
-a single event: a presentation with its T2 decision, a GO with data, an F2, a wake, a
-settle, an R transfer, a credit grant or recall, or a snoop. The events interleave in
-any order, so a stall of the R channel or of the host is an event that has not yet taken
-place, and each run is exhaustive over every order of events.
+reads and one write, and the host sends one SnpInv or SnpData to any line. Each request
+has a line of its own, except in most runs of the shared form, where port 0's first two
+reads and port 1's first read use one line. Every step is a single event: a presentation
+with its T2 decision, a GO with data, an F2, a wake, a settle, an R transfer, a credit
+grant or recall, or a snoop. The events interleave in any order, so a stall of the R
+channel or of the host is an event that has not yet taken place, and each run is
+exhaustive over every order of events.
 
-The design checked is described below.
+The fill of a read without a usable credit is modelled in four forms, selected by the
+constant ``Form``. The held form is described below.
 
 * Return slots. A new read takes a slot at its pick and keeps it when it is served. It
   gives the slot back when it is owned or parks. The oldest read still owed on R may take
@@ -1397,11 +1400,25 @@ The design checked is described below.
   the bit. When the primary went back, the tracker settles as usual.
 * Writes. A write keeps the pending bit from its fill to its replay, which needs no slot.
 
-The properties checked are listed in the table below. A cover that is not reached fails
-the run, so each run shows that it reaches the reserve and general credits at a fill, a
-line kept for a read without a slot, a back at the wake, a snoop parked on a held
-tracker, a reserve settle, a kept line invalidated by a snoop and a snoop parked on a
-write before its replay.
+The shared form has the same return slots, credits and writes. It differs in the read
+fill and adds two escapes, as described below.
+
+* Read fill. At an F2 without a usable credit the line is installed in S and kept
+  pending, the tracker is freed and the read is woken. The read waits in its port until
+  the slot rule gives it a slot, and is then presented, served from the kept way, and
+  clears the pending bit. It never goes back for want of a slot. When a snoop has left
+  the line I, the read goes back to its port as a new request instead.
+* Hits on a kept line. A read that hits a valid kept line is served from it as a hit and
+  leaves the pending bit set. A write waits for the bit.
+* RdCurr. The oldest read owed on R is performed as RdCurr, without a way or a cache
+  state, when it misses with every way pending or finds its line kept in I. It keeps
+  the slot taken at its pick, and its data goes to that slot. A snoop does not park on
+  it because it receives no GO. Another request to its line waits until its data has
+  arrived. A read parked on the set is woken when it becomes the oldest read owed on R
+  of its port, so that it is presented again and can take this escape.
+* Snoops. A kept line has no tracker, so a snoop acts on it at once.
+
+The properties checked are listed in the table below.
 
 =================================================================== ==============
 Property                                                            Check
@@ -1409,53 +1426,91 @@ Property                                                            Check
 Every request is answered exactly once                              assertion
 A line installed for a read leaves before the read is served only   assertion
 by a snoop, or after the read went back for want of a slot
+In the shared form, a kept line stays valid in its way until its     invariant
+read is served or a snoop invalidates it
+In the shared form, a read goes back to its port only after a snoop  assertion
 A replay finds its line pending in its way, and a kept line found   assertion
 I was invalidated by a snoop
 A port never uses more return slots than it has                     assertion
 A pending way belongs to a live tracker or to a woken read          invariant
-An owned or parked request has a live tracker                       invariant
+An owned, parked or RdCurr request has a live tracker               invariant
 The reserve credit names the oldest owed line before its fill       invariant
 Some event can take place until every request is answered           deadlock check
 From every state every request and the snoop can be answered        liveness
 The paths listed above are reached                                  cover
 =================================================================== ==============
 
+A cover that is not reached fails the run. Every run reaches the reserve and general
+credits at a fill, a line kept for a read without a slot, a kept line invalidated by a
+snoop and a snoop parked on a write before its replay. The runs of the held form also
+reach a back at the wake, a snoop parked on a held tracker and a reserve settle. Those
+of the shared form reach the RdCurr escape, a RdCurr past its line kept in I, and a read
+served from another read's kept line. The last is covered by a state in which that
+presentation can take place, which the search then explores. A run drops the covers of
+the paths that its form or its size cannot reach.
+
 The liveness check asks that completion can be reached from every state. That is what an
 R channel and a host that may stall, but not for ever, provide. It does not show that
 every fair schedule completes.
 
-The model is run in the forms given in the table below (3 threads, each exhaustive with
-the liveness check and deadlock detection). In the set form all three reads of port 0
-lie in the set, and its run drops the cover of the back, which that form cannot reach. A
-read lacks a slot at its wake only when a younger line of its port waits in a slot, and
-with a single way no other read of the port can be served while the woken read holds
-the way.
+The held and shared forms are run in the sizes given in the table below (3 threads,
+each exhaustive with the liveness check and deadlock detection). In the set size all
+three reads of port 0 lie in the set, and the held run drops the cover of the back,
+which that size cannot reach. A read lacks a slot at its wake only when a younger line
+of its port waits in a slot, and with a single way no other read of the port can be
+served while the woken read holds the way. In the apart size every request has a line
+of its own, and the run drops the covers of a hit on another read's kept line and of a
+RdCurr past a line kept in I. Only the write run has the cover of a write parked on a
+kept line, and in that run the write also uses the shared line.
 
-=========== ==================================================== ========== ====== =========
-Run         Scope                                                States     Time   Result
-=========== ==================================================== ========== ====== =========
-fill        one way, three reads on port 0 (one in another set), 136,933    22 s   no error
-            two reads and the write on port 1, one snoop
-fill_three  as fill with three reads on port 1                   423,655    82 s   no error
-fill_ways   as fill with two ways                                1,268,113  161 s  no error
-fill_set    as fill with all of port 0's reads in the set        264,260    31 s   no error
-=========== ==================================================== ========== ====== =========
+==================== ==================================================== ========== ====== ========
+Run                  Scope                                                States     Time   Result
+==================== ==================================================== ========== ====== ========
+fill                 held, one way, three reads on port 0 (one in         136,933    42 s   no error
+                     another set), two reads and the write on port 1,
+                     one snoop
+fill_three           as fill with three reads on port 1                   423,655    110 s  no error
+fill_ways            as fill with two ways                                1,268,113  295 s  no error
+fill_set             as fill with all of port 0's reads in the set        264,260    64 s   no error
+fill_shared          shared, as fill with three reads on one line         73,930     40 s   no error
+fill_shared_three    as fill_shared with three reads on port 1            276,160    130 s  no error
+fill_shared_ways     as fill_shared with two ways                         252,703    82 s   no error
+fill_shared_set      as fill_shared with all of port 0's reads in the set 171,055    37 s   no error
+fill_shared_four     as fill_shared with four reads on port 0 (one in     252,943    97 s   no error
+                     another set)
+fill_shared_four_set as fill_shared_four with all of port 0's reads in    494,886    176 s  no error
+                     the set
+fill_shared_snoops   as fill_shared_ways with two snoops                  704,343    201 s  no error
+fill_shared_slots    as fill_shared_ways with three slots per port        299,645    81 s   no error
+fill_shared_write    as fill_shared_ways with the write on the shared     96,880     26 s   no error
+                     line
+fill_shared_apart    as fill_shared with a line for every request         137,262    37 s   no error
+==================== ==================================================== ========== ====== ========
 
-The times are from one run on a machine shared with other jobs.
+The times are from runs on a machine shared with other jobs. The shared form with two
+ways and three reads on port 1 takes longer than the time limit of a run and is not
+run.
 
-Two other forms of the fill of a read without a usable credit are selected by the
-constant ``Form`` and run on copies of the fill form, on one thread, so that each
-counterexample is a shortest one. The results are given in the table below.
+The kept and free forms are run on copies of the held runs' model, on one thread, so
+that each counterexample is a shortest one. So is the shared form with one of two rules
+removed, the RdCurr past a line kept in I (constant ``CurrInvalid``) and the wake of a
+read that becomes the oldest (constant ``WakeOldest``). The results are given in the
+table below.
 
-=========== ================================================= ====================== ====== ======= ======
-Run         Form                                              Counterexample         Events States  Time
-=========== ================================================= ====================== ====== ======= ======
-fill_kept   tracker freed at F2 and the line kept pending for deadlock               10     28,523  1.7 s
-            the read, which takes a slot when it is presented
-            again
-fill_free   tracker freed and the pending bit cleared at F2,  kept line taken before 4      771     0.05 s
-            the read woken to be presented again              its read is served
-=========== ================================================= ====================== ====== ======= ======
+================ ================================================= ====================== ====== ======= ======
+Run              Form                                              Counterexample         Events States  Time
+================ ================================================= ====================== ====== ======= ======
+fill_kept        tracker freed at F2 and the line kept pending for deadlock               10     28,523  2 s
+                 the read, which takes a slot when it is presented
+                 again
+fill_free        tracker freed and the pending bit cleared at F2,  kept line taken before 4      771     < 1 s
+                 the read woken to be presented again              its read is served
+fill_shared_park shared, with the oldest read parked on the set    deadlock               10     28,521  4 s
+                 when it finds its line kept in I
+fill_shared_wake shared with four reads on port 0, and a read      deadlock               16     228,881 35 s
+                 parked on the set left parked when it becomes
+                 the oldest
+================ ================================================= ====================== ====== ======= ======
 
 The deadlock of the kept form runs as follows. Port 0's read 1 misses and takes way 0.
 Port 0's read 2, of the other set, is served into the general slot and waits on R behind
@@ -1471,6 +1526,24 @@ The free form fails when port 0's read 1 takes way 0 as its victim after the F2 
 read 0 and before read 0 is presented again. Read 0 held no credit at its F2, because the
 reserve credit had not yet been lent. Such a take is the cause of the livelock of reads
 of one set whose lines are taken by each other's misses.
+
+The deadlock of the shared form without the RdCurr past a line kept in I starts as that
+of the kept form. Port 0's read 1 takes way 0, read 2 is served into a slot behind
+read 0, and way 0 is kept for read 1 at its F2. An SnpInv to that line, which read 0
+shares, then leaves the kept line I. Read 0 finds its line in a pending way in I, which
+is neither a hit on a kept line nor a miss with every way pending, so it parks on the
+set, and so do port 1's requests. Read 1 waits for the last slot, which is left to
+read 0, the slot waits on R for read 0, and read 0 waits for the pending bit that
+read 1 clears at its presentation. A RdCurr of read 0 breaks this circle.
+
+The second deadlock of the shared form needs four reads on port 0, the youngest in the
+other set. Port 0's read 0 fills way 0, is kept, and is then presented and served,
+which clears the pending bit. Port 0's read 2 takes way 0 and is kept at its F2. Read 1 misses while read 0 is still
+owed on R, so it is not the oldest and parks on the set, and read 3, of the other set,
+is served into a slot. R then sends read 0, and read 1 becomes the oldest while parked.
+Read 2 waits for the last slot, which is left to read 1, the slot waits on R for
+read 1, and read 1 waits for a wake of the set that only read 2 can give. The wake of
+read 1 when it becomes the oldest lets it go as RdCurr.
 
 In the forms checked, the kept form deadlocks only when a younger read of a port can wait
 in a slot without a way of the set, as the read of another set does here. With every
@@ -1491,9 +1564,18 @@ What the fill model leaves out is listed below.
 
 * Merged requests, GO-E for reads, GO-I, GO-Err, atomics and flushes.
 * Cycle timing. A T2 decision takes effect at the presentation, and the reserve settle
-  follows the park in one event once the primary's wake has left.
+  follows the park in one event once the primary's wake has left. A park on the set and
+  an R transfer are separate events, so a read that becomes the oldest in the cycle of
+  its park is always woken.
 * Data values, the same-line interlock, way groups and the tracker and partition credits,
-  which the pipeline model checks. A dirty victim is written back at once.
+  which the pipeline model checks. The only interlock modelled is that a request to the
+  line of a RdCurr waits for its data. A dirty victim is written back at once.
+* In the shared form, bursts, merged requests woken when the tracker is freed at F2, a
+  GO-I or GO-Err at the F2 of a read that would be kept, a flush of a kept line, and the
+  tracker credit that a RdCurr needs. Every way counts as allowed in the RdCurr test.
+  A write that misses while every way is kept parks on the set, and the requests of a
+  port are presented in any order, so a write or atomic waiting for a kept way never
+  holds up a read of its port.
 * The credit timing of the port. Credits are granted and recalled in any order, not one
   per cycle, and the two slots that a general grant leaves to the pick are not kept.
 * Later arrival. Every request is waiting at reset and can be presented in any order, so

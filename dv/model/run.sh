@@ -185,14 +185,14 @@ run_counter fill_free "$build/dh_fill_free.m" "kept line taken before its read i
 
 # Line kept and served to hits, with three reads on one line; the write has a
 # line of its own except in the write run
-resize "$fill" "$build/dh_fill_shared.m" "${held_paths[@]}" \
+resize "$fill" "$build/dh_shared.m" "${held_paths[@]}" \
   -e 's/^  Form *: FormHeld;/  Form        : FormShared;/' \
   -e 's/^  SharedLine *: false;/  SharedLine  : true;/'
 
 shared_run() {
   local name=$1
   shift
-  resize "$build/dh_fill_shared.m" "$build/dh_$name.m" "$@"
+  resize "$build/dh_shared.m" "$build/dh_$name.m" "$@"
   run_model "$name" "$build/dh_$name.m" --deadlock-detection stuck
 }
 apart_write=(-e '/^cover "write parked on a kept line/,/;$/d')
@@ -224,11 +224,11 @@ shared_run fill_shared_apart "${apart_write[@]}" \
 
 # Oldest read that parks on its line kept in I, and a read parked on the set
 # that is not woken when it becomes the oldest
-resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_park.m" \
+resize "$build/dh_shared.m" "$build/dh_fill_shared_park.m" \
   -e 's/^  CurrInvalid *: true;/  CurrInvalid : false;/'
 run_counter fill_shared_park "$build/dh_fill_shared_park.m" deadlock --deadlock-detection stuck
 
-resize "$build/dh_fill_shared.m" "$build/dh_fill_shared_wake.m" "${four_reads[@]}" \
+resize "$build/dh_shared.m" "$build/dh_fill_shared_wake.m" "${four_reads[@]}" \
   -e 's/^  WakeOldest *: true;/  WakeOldest  : false;/'
 run_counter fill_shared_wake "$build/dh_fill_shared_wake.m" deadlock --deadlock-detection stuck
 
