@@ -58,6 +58,10 @@ run_model() {
   elif [ "$status" -ne 0 ] || ! grep -q 'No error found' "$log"; then
     echo "FAIL $name: ${states:-no summary} (see $log)"
     failures=$((failures + 1))
+  elif [ -z "$states" ] || [ "${states%% *}" -eq 0 ]; then
+    # an empty model explores nothing, so it shows nothing
+    echo "FAIL $name: ${states:-no state count} (see $log)"
+    failures=$((failures + 1))
   else
     echo "PASS $name: $states, ${elapsed} s"
   fi

@@ -371,10 +371,16 @@ by address. The fill model checks the fill of a read against the port's return s
 | `fill_set` | as `fill` with all of port 0's reads in the set | 264,260 | 31 s | no error |
 | `fill_kept` | the line kept for a read whose tracker is freed at its fill | 28,523 | 1.7 s | deadlock after 10 events, as required |
 | `fill_free` | the line of such a read not kept | 771 | 0.05 s | kept line taken after 4 events, as required |
+| `fill_shared` | the shared form: line kept without the tracker and served to reads that hit it, RdCurr for the oldest read that finds every way pending or its line kept in I, three reads on one line | 73,930 | 40 s | no error |
+| `fill_shared_three`, `_ways`, `_set`, `_four`, `_four_set`, `_snoops`, `_slots`, `_write`, `_apart` | the shared form with three reads on port 1, two ways, every read in the set, four reads on port 0, two snoops, three slots per port, the write on the shared line, a line per request | 96,880 to 704,343 | 26 to 201 s | no error |
+| `fill_shared_park` | the shared form without the RdCurr past a line kept in I | 28,521 | 4 s | deadlock after 10 events, as required |
+| `fill_shared_wake` | the shared form without the wake of a parked read that becomes its port's oldest | 228,881 | 35 s | deadlock after 16 events, as required |
 
-The fill model describes the design in which a read without a usable credit at its fill
-keeps its tracker and line until its replay or its back. The block does not yet work
-that way (see Known issues), so the model checks the intended design, not the RTL. The
+The fill model holds two designs of a read without a usable credit at its fill: the
+held form keeps its tracker and line until its replay or its back, and the shared form
+keeps only the line, for the read and for other reads that hit it. The block works in
+neither way (see Known issues), so the model checks candidate designs, not the RTL. A run
+that explores no state fails. The
 state count of `msg_set` differs from run to run by a few percent, because the bounded
 search runs on three threads. Each of the pipeline model's rules P1 to P10 was removed
 once from the pipeline model, on a copy, and each removal gives a counterexample (the
