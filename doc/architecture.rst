@@ -878,24 +878,40 @@ Rank Candidate                                    Note
 1    snoop                                        subject only to the same-line interlock
 2    ready port with an urgent replay             rotating from the bank's pointer, which
                                                   it does not move
-3    ready port with deficit left                 rotating from the bank's pointer
+3    ready port with deficit left or a kept head  rotating from the bank's pointer
 4    flush op                                     from the flush sequencer
-5    ready port without deficit                   rotating from the bank's pointer
+5    other ready port                             rotating from the bank's pointer
 ==== ============================================ ========================================
 
-The pick is work-conserving. A ready port without deficit is served whenever no ready
-port with deficit is in the bank, so a tracker's write never waits for another port's
-credit. A flush never takes a slot a port is owed, yet it progresses in every round.
+The pick is work-conserving. Any other ready port is served whenever no ready port
+with deficit or a kept head is in the bank, so a tracker's write never waits for another
+port's credit. A flush never takes a slot a port is owed, yet it progresses in every
+round.
 
 The bank's pointer moves past a port that the same-line interlock holds, because other
 ports are picked during the hold. At the release the port whose write made the hold
 would then come first again and could take the line at every release until its deficit
-is spent. ``dh_arb`` therefore keeps the age of every port's head entry, which is reset
-when the head is picked or the stage is empty. A new write or atomic is not presented
-to the banks while an older head of another port is for the same line, holds its
-credit permit or needs none, and has deficit left. A head without deficit holds no
-other port back, so the line is still shared by weight. Replays are never held back in
+is spent. A held port without deficit would also wait for the next reload, and for
+more than one when it had borrowed slots. ``dh_arb`` therefore keeps the age of every
+port's head entry, which is reset when the head is picked or the stage is empty, and a
+kept flag per port. A new write or atomic head is kept from the cycle after the
+interlock holds it for a write of another port, or after it yields as below, until it
+is picked. A hold that the port's own previous write makes does not set the flag, so a
+port that writes one line alone is still served by weight. ``dh_arb`` remembers the
+line of each port's last write for the eight cycles of the interlock window to tell the
+two apart. A new write or atomic is not presented to the banks while an older head of
+another port is for the same line, holds its credit permit or needs none, and has
+deficit left or is kept. A head that is neither holds no other port back, so a line
+without contention is still shared by weight. Replays are never held back or kept in
 this way.
+
+A kept head ranks with the ports that have deficit left and holds the reload back like
+one of them, whatever its counter holds. Its pick is charged to its counter as usual,
+which can take the counter below zero. Once a write has been held by another port's
+write, every newer write of another port to its line waits for it, so it meets at most
+one hold per other writer of the line besides the write in flight when it reached the
+head. From its first hold the other ports take at most the rest of their deficits in
+the cycles it could use, and it is picked within one turn of its release.
 
 A snoop parked on a tracker whose primary is a write or atomic is answered only after the
 primary's replay has passed T2 and released the line. The F2 wake of such a tracker is
@@ -956,7 +972,8 @@ snoop        6 cycles of reaching the bank while clear of the interlock
 flush op     6 cycles in which the bank picks no snoop, no urgent replay and no port
              with deficit and grants no fill, while clear of the interlock
 port with    ``NumPorts`` cycles in which the bank picks no snoop and no urgent replay,
-deficit      while it stays ready
+deficit or   while it stays ready
+kept head
 ============ ============================================================================
 
 The flags are registered so that the interlock compare and the pick stay off the port
@@ -970,12 +987,12 @@ weights hold across banks. A port has deficit left while its counter is above ze
 Every lookup slot a port takes is charged to its counter, including a slot taken
 without deficit, which drives the counter below zero (it saturates at -256). The
 counters are reloaded when no port that is ready, or held only by the interlock or its
-way groups' data port, has deficit left. At a reload a counter at or below zero has the
-port weight added (a weight of 0 counts as 1), and a port that borrowed slots gets that
-many fewer in the following rounds. A counter above zero is set to the weight, so an idle
-port cannot save up a burst. A port waiting for a tracker credit or for a return slot
-does not hold the reload back, so credit-starved ports cannot freeze the shares of
-other ports.
+way groups' data port, has deficit left or a kept head. At a reload a counter at or
+below zero has the port weight added (a weight of 0 counts as 1), and a port that
+borrowed slots gets that many fewer in the following rounds. A counter above zero is
+set to the weight, so an idle port cannot save up a burst. A port waiting for a tracker
+credit or for a return slot does not hold the reload back, so credit-starved ports
+cannot freeze the shares of other ports.
 
 Tracker credits
 ---------------

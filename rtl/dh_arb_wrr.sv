@@ -11,6 +11,7 @@ module dh_arb_wrr
     input  logic                rst_n,
     input  logic [         7:0] csr_arb_port_weight[NumPorts],
     input  logic [NumPorts-1:0] port_hold,
+    input  logic [NumPorts-1:0] port_kept,
     input  logic [NumPorts-1:0] port_accept,
     output logic [NumPorts-1:0] port_has_deficit
 );
@@ -29,9 +30,11 @@ module dh_arb_wrr
   end
 
   // A port held by the interlock or a data port keeps the reload back, so a
-  // short block never costs it the rest of its share. A port waiting for a
-  // credit does not, or credit-starved ports would freeze every other share.
-  assign reload = !(|(port_hold & port_has_deficit));
+  // short block never costs it the rest of its share. A kept write does the
+  // same without deficit, so the other ports are not given a new share while
+  // it waits for its line. A port waiting for a credit does not, or
+  // credit-starved ports would freeze every other share.
+  assign reload = !(|(port_hold & (port_has_deficit | port_kept)));
 
   // ===========================================================================
   // Counters
