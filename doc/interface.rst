@@ -814,6 +814,15 @@ other ports, and a port that has used its share is still served when no port owe
 lookup is waiting in the bank. Such extra lookups are deducted from the port's share in
 the next rounds.
 
+Writes and atomics of different ports to the same line keep their age order once the
+line has held one of them back. A new write or atomic (not one performed after a fill)
+that another port's write to its line has held back, or that has waited for an older one
+under this rule, is owed a lookup from then until it is picked, whatever its share, and
+the shares of the other ports are not renewed while it waits. A new write or atomic
+waits while an older one of another port to the same line holds its tracker credit and
+is owed a lookup. Each of these lookups is charged to the port's share like any other.
+A hold by the port's own previous write to the line does not make its write owed.
+
 When a partition has fewer free tracker credits than ports waiting for one, the
 credits go to its waiting ports in proportion to their weights. Credits a port takes
 while the partition has enough are deducted from its later credit share. Operations performed
@@ -1133,9 +1142,11 @@ Merged request sent back to its port   none, as each return follows a GO-I or GO
                                        return slot refusal of a read
 Eviction request after the allocation  at most 4 cycles in which the block holds a D2H Req
 of its victim                          credit and sends no D2H request
-Partial write hit of a port held by    16 + W x (18 N + ``NumPorts`` + 2) cycles from AW
-the same-line interlock                handshake to B, 240 cycles at 8 ports, N = 1 and
-                                       W = 8
+Partial write hit of a port held by    16 + W x (18 N + T + 2) cycles from AW handshake
+the same-line interlock                to B, where T is the sum of the port weights (a
+                                       weight of 0 counted as 1), which is ``NumPorts``
+                                       at weight 1. This is 240 cycles at 8 ports of
+                                       weight 1, N = 1 and W = 8.
 ====================================== ==================================================
 
 A merged request goes back to its port only for the reasons listed in section "Secondary
@@ -1153,13 +1164,22 @@ has one ready. The cycles in which a credit is held and the channel is idle are
 therefore bounded.
 
 A write held by the same-line interlock waits from the pick of the older write of its
-line to that write's D5, which is 9 cycles. Each other port has at most one write to the
-line in flight and can have its next one picked first once more, so a write meets at
-most 2N holds. The port keeps its lookup share while it is held, so once released it is
-picked within one turn of every other port. The writes of a port pass its head entry in
-turn, and each takes at most the 2N holds, that turn, the request stage and 2 cycles for
-the port to present its next write to the line. The constant 16 covers the write data
-beats, the pipeline to D5 and B.
+line to that write's D5, which is 9 cycles. When the write reaches the head of its
+port, at most one write of its line is in flight, because the interlock lets the line be
+picked only once in 9 cycles. The first write of another port picked ahead of it holds
+it, and from then on every newer write of another port to the line waits for it
+(section "Arbitration"), so each other port has at most one write picked ahead of it. A
+write therefore meets at most N + 1 holds, which is at most 2N.
+
+In weighted round-robin a turn gives every port its weight in lookups, so a turn takes T
+lookups of a bank, the sum of the port weights (a weight of 0 counted as 1). From its
+first hold until its pick the write is owed a lookup and the shares are not renewed, so
+in the cycles in which it could be picked the other ports take at most the rest of their
+shares, less than one turn, and the write is picked within one turn of its release
+whatever its own share holds. The writes of a port pass its head entry in turn, and each
+takes at most the 2N holds, that turn, the request stage and 2 cycles for the port to
+present its next write to the line. The constant 16 covers the write data beats, the
+pipeline to D5 and B.
 
 Protocol model
 ==============

@@ -12,6 +12,18 @@
   // ===========================================================================
   // Helpers
   // ===========================================================================
+  // Lookups of one turn, the port weights summed with a weight of 0 as 1
+  static function automatic int turn_lookups(logic [7:0] weights[8], int ports);
+    int sum = 0;
+    for (int p = 0; p < ports; p++) sum += (weights[p] == 8'd0) ? 1 : int'(weights[p]);
+    return sum;
+  endfunction
+
+  // Interlocked partial write hit, AW to B
+  static function automatic int interlock_bound(int writes, int others, int turn);
+    return BoundWriteBase + writes * (2 * BoundInterlockHold * others + turn + 2);
+  endfunction
+
   static function automatic bit is_own(d2h_req_opcode_e op);
     return op inside {D2hRdOwn, D2hRdOwnNoData};
   endfunction
@@ -253,15 +265,14 @@
   // The deficit_reload setup: ports 0 and 1 at weight 4 write parts of the same
   // two lines, and ports 2 to 7 at weight 1 flood the bank with read hits in the
   // other way group. With one other port on each line, each write a port has
-  // outstanding waits at most two interlock holds and one turn of every other
-  // port, plus the request stage.
+  // outstanding waits at most two interlock holds and one turn of the port
+  // weights, plus the request stage.
   static task automatic t_bound_interlock(tb_env env);
     logic [7:0] weights[8] = '{8'd4, 8'd4, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
     line_addr_t pair = line_at(env, 0, 8, 122);
     line_addr_t reads = line_at(env, 0, 16, 123);
     longint     lat[$];
     longint     worst = 0;
-    int         per_write;
     int         bound;
     real        p99;
     if (!eight_ports(env, "bound_interlock")) env.finish(0, "built with fewer than eight ports");
@@ -269,8 +280,7 @@
     env.cfg.ready_pct     = 100;
     env.cfg.max_reads     = 8;
     env.cfg.max_writes    = 8;
-    per_write = 2 * BoundInterlockHold + int'(env.cfg.num_ports) + 2;
-    bound     = BoundWriteBase + int'(env.cfg.max_writes) * per_write;
+    bound = interlock_bound(int'(env.cfg.max_writes), 1, turn_lookups(weights, 8));
     start_up(env);
     env.set_port_part(0, part_of(env, 1));
     env.set_port_part(1, part_of(env, 1));

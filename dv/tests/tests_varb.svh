@@ -191,7 +191,7 @@
     end
     for (int p = writers; p < ports; p++) weights[p] = 8'(flood_weight);
     others = writers - 1;
-    bound  = BoundWriteBase + writes * (2 * BoundInterlockHold * others + ports + 2);
+    bound  = interlock_bound(writes, others, turn_lookups(weights, ports));
 
     env.cfg.valid_gap_max = 0;
     env.cfg.ready_pct     = 100;
