@@ -878,15 +878,16 @@ Rank Candidate                                    Note
 1    snoop                                        subject only to the same-line interlock
 2    ready port with an urgent replay             rotating from the bank's pointer, which
                                                   it does not move
-3    ready port with deficit left or a kept head  rotating from the bank's pointer
+3    ready port with deficit left or an owed      rotating from the bank's pointer
+     kept head
 4    flush op                                     from the flush sequencer
 5    other ready port                             rotating from the bank's pointer
 ==== ============================================ ========================================
 
-The pick is work-conserving. Any other ready port is served whenever no ready port
-with deficit or a kept head is in the bank, so a tracker's write never waits for another
-port's credit. A flush never takes a slot a port is owed, yet it progresses in every
-round.
+The pick is work-conserving. Any other ready port is served whenever no ready port with
+deficit or an owed kept head is in the bank, so a tracker's write never waits for
+another port's credit. A flush never takes a slot a port is owed, yet it progresses in
+every round.
 
 The bank's pointer moves past a port that the same-line interlock holds, because other
 ports are picked during the hold. At the release the port whose write made the hold
@@ -906,12 +907,15 @@ without contention is still shared by weight. Replays are never held back or kep
 this way.
 
 A kept head ranks with the ports that have deficit left and holds the reload back like
-one of them, whatever its counter holds. Its pick is charged to its counter as usual,
-which can take the counter below zero. Once a write has been held by another port's
-write, every newer write of another port to its line waits for it, so it meets at most
-one hold per other writer of the line besides the write in flight when it reached the
-head. From its first hold the other ports take at most the rest of their deficits in
-the cycles it could use, and it is picked within one turn of its release.
+one of them while its counter plus the port weight is above zero. Its pick is charged to
+its counter as usual, so a port borrows at most its weight in this way, and the next
+reload pays the debt back before the counter can reach its floor. A kept head whose port
+has borrowed its weight is served as a port without deficit until the next reload. Once
+a write has been held by another port's write, every newer write of another port to its
+line waits for it, so it meets at most one hold per other writer of the line besides the
+write in flight when it reached the head. From its first hold the other ports take at
+most the rest of their deficits in the cycles it could use, and it is picked within one
+turn of its release.
 
 A snoop parked on a tracker whose primary is a write or atomic is answered only after the
 primary's replay has passed T2 and released the line. The F2 wake of such a tracker is
@@ -973,7 +977,8 @@ flush op     6 cycles in which the bank picks no snoop, no urgent replay and no 
              with deficit and grants no fill, while clear of the interlock
 port with    ``NumPorts`` cycles in which the bank picks no snoop and no urgent replay,
 deficit or   while it stays ready
-kept head
+owed kept
+head
 ============ ============================================================================
 
 The flags are registered so that the interlock compare and the pick stay off the port
@@ -982,17 +987,17 @@ pick, where a flag adds one gate to each port's ready term.
 Deficit counters
 ----------------
 
-Each port has one 10-bit signed deficit counter shared by the four banks, so the
-weights hold across banks. A port has deficit left while its counter is above zero.
-Every lookup slot a port takes is charged to its counter, including a slot taken
-without deficit, which drives the counter below zero (it saturates at -256). The
-counters are reloaded when no port that is ready, or held only by the interlock or its
-way groups' data port, has deficit left or a kept head. At a reload a counter at or
-below zero has the port weight added (a weight of 0 counts as 1), and a port that
-borrowed slots gets that many fewer in the following rounds. A counter above zero is
-set to the weight, so an idle port cannot save up a burst. A port waiting for a tracker
-credit or for a return slot does not hold the reload back, so credit-starved ports
-cannot freeze the shares of other ports.
+Each port has one 10-bit signed deficit counter shared by the four banks, so the weights
+hold across banks. A port has deficit left while its counter is above zero. Every lookup
+slot a port takes is charged to its counter, including a slot taken without deficit,
+which drives the counter below zero (it saturates at -256). The counters are reloaded
+when no port that is ready, or held only by the interlock or its way groups' data port,
+has deficit left or an owed kept head. At a reload a counter at or below zero has the
+port weight added (a weight of 0 counts as 1), and a port that borrowed slots gets that
+many fewer in the following rounds. A counter above zero is set to the weight, so an
+idle port cannot save up a burst. A port waiting for a tracker credit or for a return
+slot does not hold the reload back, so credit-starved ports cannot freeze the shares of
+other ports.
 
 Tracker credits
 ---------------

@@ -817,11 +817,13 @@ the next rounds.
 Writes and atomics of different ports to the same line keep their age order once the
 line has held one of them back. A new write or atomic (not one performed after a fill)
 that another port's write to its line has held back, or that has waited for an older one
-under this rule, is owed a lookup from then until it is picked, whatever its share, and
-the shares of the other ports are not renewed while it waits. A new write or atomic
-waits while an older one of another port to the same line holds its tracker credit and
-is owed a lookup. Each of these lookups is charged to the port's share like any other.
-A hold by the port's own previous write to the line does not make its write owed.
+under this rule, is kept until it is picked. A hold by the port's own previous write to
+the line does not keep it. A kept write or atomic is owed a lookup while its port has
+borrowed fewer lookups than its weight, and the shares are not renewed while it is owed.
+A new write or atomic waits while an older one of another port to the same line holds
+its tracker credit and is kept or has some of its share left. The lookups of kept writes
+are charged to the port's share like any other, so a port borrows at most its weight in
+this way and pays it back in the next round.
 
 When a partition has fewer free tracker credits than ports waiting for one, the
 credits go to its waiting ports in proportion to their weights. Credits a port takes
@@ -1173,13 +1175,14 @@ write therefore meets at most N + 1 holds, which is at most 2N.
 
 In weighted round-robin a turn gives every port its weight in lookups, so a turn takes T
 lookups of a bank, the sum of the port weights (a weight of 0 counted as 1). From its
-first hold until its pick the write is owed a lookup and the shares are not renewed, so
-in the cycles in which it could be picked the other ports take at most the rest of their
-shares, less than one turn, and the write is picked within one turn of its release
-whatever its own share holds. The writes of a port pass its head entry in turn, and each
-takes at most the 2N holds, that turn, the request stage and 2 cycles for the port to
-present its next write to the line. The constant 16 covers the write data beats, the
-pipeline to D5 and B.
+first hold until its pick the write is kept. While its port has borrowed less than its
+weight, the write is owed and the shares are not renewed, so in the cycles in which it
+could be picked the other ports take at most the rest of their shares. Otherwise the
+shares are renewed once the other ports have used theirs, and the write is owed from
+then on. Either way it is picked within one turn of its release. The writes of a port
+pass its head entry in turn, and each takes at most the 2N holds, that turn, the request
+stage and 2 cycles for the port to present its next write to the line. The constant 16
+covers the write data beats, the pipeline to D5 and B.
 
 Protocol model
 ==============

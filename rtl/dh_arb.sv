@@ -310,17 +310,19 @@ module dh_arb
   // The bank pointer moves on while the interlock holds a port, so at the
   // release other ports could take the line again and again by weight. A new
   // write or atomic therefore waits while an older head of another port wants
-  // the same line, can be picked and is owed a lookup. A head held back by a
-  // write of another port or by this order is kept until its pick, and a kept
-  // head is owed whatever its deficit and keeps the reload back. A hold by the
-  // port's own last write does not keep it, or a port writing one line alone
-  // would be owed at every release. A head neither kept nor with deficit holds
-  // nobody back, so an uncontended line still goes by weight.
+  // the same line, can be picked, and has deficit or is kept. A head held
+  // back by a write of another port or by this order is kept until its pick,
+  // and a kept head is owed and keeps the reload back until its port has
+  // borrowed its whole weight. A hold by the port's own last write does not
+  // keep it, or a port writing one line alone would be owed at every release.
+  // A head neither kept nor with deficit holds nobody back, so an uncontended
+  // line still goes by weight.
   logic [NumPorts-1:0] head_new;
   logic [NumPorts-1:0] head_older_q[NumPorts];
   logic [NumPorts-1:0] port_yield;
   logic [NumPorts-1:0] port_line_write;
   logic [NumPorts-1:0] port_kept_q;
+  logic [NumPorts-1:0] port_kept_owed;
   logic [NumPorts-1:0] port_owed;
   logic [NumPorts-1:0] port_own_hold;
   logic [NumPorts-1:0] own_write;
@@ -333,7 +335,7 @@ module dh_arb
       head_new[p]        = !req_valid[p] || port_accept[p];
       port_line_write[p] = !req[p].replay &&
                            ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
-      port_owed[p]       = port_has_deficit[p] || port_kept_q[p];
+      port_owed[p]       = port_has_deficit[p] || port_kept_owed[p];
       own_write[p]       = port_accept[p] &&
                            ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
       own_recent[p]      = own_age_q[p] != '0;
@@ -342,7 +344,7 @@ module dh_arb
       for (int q = 0; q < NumPorts; q++) begin
         port_yield[p] = port_yield[p] |
                         (head_older_q[p][q] && req_valid[q] && port_credit_ok[q] &&
-                         port_owed[q] && req[q].addr == req[p].addr);
+                         (port_has_deficit[q] || port_kept_q[q]) && req[q].addr == req[p].addr);
       end
       port_yield[p] = port_yield[p] && port_line_write[p];
     end
@@ -467,7 +469,8 @@ module dh_arb
       .port_hold          (port_hold),
       .port_kept          (port_kept_q),
       .port_accept        (port_accept),
-      .port_has_deficit   (port_has_deficit)
+      .port_has_deficit   (port_has_deficit),
+      .port_kept_owed     (port_kept_owed)
   );
 
   // ===========================================================================

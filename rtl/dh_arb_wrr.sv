@@ -13,7 +13,8 @@ module dh_arb_wrr
     input  logic [NumPorts-1:0] port_hold,
     input  logic [NumPorts-1:0] port_kept,
     input  logic [NumPorts-1:0] port_accept,
-    output logic [NumPorts-1:0] port_has_deficit
+    output logic [NumPorts-1:0] port_has_deficit,
+    output logic [NumPorts-1:0] port_kept_owed
 );
 
   deficit_t deficit_q[NumPorts];
@@ -26,15 +27,20 @@ module dh_arb_wrr
     for (int p = 0; p < NumPorts; p++) begin
       weight[p]           = deficit_weight(csr_arb_port_weight[p]);
       port_has_deficit[p] = (deficit_q[p] > deficit_t'(0));
+      port_kept_owed[p]   = port_kept[p] && (deficit_q[p] + weight[p] > deficit_t'(0));
     end
   end
 
+  // A kept write is owed without deficit until its port has borrowed its
+  // whole weight. The debt stays within one reload, so the borrowed lookups
+  // are paid back in the next round and never reach the floor.
+  //
   // A port held by the interlock or a data port keeps the reload back, so a
-  // short block never costs it the rest of its share. A kept write does the
-  // same without deficit, so the other ports are not given a new share while
-  // it waits for its line. A port waiting for a credit does not, or
-  // credit-starved ports would freeze every other share.
-  assign reload = !(|(port_hold & (port_has_deficit | port_kept)));
+  // short block never costs it the rest of its share. An owed kept write does
+  // the same, so the other ports are not given a new share while it waits for
+  // its line. A port waiting for a credit does not, or credit-starved ports
+  // would freeze every other share.
+  assign reload = !(|(port_hold & (port_has_deficit | port_kept_owed)));
 
   // ===========================================================================
   // Counters
