@@ -878,16 +878,16 @@ Rank Candidate                                    Note
 1    snoop                                        subject only to the same-line interlock
 2    ready port with an urgent replay             rotating from the bank's pointer, which
                                                   it does not move
-3    ready port with deficit left or an owed      rotating from the bank's pointer
-     kept head
-4    flush op                                     from the flush sequencer
-5    other ready port                             rotating from the bank's pointer
+3    ready port with an owed kept head            oldest head first, the lower port on a
+                                                  tie, without moving the pointer
+4    ready port with deficit left                 rotating from the bank's pointer
+5    flush op                                     from the flush sequencer
+6    other ready port                             rotating from the bank's pointer
 ==== ============================================ ========================================
 
-The pick is work-conserving. Any other ready port is served whenever no ready port with
-deficit or an owed kept head is in the bank, so a tracker's write never waits for
-another port's credit. A flush never takes a slot a port is owed, yet it progresses in
-every round.
+The pick is work-conserving. Any other ready port is served whenever no ready port owed
+a lookup is in the bank, so a tracker's write never waits for another port's credit. A
+flush never takes a slot a port is owed, yet it progresses in every round.
 
 The bank's pointer moves past a port that the same-line interlock holds, because other
 ports are picked during the hold. At the release the port whose write made the hold
@@ -896,26 +896,33 @@ is spent. A held port without deficit would also wait for the next reload, and f
 more than one when it had borrowed slots. ``dh_arb`` therefore keeps the age of every
 port's head entry, which is reset when the head is picked or the stage is empty, and a
 kept flag per port. A new write or atomic head is kept from the cycle after the
-interlock holds it for a write of another port, or after it yields as below, until it
-is picked. A hold that the port's own previous write makes does not set the flag, so a
-port that writes one line alone is still served by weight. ``dh_arb`` remembers the
-line of each port's last write for the eight cycles of the interlock window to tell the
-two apart. A new write or atomic is not presented to the banks while an older head of
-another port is for the same line, holds its credit permit or needs none, and has
-deficit left or is kept. A head that is neither holds no other port back, so a line
+interlock holds it, or after it yields as below, until it is picked. This includes a
+hold by the port's own previous write, because the port may have borrowed slots while
+that write was in flight and would otherwise wait for its debt to be paid back. A new
+write or atomic is not presented to the banks while an older head of another port is
+for the same line, holds its credit permit or needs none, and has deficit left or is
+kept. A head that is neither holds no other port back, so a line
 without contention is still shared by weight. Replays are never held back or kept in
 this way.
 
-A kept head ranks with the ports that have deficit left and holds the reload back like
-one of them while its counter plus the port weight is above zero. Its pick is charged to
-its counter as usual, so a port borrows at most its weight in this way, and the next
-reload pays the debt back before the counter can reach its floor. A kept head whose port
-has borrowed its weight is served as a port without deficit until the next reload. Once
-a write has been held by another port's write, every newer write of another port to its
-line waits for it, so it meets at most one hold per other writer of the line besides the
-write in flight when it reached the head. From its first hold the other ports take at
-most the rest of their deficits in the cycles it could use, and it is picked within one
-turn of its release.
+A kept head is owed a lookup while its port has deficit left. A kept head that a reload
+leaves without deficit is marked due, and it is owed one lookup until its pick whatever
+its counter holds. This happens only to a port that owed at least its weight before the
+reload. A due head holds the reload back like a port with deficit, and its pick is
+charged as usual, so a port takes at most one slot per reload in this way and the next
+reloads pay it back. A kept head that has no deficit and is not due ranks with the other
+ready ports until the next reload.
+
+Owed kept heads rank ahead of the other ports with deficit, oldest head first. A port
+picks only its head, so a port whose head is older than a released write has taken no
+slot since the release, and a port picked after the release has a newer head and ranks
+behind the write. Their picks leave the pointer alone, so the ports with deficit keep
+their rotation bound. Once a write has been held, every newer write of another port to
+its line waits for it, so it meets at most one hold per other
+writer of the line besides the write in flight when it reached the head. Between its
+release and its pick each other port takes at most its weight in slots, either the rest
+of its deficit, the one slot of a due head, or the one slot of an older kept head, so the
+write is picked within one turn of its release.
 
 A snoop parked on a tracker whose primary is a write or atomic is answered only after the
 primary's replay has passed T2 and released the line. The F2 wake of such a tracker is
@@ -974,11 +981,11 @@ Op           Picked within
 ============ ============================================================================
 snoop        6 cycles of reaching the bank while clear of the interlock
 flush op     6 cycles in which the bank picks no snoop, no urgent replay and no port
-             with deficit and grants no fill, while clear of the interlock
-port with    ``NumPorts`` cycles in which the bank picks no snoop and no urgent replay,
-deficit or   while it stays ready
-owed kept
-head
+             owed a slot and grants no fill, while clear of the interlock
+owed kept    the first cycle in which the bank picks no snoop and no urgent replay and
+head         no older owed kept head is ready
+port with    ``NumPorts`` cycles in which the bank picks no snoop, no urgent replay and
+deficit      no owed kept head, while it stays ready
 ============ ============================================================================
 
 The flags are registered so that the interlock compare and the pick stay off the port
@@ -992,7 +999,7 @@ hold across banks. A port has deficit left while its counter is above zero. Ever
 slot a port takes is charged to its counter, including a slot taken without deficit,
 which drives the counter below zero (it saturates at -256). The counters are reloaded
 when no port that is ready, or held only by the interlock or its way groups' data port,
-has deficit left or an owed kept head. At a reload a counter at or below zero has the
+has deficit left or a due kept head. At a reload a counter at or below zero has the
 port weight added (a weight of 0 counts as 1), and a port that borrowed slots gets that
 many fewer in the following rounds. A counter above zero is set to the weight, so an
 idle port cannot save up a burst. A port waiting for a tracker credit or for a return

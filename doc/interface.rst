@@ -816,14 +816,18 @@ the next rounds.
 
 Writes and atomics of different ports to the same line keep their age order once the
 line has held one of them back. A new write or atomic (not one performed after a fill)
-that another port's write to its line has held back, or that has waited for an older one
-under this rule, is kept until it is picked. A hold by the port's own previous write to
-the line does not keep it. A kept write or atomic is owed a lookup while its port has
-borrowed fewer lookups than its weight, and the shares are not renewed while it is owed.
-A new write or atomic waits while an older one of another port to the same line holds
-its tracker credit and is kept or has some of its share left. The lookups of kept writes
-are charged to the port's share like any other, so a port borrows at most its weight in
-this way and pays it back in the next round.
+that a write to its line has held back, or that has waited for an older one under this
+rule, is kept until it is picked. A new write or atomic waits while an older one of another
+port to the same line holds its tracker credit and is kept or has some of its share
+left.
+
+A kept write or atomic is owed a lookup while its port has some of its share left. One
+that finds no share left when the shares are renewed is owed a lookup until it is
+picked, and the shares are not renewed again before then. Owed kept writes and atomics
+take their lookups ahead of the other ports, oldest first. Their lookups are charged to
+the port's share like any other. A port therefore takes a lookup beyond its share in
+this way at most once per renewal, only while it already owes its whole share, and pays
+it back in the next rounds.
 
 When a partition has fewer free tracker credits than ports waiting for one, the
 credits go to its waiting ports in proportion to their weights. Credits a port takes
@@ -1175,14 +1179,20 @@ write therefore meets at most N + 1 holds, which is at most 2N.
 
 In weighted round-robin a turn gives every port its weight in lookups, so a turn takes T
 lookups of a bank, the sum of the port weights (a weight of 0 counted as 1). From its
-first hold until its pick the write is kept. While its port has borrowed less than its
-weight, the write is owed and the shares are not renewed, so in the cycles in which it
-could be picked the other ports take at most the rest of their shares. Otherwise the
-shares are renewed once the other ports have used theirs, and the write is owed from
-then on. Either way it is picked within one turn of its release. The writes of a port
-pass its head entry in turn, and each takes at most the 2N holds, that turn, the request
-stage and 2 cycles for the port to present its next write to the line. The constant 16
-covers the write data beats, the pipeline to D5 and B.
+first hold until its pick the write is kept. A port takes lookups only for the request
+at its head, and heads are ordered by the cycle in which they reached it. A port whose
+head is older than the write has therefore taken no lookup since the write's release and
+takes at most one before it. A port that has taken a lookup since the release has a
+newer head, so its kept writes come after the write. If the write's port has share left
+at the release, the write is owed and only older kept writes go ahead of it. Otherwise,
+until the shares are renewed, each other port takes at most the rest of its share or
+the one lookup of a kept write owed beyond its share, and from the renewal the write is
+owed and only older kept writes go ahead of it. Either way each other port takes at most
+its weight between the release and the pick, so the write is picked within T lookups of
+its release. The writes of a port pass its head entry in turn, and each takes at most
+the 2N holds, that turn, the request stage and 2 cycles for the port to present its next
+write to the line. The constant 16 covers the write data beats, the pipeline to D5 and
+B.
 
 Protocol model
 ==============

@@ -43,7 +43,6 @@ module dh_arb
 );
 
   localparam int unsigned InterlockDepth = 8;
-  localparam int unsigned OwnWidth = $clog2(InterlockDepth + 1);
   localparam int unsigned PartSelWidth = (NumPartitions > 1) ? $clog2(NumPartitions) : 1;
 
   // ===========================================================================
@@ -311,35 +310,26 @@ module dh_arb
   // release other ports could take the line again and again by weight. A new
   // write or atomic therefore waits while an older head of another port wants
   // the same line, can be picked, and has deficit or is kept. A head held
-  // back by a write of another port or by this order is kept until its pick,
-  // and a kept head is owed and keeps the reload back until its port has
-  // borrowed its whole weight. A hold by the port's own last write does not
-  // keep it, or a port writing one line alone would be owed at every release.
-  // A head neither kept nor with deficit holds nobody back, so an uncontended
-  // line still goes by weight.
+  // back by the interlock or by this order is kept until its pick. A kept
+  // head that is owed, by its deficit or as due after a reload, goes ahead of
+  // the other ports, oldest first. A head neither kept nor with deficit holds
+  // nobody back, so an uncontended line still goes by weight.
   logic [NumPorts-1:0] head_new;
   logic [NumPorts-1:0] head_older_q[NumPorts];
   logic [NumPorts-1:0] port_yield;
   logic [NumPorts-1:0] port_line_write;
   logic [NumPorts-1:0] port_kept_q;
-  logic [NumPorts-1:0] port_kept_owed;
+  logic [NumPorts-1:0] port_due;
   logic [NumPorts-1:0] port_owed;
-  logic [NumPorts-1:0] port_own_hold;
-  logic [NumPorts-1:0] own_write;
-  logic [NumPorts-1:0] own_recent;
-  line_addr_t          own_line_q  [NumPorts];
-  logic [OwnWidth-1:0] own_age_q   [NumPorts];
+  logic [NumPorts-1:0] port_front;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       head_new[p]        = !req_valid[p] || port_accept[p];
       port_line_write[p] = !req[p].replay &&
                            ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
-      port_owed[p]       = port_has_deficit[p] || port_kept_owed[p];
-      own_write[p]       = port_accept[p] &&
-                           ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
-      own_recent[p]      = own_age_q[p] != '0;
-      port_own_hold[p]   = own_recent[p] && own_line_q[p] == req[p].addr;
+      port_owed[p]       = port_has_deficit[p] || port_due[p];
+      port_front[p]      = port_kept_q[p] && port_owed[p];
       port_yield[p]      = 1'b0;
       for (int q = 0; q < NumPorts; q++) begin
         port_yield[p] = port_yield[p] |
@@ -369,31 +359,6 @@ module dh_arb
     end
   end
 
-  // Line of each port's last write while it can still interlock
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int p = 0; p < NumPorts; p++) begin
-        own_age_q[p] <= '0;
-      end
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        if (own_write[p]) begin
-          own_age_q[p] <= OwnWidth'(InterlockDepth);
-        end else if (own_recent[p]) begin
-          own_age_q[p] <= own_age_q[p] - OwnWidth'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NumPorts; p++) begin
-      if (own_write[p]) begin
-        own_line_q[p] <= req[p].addr;
-      end
-    end
-  end
-
   // Kept heads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,8 +367,7 @@ module dh_arb
       for (int p = 0; p < NumPorts; p++) begin
         if (head_new[p]) begin
           port_kept_q[p] <= 1'b0;
-        end else if (port_line_write[p] &&
-                     ((port_interlock[p] && !port_own_hold[p]) || port_yield[p])) begin
+        end else if (port_line_write[p] && (port_interlock[p] || port_yield[p])) begin
           port_kept_q[p] <= 1'b1;
         end
       end
@@ -470,7 +434,7 @@ module dh_arb
       .port_kept          (port_kept_q),
       .port_accept        (port_accept),
       .port_has_deficit   (port_has_deficit),
-      .port_kept_owed     (port_kept_owed)
+      .port_due           (port_due)
   );
 
   // ===========================================================================
@@ -507,6 +471,8 @@ module dh_arb
         .port_credit_ok   (port_credit_ok),
         .port_needs_credit(port_needs_credit),
         .port_has_deficit (port_owed),
+        .port_front       (port_front),
+        .port_older       (head_older_q),
         .port_accept      (port_accept_bank[b]),
         .snp_op           (snp_arb_op[b]),
         .snp_ready        (arb_snp_ready[b]),

@@ -19,6 +19,9 @@ module dh_arb_bank
     input  logic       [    NumPorts-1:0] port_credit_ok,
     input  logic       [    NumPorts-1:0] port_needs_credit,
     input  logic       [    NumPorts-1:0] port_has_deficit,
+    // owed kept heads, and for each port the ports whose heads are older
+    input  logic       [    NumPorts-1:0] port_front,
+    input  logic       [    NumPorts-1:0] port_older       [      NumPorts],
     output logic       [    NumPorts-1:0] port_accept,
     // snoop, flush and fill lanes
     input  pipe_op_t                      snp_op,
@@ -147,6 +150,11 @@ module dh_arb_bank
   // urgent replay, which a parked snoop waits for, follows the snoop ahead of
   // every port turn. It is charged to its port but leaves the rotation
   // pointer alone, so the port whose turn it took is served next.
+  //
+  // An owed kept write comes next, oldest head first and lowest port on a
+  // tie. It also leaves the pointer alone. Age order rather than rotation
+  // keeps a port that was picked after the write's release from going ahead
+  // of it again.
   localparam int unsigned NumCases = NumWayGroups + 1;
   localparam int unsigned CaseWidth = $clog2(NumCases);
 
@@ -154,10 +162,12 @@ module dh_arb_bank
   logic      [   CaseWidth-1:0] fill_case;
   pick_e                        case_pick      [NumCases];
   logic                         case_urgent    [NumCases];
+  logic                         case_front     [NumCases];
   logic      [    NumPorts-1:0] case_port_pick [NumCases];
   port_idx_t                    case_pick_index[NumCases];
   pick_e                        pick;
   logic                         pick_urgent;
+  logic                         pick_front;
   logic      [    NumPorts-1:0] port_pick;
   port_idx_t                    pick_index;
 
@@ -167,7 +177,9 @@ module dh_arb_bank
     logic [    NumPorts-1:0] port_ready;
     logic [    NumPorts-1:0] port_urgent;
     logic [    NumPorts-1:0] port_owed;
+    logic [    NumPorts-1:0] port_lead;
     logic [    NumPorts-1:0] urgent_pick;
+    logic [    NumPorts-1:0] lead_pick;
     logic [    NumPorts-1:0] owed_pick;
     logic [    NumPorts-1:0] ready_pick;
     logic                    flush_go;
@@ -180,7 +192,20 @@ module dh_arb_bank
         port_urgent[p] = port_ready[p] && port_urgent_req[p];
       end
       port_owed = port_ready & port_has_deficit;
+      port_lead = port_ready & port_front;
       flush_go  = flush_present && (groups_free == '1) && flush_clear;
+    end
+
+    // Oldest owed kept head
+    always_comb begin
+      for (int p = 0; p < NumPorts; p++) begin
+        lead_pick[p] = port_lead[p];
+        for (int q = 0; q < NumPorts; q++) begin
+          if (q != p && port_lead[q] && (port_older[p][q] || (q < p && !port_older[q][p]))) begin
+            lead_pick[p] = 1'b0;
+          end
+        end
+      end
     end
 
     dh_arb_rotate #(
@@ -210,6 +235,7 @@ module dh_arb_bank
     always_comb begin
       case_pick[c]      = PickNone;
       case_urgent[c]    = 1'b0;
+      case_front[c]     = 1'b0;
       case_port_pick[c] = '0;
       if (snoop_go) begin
         case_pick[c] = PickSnoop;
@@ -217,6 +243,10 @@ module dh_arb_bank
         case_pick[c]      = PickPort;
         case_urgent[c]    = 1'b1;
         case_port_pick[c] = urgent_pick;
+      end else if (|port_lead) begin
+        case_pick[c]      = PickPort;
+        case_front[c]     = 1'b1;
+        case_port_pick[c] = lead_pick;
       end else if (|port_owed) begin
         case_pick[c]      = PickPort;
         case_port_pick[c] = owed_pick;
@@ -239,6 +269,7 @@ module dh_arb_bank
     fill_case   = fill_want ? CaseWidth'(fill_group) : CaseWidth'(NumWayGroups);
     pick        = case_pick[fill_case];
     pick_urgent = case_urgent[fill_case];
+    pick_front  = case_front[fill_case];
     port_pick   = case_port_pick[fill_case];
     pick_index  = case_pick_index[fill_case];
   end
@@ -313,7 +344,7 @@ module dh_arb_bank
       snoop_hold_q <= 1'b0;
       flush_hold_q <= 1'b0;
     end else begin
-      if ((pick == PickPort) && !pick_urgent) begin
+      if ((pick == PickPort) && !pick_urgent && !pick_front) begin
         rr_q <= (pick_index == port_idx_t'(NumPorts - 1)) ? '0 : PortSelWidth'(pick_index + 1'b1);
       end
       for (int g = 0; g < NumWayGroups; g++) begin

@@ -12,6 +12,8 @@ module dh_arb_bank_chk
     input logic       [NumWayGroups-1:0] port_groups  [NumPorts],
     input logic       [    NumPorts-1:0] port_credit_ok,
     input logic       [    NumPorts-1:0] port_has_deficit,
+    input logic       [    NumPorts-1:0] port_front,
+    input logic       [    NumPorts-1:0] port_older   [NumPorts],
     input logic       [    NumPorts-1:0] port_accept,
     input logic                          snp_valid,
     input line_addr_t                    snp_addr,
@@ -51,13 +53,16 @@ module dh_arb_bank_chk
   // clear of the RMW reservation and of a granted fill, and no waiting snoop
   // or flush op holds back its partial write or atomic. The bound is that a
   // port that stays ready with deficit left is picked within NumPorts cycles
-  // in which no snoop or urgent replay is picked. passed counts the cycles it
-  // has waited.
+  // in which no snoop, urgent replay or owed kept write is picked. passed
+  // counts the cycles it has waited.
   logic [NumWayGroups-1:0]                groups_busy;
   logic [    NumPorts-1:0]                port_ready;
   logic [    NumPorts-1:0]                port_urgent;
   logic                                   urgent_pick;
   logic [    NumPorts-1:0]                port_owed;
+  logic [    NumPorts-1:0]                port_lead;
+  logic                                   lead_pick;
+  logic [    NumPorts-1:0]                lead_older;
   logic [    NumPorts-1:0][PassWidth-1:0] passed_q;
   logic [             2:0]                pick_kinds;
 
@@ -73,6 +78,14 @@ module dh_arb_bank_chk
     port_owed   = port_ready & port_has_deficit;
     port_urgent = port_ready & port_urgent_req;
     urgent_pick = (port_accept & port_urgent) != '0;
+    port_lead   = port_ready & port_front;
+    lead_pick   = (port_accept & port_lead) != '0;
+    lead_older  = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_accept[p]) begin
+        lead_older = port_older[p];
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,7 +95,7 @@ module dh_arb_bank_chk
       for (int p = 0; p < NumPorts; p++) begin
         if (!port_owed[p] || port_accept[p]) begin
           passed_q[p] <= '0;
-        end else if (!snp_ready && !urgent_pick) begin
+        end else if (!snp_ready && !urgent_pick && !lead_pick) begin
           passed_q[p] <= passed_q[p] + 1'b1;
         end
       end
@@ -172,6 +185,16 @@ module dh_arb_bank_chk
                    port_urgent != '0 && !snp_ready |-> urgent_pick)
   else $error("dh_arb_bank: urgent replay passed over");
 
+  a_lead_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
+                   port_lead != '0 && port_urgent == '0 && !snp_ready |-> lead_pick)
+  else $error("dh_arb_bank: owed kept write passed over");
+
+  a_lead_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
+                   lead_pick |-> (lead_older & port_lead) == '0)
+  else $error("dh_arb_bank: owed kept write picked over an older one");
+
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n || !check_q)
                    port_ready != '0 && !snp_ready |-> port_accept != '0 || flush_ready)
@@ -209,6 +232,8 @@ bind dh_arb_bank dh_arb_bank_chk #(
     .port_groups     (port_groups),
     .port_credit_ok  (port_credit_ok),
     .port_has_deficit(port_has_deficit),
+    .port_front      (port_front),
+    .port_older      (port_older),
     .port_accept     (port_accept),
     .snp_valid       (snp_op.valid),
     .snp_addr        (snp_op.addr),

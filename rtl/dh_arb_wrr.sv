@@ -14,33 +14,31 @@ module dh_arb_wrr
     input  logic [NumPorts-1:0] port_kept,
     input  logic [NumPorts-1:0] port_accept,
     output logic [NumPorts-1:0] port_has_deficit,
-    output logic [NumPorts-1:0] port_kept_owed
+    output logic [NumPorts-1:0] port_due
 );
 
-  deficit_t deficit_q[NumPorts];
-  deficit_t deficit_d[NumPorts];
-  deficit_t weight   [NumPorts];
-  deficit_t base     [NumPorts];
-  logic     reload;
+  deficit_t                deficit_q[NumPorts];
+  deficit_t                deficit_d[NumPorts];
+  deficit_t                weight   [NumPorts];
+  deficit_t                base     [NumPorts];
+  logic     [NumPorts-1:0] due_q;
+  logic                    reload;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       weight[p]           = deficit_weight(csr_arb_port_weight[p]);
       port_has_deficit[p] = (deficit_q[p] > deficit_t'(0));
-      port_kept_owed[p]   = port_kept[p] && (deficit_q[p] + weight[p] > deficit_t'(0));
     end
   end
 
-  // A kept write is owed without deficit until its port has borrowed its
-  // whole weight. The debt stays within one reload, so the borrowed lookups
-  // are paid back in the next round and never reach the floor.
-  //
+  assign port_due = due_q;
+
   // A port held by the interlock or a data port keeps the reload back, so a
-  // short block never costs it the rest of its share. An owed kept write does
-  // the same, so the other ports are not given a new share while it waits for
-  // its line. A port waiting for a credit does not, or credit-starved ports
-  // would freeze every other share.
-  assign reload = !(|(port_hold & (port_has_deficit | port_kept_owed)));
+  // short block never costs it the rest of its share. A due kept write does
+  // the same, so it is picked before the shares are renewed again. A port
+  // waiting for a credit does not, or credit-starved ports would freeze every
+  // other share.
+  assign reload = !(|(port_hold & (port_has_deficit | due_q)));
 
   // ===========================================================================
   // Counters
@@ -70,6 +68,26 @@ module dh_arb_wrr
       for (int p = 0; p < NumPorts; p++) begin
         if (reload || port_accept[p]) begin
           deficit_q[p] <= deficit_d[p];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Due kept writes
+  // ===========================================================================
+  // A kept write that a reload leaves without deficit is owed one lookup
+  // until its pick. Only a port whose debt reached its weight gets this, once
+  // per reload, and the pick is charged, so the shares stay exact.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_accept[p] || !port_kept[p]) begin
+          due_q[p] <= 1'b0;
+        end else if (reload && (base[p] <= deficit_t'(0))) begin
+          due_q[p] <= 1'b1;
         end
       end
     end
