@@ -329,7 +329,7 @@ module dh_arb
       port_line_write[p] = !req[p].replay &&
                            ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
       port_owed[p]       = port_has_deficit[p] || port_due[p];
-      port_front[p]      = port_kept_q[p] && port_owed[p];
+      port_front[p]      = port_kept_q[p] && port_line_write[p] && port_owed[p];
       port_yield[p]      = 1'b0;
       for (int q = 0; q < NumPorts; q++) begin
         port_yield[p] = port_yield[p] |

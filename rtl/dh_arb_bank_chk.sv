@@ -78,7 +78,7 @@ module dh_arb_bank_chk
     port_owed   = port_ready & port_has_deficit;
     port_urgent = port_ready & port_urgent_req;
     urgent_pick = (port_accept & port_urgent) != '0;
-    port_lead   = port_ready & port_front;
+    port_lead   = port_ready & port_front & ~port_urgent_req;
     lead_pick   = (port_accept & port_lead) != '0;
     lead_older  = '0;
     for (int p = 0; p < NumPorts; p++) begin
