@@ -307,26 +307,36 @@ module dh_arb
   // Line order between ports
   // ===========================================================================
   // The bank pointer moves on while the interlock holds a port, so at the
-  // release the port whose write made the hold could take the line again
-  // until its deficit is spent. A new write or atomic therefore waits while
-  // an older head of another port wants the same line, can be picked and
-  // still has deficit. A head without deficit holds nobody back, so the line
-  // goes by weight and not by age alone.
+  // release other ports could take the line again and again by weight. A new
+  // write or atomic therefore waits while an older head of another port wants
+  // the same line, can be picked, and has deficit or is kept. A head held
+  // back by the interlock or by this order is kept until its pick. A kept
+  // head that is owed, by its deficit or as due after a reload, goes ahead of
+  // the other ports, oldest first. A head neither kept nor with deficit holds
+  // nobody back, so an uncontended line still goes by weight.
   logic [NumPorts-1:0] head_new;
   logic [NumPorts-1:0] head_older_q[NumPorts];
   logic [NumPorts-1:0] port_yield;
+  logic [NumPorts-1:0] port_line_write;
+  logic [NumPorts-1:0] port_kept_q;
+  logic [NumPorts-1:0] port_due;
+  logic [NumPorts-1:0] port_owed;
+  logic [NumPorts-1:0] port_front;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      head_new[p]   = !req_valid[p] || port_accept[p];
-      port_yield[p] = 1'b0;
+      head_new[p]        = !req_valid[p] || port_accept[p];
+      port_line_write[p] = !req[p].replay &&
+                           ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
+      port_owed[p]       = port_has_deficit[p] || port_due[p];
+      port_front[p]      = port_kept_q[p] && port_line_write[p] && port_owed[p];
+      port_yield[p]      = 1'b0;
       for (int q = 0; q < NumPorts; q++) begin
         port_yield[p] = port_yield[p] |
                         (head_older_q[p][q] && req_valid[q] && port_credit_ok[q] &&
-                         port_has_deficit[q] && req[q].addr == req[p].addr);
+                         (port_has_deficit[q] || port_kept_q[q]) && req[q].addr == req[p].addr);
       end
-      port_yield[p] = port_yield[p] && !req[p].replay &&
-                      ((req[p].kind == OpWrite) || (req[p].kind == OpAtomic));
+      port_yield[p] = port_yield[p] && port_line_write[p];
     end
   end
 
@@ -344,6 +354,21 @@ module dh_arb
           end else if (head_new[p]) begin
             head_older_q[p][q] <= 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // Kept heads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_kept_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (head_new[p]) begin
+          port_kept_q[p] <= 1'b0;
+        end else if (port_line_write[p] && (port_interlock[p] || port_yield[p])) begin
+          port_kept_q[p] <= 1'b1;
         end
       end
     end
@@ -406,8 +431,10 @@ module dh_arb
       .rst_n              (rst_n),
       .csr_arb_port_weight(csr_arb_port_weight),
       .port_hold          (port_hold),
+      .port_kept          (port_kept_q),
       .port_accept        (port_accept),
-      .port_has_deficit   (port_has_deficit)
+      .port_has_deficit   (port_has_deficit),
+      .port_due           (port_due)
   );
 
   // ===========================================================================
@@ -443,7 +470,9 @@ module dh_arb
         .port_part        (port_part),
         .port_credit_ok   (port_credit_ok),
         .port_needs_credit(port_needs_credit),
-        .port_has_deficit (port_has_deficit),
+        .port_has_deficit (port_owed),
+        .port_front       (port_front),
+        .port_older       (head_older_q),
         .port_accept      (port_accept_bank[b]),
         .snp_op           (snp_arb_op[b]),
         .snp_ready        (arb_snp_ready[b]),

@@ -11,15 +11,18 @@ module dh_arb_wrr
     input  logic                rst_n,
     input  logic [         7:0] csr_arb_port_weight[NumPorts],
     input  logic [NumPorts-1:0] port_hold,
+    input  logic [NumPorts-1:0] port_kept,
     input  logic [NumPorts-1:0] port_accept,
-    output logic [NumPorts-1:0] port_has_deficit
+    output logic [NumPorts-1:0] port_has_deficit,
+    output logic [NumPorts-1:0] port_due
 );
 
-  deficit_t deficit_q[NumPorts];
-  deficit_t deficit_d[NumPorts];
-  deficit_t weight   [NumPorts];
-  deficit_t base     [NumPorts];
-  logic     reload;
+  deficit_t                deficit_q[NumPorts];
+  deficit_t                deficit_d[NumPorts];
+  deficit_t                weight   [NumPorts];
+  deficit_t                base     [NumPorts];
+  logic     [NumPorts-1:0] due_q;
+  logic                    reload;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -28,10 +31,14 @@ module dh_arb_wrr
     end
   end
 
+  assign port_due = due_q;
+
   // A port held by the interlock or a data port keeps the reload back, so a
-  // short block never costs it the rest of its share. A port waiting for a
-  // credit does not, or credit-starved ports would freeze every other share.
-  assign reload = !(|(port_hold & port_has_deficit));
+  // short block never costs it the rest of its share. A due kept write does
+  // the same, so it is picked before the shares are renewed again. A port
+  // waiting for a credit does not, or credit-starved ports would freeze every
+  // other share.
+  assign reload = !(|(port_hold & (port_has_deficit | due_q)));
 
   // ===========================================================================
   // Counters
@@ -61,6 +68,26 @@ module dh_arb_wrr
       for (int p = 0; p < NumPorts; p++) begin
         if (reload || port_accept[p]) begin
           deficit_q[p] <= deficit_d[p];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Due kept writes
+  // ===========================================================================
+  // A kept write that a reload leaves without deficit is owed one lookup
+  // until its pick. Only a port whose debt reached its weight gets this, once
+  // per reload, and the pick is charged, so the shares stay exact.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_accept[p] || !port_kept[p]) begin
+          due_q[p] <= 1'b0;
+        end else if (reload && (base[p] <= deficit_t'(0))) begin
+          due_q[p] <= 1'b1;
         end
       end
     end
