@@ -15,6 +15,9 @@ module dh_arb_bank_formal
     input logic       [    NumPorts-1:0] port_credit_ok,
     input logic       [    NumPorts-1:0] port_needs_credit,
     input logic       [    NumPorts-1:0] port_hold,
+    input logic       [    NumPorts-1:0] port_kept,
+    input logic       [    NumPorts-1:0] port_front,
+    input logic       [    NumPorts-1:0] port_older         [NumPorts],
     input logic       [             7:0] csr_arb_port_weight[NumPorts],
     input pipe_op_t                      snp_op,
     input pipe_op_t                      flush_op,
@@ -45,6 +48,7 @@ module dh_arb_bank_formal
   line_data_t                port_wdata      [      NumPorts];
   line_strb_t                port_wstrb      [      NumPorts];
   logic       [NumPorts-1:0] port_has_deficit;
+  logic       [NumPorts-1:0] port_due;
   logic       [NumPorts-1:0] port_accept;
   logic                      snp_ready;
   logic                      flush_ready;
@@ -77,6 +81,8 @@ module dh_arb_bank_formal
       .port_credit_ok   (port_credit_ok),
       .port_needs_credit(port_needs_credit),
       .port_has_deficit (port_has_deficit),
+      .port_front       (port_front),
+      .port_older       (port_older),
       .port_accept      (port_accept),
       .snp_op           (snp_op),
       .snp_ready        (snp_ready),
@@ -100,8 +106,10 @@ module dh_arb_bank_formal
       .rst_n              (rst_n),
       .csr_arb_port_weight(csr_arb_port_weight),
       .port_hold          (port_hold),
+      .port_kept          (port_kept),
       .port_accept        (port_accept),
-      .port_has_deficit   (port_has_deficit)
+      .port_has_deficit   (port_has_deficit),
+      .port_due           (port_due)
   );
 
   // ===========================================================================
@@ -112,6 +120,38 @@ module dh_arb_bank_formal
   always_comb begin
     if (!reset_q) begin
       a_present_holds : assume (((port_present & port_credit_ok) & ~port_hold) == '0);
+    end
+  end
+
+  // dh_arb puts a kept head in front only while it is owed, and its age
+  // matrix orders the heads, with heads new in one cycle of one age
+  for (genvar p = 0; p < NumPorts; p++) begin : g_front_env
+    always_comb begin
+      if (!reset_q) begin
+        a_front_owed :
+        assume (!port_front[p] || (port_kept[p] && (port_has_deficit[p] || port_due[p])));
+      end
+    end
+
+    for (genvar q = 0; q < NumPorts; q++) begin : g_older
+      always_comb begin
+        if (!reset_q) begin
+          a_older_one_way : assume (!(port_older[p][q] && port_older[q][p]));
+        end
+      end
+
+      for (genvar r = 0; r < NumPorts; r++) begin : g_third
+        always_comb begin
+          if (!reset_q && port_older[p][q] && port_older[q][r]) begin
+            a_older_transitive : assume (port_older[p][r]);
+          end
+          // heads that arrived in one cycle are of one age
+          if (!reset_q && !port_older[p][q] && !port_older[q][p] && !port_older[q][r] &&
+              !port_older[r][q]) begin
+            a_same_age_transitive : assume (!port_older[p][r] && !port_older[r][p]);
+          end
+        end
+      end
     end
   end
 
@@ -129,6 +169,8 @@ module dh_arb_bank_formal
   logic [    NumPorts-1:0] port_urgent;
   logic                    urgent_pick;
   logic [    NumPorts-1:0] port_owed;
+  logic [    NumPorts-1:0] port_lead;
+  logic                    lead_pick;
   logic [    NumPorts-1:0] [PassWidth-1:0] passed_q;
 
   always_comb begin
@@ -143,13 +185,15 @@ module dh_arb_bank_formal
     port_owed   = port_ready & port_has_deficit;
     port_urgent = port_ready & u_bank.port_urgent_req;
     urgent_pick = (port_accept & port_urgent) != '0;
+    port_lead   = port_ready & port_front;
+    lead_pick   = !urgent_pick && ((port_accept & port_lead) != '0);
   end
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NumPorts; p++) begin
       if (reset_q || !port_owed[p] || port_accept[p]) begin
         passed_q[p] <= '0;
-      end else if (!snp_ready && !urgent_pick) begin
+      end else if (!snp_ready && !urgent_pick && !lead_pick) begin
         passed_q[p] <= passed_q[p] + 1'b1;
       end
     end
@@ -167,7 +211,7 @@ module dh_arb_bank_formal
   logic [2:0] snoop_wait_q;
   logic [2:0] flush_wait_q;
 
-  assign flush_passed = snp_ready || fill_grant || urgent_pick ||
+  assign flush_passed = snp_ready || fill_grant || urgent_pick || lead_pick ||
                         ((port_accept & port_has_deficit) != '0);
 
   always_ff @(posedge clk) begin
@@ -199,7 +243,10 @@ module dh_arb_bank_formal
       a_flush_ready_needs_request : assert (!flush_ready || flush_present);
       a_fill_grant_needs_request : assert (!fill_grant || fill_req);
       if (port_owed != '0) begin
-        a_owed_first : assert ((port_accept & ~port_owed & ~port_urgent) == '0);
+        a_owed_first : assert ((port_accept & ~port_owed & ~port_urgent & ~port_lead) == '0);
+      end
+      if ((port_lead != '0) && (port_urgent == '0) && !snp_ready) begin
+        a_lead_first : assert ((port_accept & ~port_lead) == '0 && port_accept != '0);
       end
       if ((port_urgent != '0) && !snp_ready) begin
         a_urgent_first : assert (urgent_pick);
