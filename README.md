@@ -166,7 +166,7 @@ specification.
 | Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205 (0.196 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `pull_rate` |
 | Eviction request, credited cycles without a send after its allocation | at most 4 | 2 cycles | `bound_evict_request` |
 | Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | seed 1: p99 133, worst 144 cycles (4,151 writes) | `bound_interlock` |
-| The same bound at several writer counts, weights, W and N | 16 + W x (18 N + `NumPorts` + 2) | met in seeds 1, 2, 5, 6 and 7 (106 of 128, 348 of 384, 35 of 80, 260 of 288 and 227 of 384 cycles, 6 and 7 at equal weights), missed in seeds 3, 4 and 8 at unequal weights (see Known issues) | `bound_interlock_ports` |
+| The same bound at several writer counts, weights, W and N | 16 + W x (18 N + T + 2), T the sum of the port weights (a weight of 0 counted as 1) | seeds 1 to 8: 112 of 160, 237 of 560, 155 of 312, 151 of 328, 35 of 92, 151 of 288, 220 of 384 and 50 of 86 cycles | `bound_interlock_ports` |
 | Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 3 (222 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 212 MB, as Verilator reports it | `a4_fairness` |
 
@@ -570,19 +570,6 @@ The items below are open. Every test named as failing is listed in
   `a1_stream` from 29.9% to 35.0% and cut `fill_reserve_ways` to 18 to 20 RdShared per
   round, but the `port` unit test's urgent atomic replay was then not presented while R
   was held. Neither change is part of the block.
-- The bound of section "Bounds under contention" for a write held by the same-line
-  interlock counts one pick per other port and turn, which holds at equal weights (the
-  reset setting) and is met there (`bound_interlock`, seeds 1 to 3 and 301 to 320, 143
-  to 152 cycles against 240). With unequal weights a turn of another port takes up to
-  its weight in picks, and the formula is exceeded: 323 cycles against 272 at weights 1
-  to 4, 955 against 288 with eight writers of two lines, and 54 against 44 beside read
-  floods at weight 8 (`bound_interlock_ports` seeds 3, 4 and 8). A write head held on
-  the interlock by another port waits while ports with deficit take the line at each
-  release (seed 4 met up to 88 holds in one wait). Keeping such a head owed until its
-  pick, with a turn counted as the sum of the weights, met every seed but broke the
-  lookup share of `weight_zero` (5.34% off), and limiting the owed head to one weight of
-  debt restored that share but took 178 cycles against 160 in seed 1, so no change of
-  `dh_arb` is part of the block.
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
   (`contention_snoops` seeds 1 to 30 took 30 to 39 cycles when measured from the H2D
@@ -618,11 +605,15 @@ The items below are open. Every test named as failing is listed in
 - A port stays in the credit order of its partition for 8 cycles after its last credit
   request, so a credit freed in that time can wait up to 8 cycles for it while another
   port could use it. The shares by weight rest on that hold (`credit_share_weights`,
-  worst 0.90% against 5%), and `weight_zero` is 0.23% to 0.29% off its share where it
-  was exact before.
+  worst 0.90% against 5%). `weight_zero` is 1.57% to 3.11% off its share (seeds 1 to 8,
+  against 5%).
 - A new write or atomic is held while an older head of another port for the same line
-  has deficit. The age order of the heads adds 64 flops and 56 line compares ahead of
-  the bank pick.
+  has deficit or is kept, and a kept head that is owed goes ahead of the other ports in
+  age order. The age order of the heads adds 64 flops and 56 line compares ahead of the
+  bank pick. The derivation of the interlock bound counts neither snoops, urgent
+  replays and fills nor the picks taken while no owed port is ready, and a kept write
+  displaced from its head by an urgent replay loses its kept flag and age when that
+  replay is picked.
 - `snoop_park_wake` sends snoops 0 to 6 cycles after the GO of read, partial-write and
   atomic trackers with merged reads, but no cover point shows which of those snoops
   parked in exactly the cycle of the wake. That case is shown at the top level only for
