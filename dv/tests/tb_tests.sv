@@ -1697,6 +1697,7 @@ package dh_tb_tests_pkg;
     `include "tests_vfill.svh"
     `include "tests_vpark.svh"
     `include "tests_vfill2.svh"
+    `include "tests_vkeep.svh"
 
     // ===========================================================================
     // Selection
@@ -1728,6 +1729,7 @@ package dh_tb_tests_pkg;
       if (!found) run_vfill_test(name, env, found);
       if (!found) run_vpark_test(name, env, found);
       if (!found) run_vfill2_test(name, env, found);
+      if (!found) run_vkeep_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
