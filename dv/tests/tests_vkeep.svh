@@ -645,6 +645,7 @@
     longint start;
     longint good_from;
     longint others_done;
+    longint released;
     string  what;
 
     void'($value$plusargs("CYCLES=%d", cycles));
@@ -785,9 +786,23 @@
         "[%0d] %s: other ports %s %0d cycles after the traffic stopped, port %0d holding R since %0d",
         env.cycle, env.test_name, drained ? "done" : "still open",
         others_done - good_from - longint'(VkeepGoodCycles), held, good_from);
+
+    // Every finding is reported before the run stops
+    env.cfg.max_errors = env.model.errors + 100;
     if (!drained) begin
       bit must = 0;
       int held_lines = vkeep_held_lines();
+      foreach (vkeep_flush_to[k]) begin
+        flush_cmd_e cmd = flush_cmd_e'(vkeep_flush_kind[k]);
+        if (vkeep_flush_to[k] == Never)
+          $display(
+              "  %s of partition %0d, line 0x%0h, busy since %0d",
+              cmd.name(),
+              vkeep_flush_part[k],
+              vkeep_flush_line[k],
+              vkeep_flush_from[k]
+          );
+      end
       foreach (vkeep_live[i]) begin
         eng_op op = vkeep_live[i];
         if (vkeep_held[op.port]) continue;
@@ -807,8 +822,11 @@
       vkeep_held[p]       = 0;
       env.ports[p].hold_r = 0;
     end
+    released = env.cycle;
     while (vkeep_flush_busy) env.wait_cycles(1);
     env.wait_quiet(VkeepDrainLimit);
+    $display("[%0d] %s: every access done %0d cycles after R was released", env.cycle,
+             env.test_name, env.cycle - released);
     env.wait_cycles(2);
     vkeep_watch = 0;
     vkeep_retire();
@@ -816,7 +834,6 @@
       env.model.error($sformatf("%0d accesses open after the traffic drained", vkeep_live.size()));
 
     // Each access in its order of completion
-    env.cfg.max_errors = env.model.errors + 100;
     vkeep_done.sort() with (item.t_end);
     foreach (vkeep_done[i]) begin
       eng_op op = vkeep_done[i];
