@@ -558,7 +558,10 @@ The items below are open. Every test named as failing is listed in
   set, and `fill_part_reads`, `fill_part_mixed` and `fill_part_credits` (seeds 1, 2 and
   4 of the first, seed 4 of the others, and the wide build's `fill_part_reads` 2 and
   `fill_part_credits` 1), in which two partitions share one set under way masks of one
-  and two ways. A port lends a general credit only while no entry waits for its pick
+  and two ways. `keep_own_set`, `keep_cross_set`, `keep_snoop_set` and `keep_mixed_set`
+  (seeds 1 to 4) fail on it too, with one engine holding R for long stretches and for
+  good while its own and other ports' reads, snoops, writes, atomics and flushes crowd
+  one set (12 to 339 second RdShared without a snoop or flush of the line per run). A port lends a general credit only while no entry waits for its pick
   and two slots stay free for the pick, so in streaming most fills find none. The design
   of the fill model (a read without a credit keeps its tracker and line until its
   replay, or until it goes back for want of a slot) passes the model. Built in
