@@ -555,9 +555,8 @@ The items below are open. Every test named as failing is listed in
   only a snoop to take the line. `fill_reserve_ways` fails on it (28 RdShared for 16
   reads of one set), and so do `fill_set_stall` and `fill_set_flush` (every seed, also
   in the reduced build), in which engines hold R at random while their reads crowd one
-  set, and `fill_part_reads`, `fill_part_mixed` and `fill_part_credits` (seeds 1, 2 and
-  4 of the first, seed 4 of the others, and the wide build's `fill_part_reads` 2 and
-  `fill_part_credits` 1), in which two partitions share one set under way masks of one
+  set, and `fill_part_reads` (seeds 1, 2 and 4, and the wide build's seed 2) and
+  `fill_part_credits` (seed 4), in which two partitions share one set under way masks of one
   and two ways. `keep_own_set`, `keep_cross_set`, `keep_snoop_set` and `keep_mixed_set`
   (seeds 1 to 4) fail on it too, with one engine holding R for long stretches and for
   good while its own and other ports' reads, snoops, writes, atomics and flushes crowd
