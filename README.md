@@ -152,7 +152,7 @@ specification.
 | A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 28, 26, 25, 28, 30, 20, 24, 27, 26, 25, 26, 28 and 25 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on a write tracker in the cycle of its wake, R and B held | at most 40 cycles | seeds 1 and 2: 26 cycles | `snoop_park_after_wake` |
-| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20 and 1008: 28, 30, 29, 28, 39 and 28 cycles | `contention_snoops` |
+| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20 and 1008: 29, 31, 29, 28, 28 and 29 cycles | `contention_snoops` |
 | Snoop 0 to 6 cycles after the GO of a read, partial-write or atomic tracker with merged reads, R ready and held | at most 40 cycles | seeds 1 and 2: 24 cycles | `snoop_park_wake` |
 | Snoop of a crowded set of writes with B held for 10 to 1500 cycles | at most 40 cycles | seeds 1 to 3: 28, 30 and 31 cycles | `fill_set_b_held` |
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles (31 after the data alone) | `snoop_data_parked` |
@@ -165,7 +165,7 @@ specification.
 | Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.101 (0.100 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `writeback_rate` |
 | Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205 (0.196 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `pull_rate` |
 | Eviction request, credited cycles without a send after its allocation | at most 4 | 2 cycles | `bound_evict_request` |
-| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up | at most 240 cycles | seed 1: p99 133, worst 144 cycles (4,151 writes) | `bound_interlock` |
+| Write held by the same-line interlock, AW to B in the `deficit_reload` set-up (weights 4, 4 and six of 1) | at most 288 cycles (16 + W x (18 N + T + 2) at W = 8, N = 1, T = 14) | seed 1: p99 140, worst 147 cycles (4,099 writes) | `bound_interlock` |
 | The same bound at several writer counts, weights, W and N | 16 + W x (18 N + T + 2), T the sum of the port weights (a weight of 0 counted as 1) | seeds 1 to 8: 112 of 160, 237 of 560, 155 of 312, 151 of 328, 35 of 92, 151 of 288, 220 of 384 and 50 of 86 cycles | `bound_interlock_ports` |
 | Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 3 (222 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 212 MB, as Verilator reports it | `a4_fairness` |
@@ -574,8 +574,9 @@ The items below are open. Every test named as failing is listed in
   was held. Neither change is part of the block.
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
-  (`contention_snoops` seeds 1 to 30 took 30 to 39 cycles when measured from the H2D
-  Req alone; seed 20 still takes 39 cycles measured from the pending write). About 10 of those cycles pass
+  (on the pick order before the kept writes went ahead of the other ports,
+  `contention_snoops` seeds 1 to 30 took 30 to 39 cycles when measured from the H2D Req
+  alone; the listed seeds now take 28 to 31 cycles). About 10 of those cycles pass
   between the tracker's release and the snoop's next presentation. The hold of new
   writes to the line of a parked snoop compares the head of every port with the 16
   snoop queue lines, which is 128 line compares in `dh_arb`, and no proof covers it.
