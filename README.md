@@ -149,7 +149,7 @@ specification.
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
 | A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.805 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 28, 26, 25, 28, 30, 20, 24, 27, 26, 25, 26, 28 and 25 cycles | `a2_snoop_latency` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 26, 16, 26, 27, 32, 29, 26, 25, 30, 29, 27, 29 and 26 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on a write tracker in the cycle of its wake, R and B held | at most 40 cycles | seeds 1 and 2: 26 cycles | `snoop_park_after_wake` |
 | Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20 and 1008: 29, 31, 29, 28, 28 and 29 cycles | `contention_snoops` |
@@ -162,12 +162,12 @@ specification.
 | A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.14% (misses at 4:2:1:1), at most 0.01% in the other three phases | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.00% | `credit_order` |
 | Completions per port against its weight share, partition short of credits by cap or by the shared pool, 2 to 8 ports, weights rewritten under traffic, R held | within 5% | seeds 1 to 6: 0.10%, 0.16%, 0.32%, 0.39%, 0.96% and 0.00% | `credit_share_weights` |
-| Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.101 (0.100 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `writeback_rate` |
+| Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.100 (0.100 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `writeback_rate` |
 | Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205 (0.196 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `pull_rate` |
-| Eviction request, credited cycles without a send after its allocation | at most 4 | 2 cycles | `bound_evict_request` |
+| Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle | `bound_evict_request` |
 | Write held by the same-line interlock, AW to B in the `deficit_reload` set-up (weights 4, 4 and six of 1) | at most 288 cycles (16 + W x (18 N + T + 2) at W = 8, N = 1, T = 14) | seed 1: p99 140, worst 147 cycles (4,099 writes) | `bound_interlock` |
 | The same bound at several writer counts, weights, W and N | 16 + W x (18 N + T + 2), T the sum of the port weights (a weight of 0 counted as 1) | seeds 1 to 8: 112 of 160, 237 of 560, 155 of 312, 151 of 328, 35 of 92, 151 of 288, 220 of 384 and 50 of 86 cycles | `bound_interlock_ports` |
-| Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 3 (222 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
+| Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 5 (263 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
 | Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 212 MB, as Verilator reports it | `a4_fairness` |
 
 The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/params.txt`,
@@ -633,7 +633,7 @@ The items below are open. Every test named as failing is listed in
 - `credit_replay_deadlock` fills a partition's credits with trackers that wait for one
   port's replays and runs to completion, but it did not reach the dropped permit from the
   pins on the unfixed design. The fault is reached only by the `arb_permit` unit test.
-- Write-backs sustain 0.102 lines per cycle and write pulls 0.205 (0.196 in the reduced
+- Write-backs sustain 0.100 lines per cycle and write pulls 0.205 (0.196 in the reduced
   build), below the ceilings of 0.11 and 0.22 that 16 eviction entries and 32 pull slots
   give over the 144-cycle round trip. An eviction entry is reused about 9.9 cycles after
   its pull data, most of that time queued for the eviction table's single request
