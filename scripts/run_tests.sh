@@ -11,6 +11,7 @@ first_fail=${FIRST_FAIL:-0}
 vflags=(--main --exe --timing --assert -Wall --x-initial unique --x-assign unique
         -O2 --output-split 20000 --output-split-cfuncs 2000)
 known=dv/tests/known_fail.txt
+params=dv/tests/params.txt
 work=$(mktemp -d)
 results=$work/results
 mkdir -p "$results" "$build"
@@ -147,6 +148,9 @@ run_top() {
 # =============================================================================
 # Reduced and wide configurations
 # =============================================================================
+# Rows of the build list without comments and blank lines
+param_rows() { sed 's/[[:space:]]*#.*//;/^$/d' "$params"; }
+
 # only, if given, is config or config:test, e.g. wide:high_ports_only
 run_config() {  # head tests
   local head=$1 tests=$2 cfg out entries=() t
@@ -165,14 +169,14 @@ run_config() {  # head tests
 }
 
 run_params() {
-  local params=dv/tests/params.txt cfg
+  local cfg
   [ -f "$params" ] || return 0
   while IFS='|' read -r head tests; do
     cfg=$(echo "$head" | awk '{print $1}')
     [ -z "$cfg" ] || [ "$cfg" = default ] && continue
     [ -n "$only" ] && [ "$cfg" != "${only%%:*}" ] && continue
     run_config "$head" "$tests" &
-  done < <(sed 's/[[:space:]]*#.*//;/^$/d' "$params")
+  done < <(param_rows)
   wait
 }
 

@@ -32,7 +32,7 @@ out=$build/top
 gargs=()
 if [ "$cfg" != default ]; then
   out=$build/$cfg
-  head=$(sed 's/[[:space:]]*#.*//;/^$/d' dv/tests/params.txt | awk -v c="$cfg" '$1 == c' | cut -d'|' -f1)
+  head=$(param_rows | awk -v c="$cfg" '$1 == c' | cut -d'|' -f1)
   if [ -z "$head" ]; then
     echo "no configuration $cfg in dv/tests/params.txt"
     exit 2
