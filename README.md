@@ -411,12 +411,15 @@ builds.
 | `dh_snp` | +301.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_snp NETLIST=1` |
 | `dh_d2hreq` | +151.2 ps | +1233.1 ps | `make unit-timing UNIT=dh_d2hreq NETLIST=1` |
 | `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
-| `dh_mshr` (128 trackers) | -190.4 ps (310 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
+| `dh_mshr` (128 trackers) | -282.6 ps (181 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
 | `dh_tag` | -84.0 ps (166 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
 | `dh_port` (one port) | -436.8 ps (600 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
 | `dh_arb` | -205.8 ps (19,108 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
-The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input, and that of `dh_tag`
+The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input. Its run before the
+change of the free list's starved flag, which adds one term to a flag off that path,
+gave -190.4 ps on the same start point, so the two runs differ mostly by synthesis and
+placement. The worst path of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
 where the unit run gives 70%. The worst paths of `dh_port` start at its `tag_outcome_t3`
 input. The worst paths of `dh_arb` start at its `snp_arb_op` input, whose line is
@@ -679,7 +682,7 @@ The items below are open. Every test named as failing is listed in
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
 - The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
-  `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps, `dh_mshr` by 190.4 ps and
+  `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps, `dh_mshr` by 282.6 ps and
   `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 205.8 ps under the present
   constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after
   detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
