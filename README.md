@@ -418,8 +418,8 @@ builds.
 
 The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input. Its run before the
 change of the free list's starved flag, which adds one term to a flag off that path,
-gave -190.4 ps on the same start point, so the two runs differ mostly by synthesis and
-placement. The worst path of `dh_tag`
+gave -190.4 ps on the same start point. The cause of the difference was not traced. The
+worst path of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
 where the unit run gives 70%. The worst paths of `dh_port` start at its `tag_outcome_t3`
 input. The worst paths of `dh_arb` start at its `snp_arb_op` input, whose line is
