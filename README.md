@@ -574,7 +574,15 @@ The items below are open. Every test named as failing is listed in
   new reads wait for the pick raised the fills answered from the fill line in
   `a1_stream` from 29.9% to 35.0% and cut `fill_reserve_ways` to 18 to 20 RdShared per
   round, but the `port` unit test's urgent atomic replay was then not presented while R
-  was held. Neither change is part of the block.
+  was held. A third design keeps the line without the tracker (a kept bit per way),
+  serves other reads from the kept line, lets the woken read wait in its port for a
+  slot, and sends the port's oldest request without allocation when every allowed way
+  is kept. It passed every fill test named above, the reduced and wide lists and
+  `a1_stream` (0.805), with `a2_snoop_latency` at worst 34 cycles. In `keep_mixed_set`
+  seeds 5 and 6 and the reduced build's seed 1, however, a flush of a partition or of
+  everything beside kept lines never ended, and a write or atomic of a kept line waits
+  for the read's engine R with no bound. It has not been timed. None of these changes
+  is part of the block.
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
   (on the pick order before the kept writes went ahead of the other ports,
