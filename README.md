@@ -414,7 +414,7 @@ builds.
 | `dh_mshr` (128 trackers) | -282.6 ps (181 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
 | `dh_tag` | -84.0 ps (166 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
 | `dh_port` (one port) | -436.8 ps (600 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
-| `dh_arb` | -205.8 ps (19,108 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
+| `dh_arb` | -216.1 ps (19,310 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
 The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input. Its run before the
 change of the free list's starved flag, which adds one term to a flag off that path,
@@ -422,9 +422,10 @@ gave -190.4 ps on the same start point. The cause of the difference was not trac
 worst path of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
 where the unit run gives 70%. The worst paths of `dh_port` start at its `tag_outcome_t3`
-input. The worst paths of `dh_arb` start at its `snp_arb_op` input, whose line is
-compared with the head of every port to hold writes to the line of the presented snoop,
-and run through the bank pick. `dh_data` (+99.0 ps) is unchanged and was timed under the
+input. In the `dh_arb` run before the rank of owed kept writes (-205.8 ps), the worst paths
+started at its `snp_arb_op` input, whose line is compared with the head of every port to
+hold writes to the line of the presented snoop, and ran through the bank pick. The
+present run reports its worst endpoints but not their start points. `dh_data` (+99.0 ps) is unchanged and was timed under the
 earlier constraints, which did not time the reset release. `dh_amo` closes setup after
 detailed route with the present constraints (see Layout).
 
@@ -591,8 +592,8 @@ The items below are open. Every test named as failing is listed in
   between the tracker's release and the snoop's next presentation. The hold of new
   writes to the line of a parked snoop compares the head of every port with the 16
   snoop queue lines, which is 128 line compares in `dh_arb`, and no proof covers it.
-  The compare of the presented snoop's line with the port heads lies on the worst path
-  of `dh_arb` (see Timing).
+  The compare of the presented snoop's line with the port heads lay on the worst path
+  of the earlier `dh_arb` run (see Timing).
 - A snoop parked on a tracker whose primary is a write or atomic is answered after the
   tracker's fill, the primary's urgent replay and the same-line interlock of that write.
   Its answer is bounded only through the 24-cycle fill bound that `dh_mshr_chk` asserts,
@@ -691,7 +692,7 @@ The items below are open. Every test named as failing is listed in
   strings that Verible does not break.
 - The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
   `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps, `dh_mshr` by 282.6 ps and
-  `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 205.8 ps under the present
+  `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 216.1 ps under the present
   constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after
   detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
