@@ -174,12 +174,12 @@ The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/pa
 so their reduced-build figures were read from its simulator, built by
 `scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
-`make test` runs 361 simulations: the 21 unit tests of `dv/unit/`, the 262 top-level runs
-of `dv/tests/list.txt` in the default build (155 tests, some of them with several seeds),
-61 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
+`make test` runs 401 simulations: the 21 unit tests of `dv/unit/`, the 295 top-level runs
+of `dv/tests/list.txt` in the default build (163 tests, some of them with several seeds),
+64 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
 wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro models of
-`dv/unit/ram/asap7`, and 17 in a wide build (5 ports, 96 trackers, 256 KiB, 3
-partitions). In the `.ci/run` of the present design 335 passed and the 26 runs listed in
+`dv/unit/ram/asap7`, and 21 in a wide build (5 ports, 96 trackers, 256 KiB, 3
+partitions). In the `.ci/run` of the present design 350 passed and the 51 runs listed in
 `dv/tests/known_fail.txt` failed as listed. The reference model checks every read
 value, every beat of every burst (wrapped beats included, each byte counted against the
 burst's size), every D2H message and every snoop answer, and the bound checkers hold the
@@ -537,13 +537,14 @@ and a half times the memory of the reduced build's.
 `.ci/run` was run on the present design in a fresh clone with an empty HOME (`env -i
 HOME=<empty folder> PATH=$PATH CI=true bash .ci/run`, `JOBS` the eight cores of the
 machine), with a compiler cache that earlier builds had filled (`CCACHE_DIR` outside the
-clone). It closed with `339 passed, 0 failed` after 19 min 41 s: `make test` (335
-passed, 26 listed known failures) in 581 s with lint (29 s), elab (104 s) and the proofs
-(53 s) beside it, then 600 s for the mutants (128 killed, 0 survived). The run took
-7,284 s of user and 876 s of system time.
+clone), while other test builds and a timing run shared the machine. It closed with
+`354 passed, 0 failed` after 27 min: `make test` (350 passed, 51 listed known
+failures) in 780 s with lint (45 s), elab (149 s) and the proofs (59 s) beside it, then
+840 s for the mutants (128 killed, 0 survived, no copy built again). The run took
+9,521 s of user and 1,065 s of system time.
 
-No two-core run was made on the present design. Its 8,160 s of processor time spread over
-two cores give about 68 min, which assumes that two cores are kept as busy as eight and
+No two-core run was made on the present design. Its 10,586 s of processor time spread
+over two cores give about 88 min, which assumes that two cores are kept as busy as eight and
 is an estimate, not a measurement. A run without a filled compiler cache takes longer.
 
 ## Known issues
