@@ -158,7 +158,7 @@ specification.
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles (31 after the data alone) | `snoop_data_parked` |
 | Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 14 cycles | `starve_snoop_partial` |
 | Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 152 and 185 cycles (seeds 1 and 2) | `starve_flush_partial` |
-| A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 31 cycles alone and 32 beside A (3.2%), bandwidth loss 0.72% | `a3_isolation` |
+| A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 31 cycles alone and 31 beside A (0.0%), bandwidth loss 0.74% | `a3_isolation` |
 | A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.14% (misses at 4:2:1:1), at most 0.01% in the other three phases | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.00% | `credit_order` |
 | Completions per port against its weight share, partition short of credits by cap or by the shared pool, 2 to 8 ports, weights rewritten under traffic, R held | within 5% | seeds 1 to 6: 0.10%, 0.16%, 0.32%, 0.39%, 0.96% and 0.00% | `credit_share_weights` |
