@@ -49,6 +49,7 @@ module dh_arb_bank_formal
   line_strb_t                port_wstrb      [      NumPorts];
   logic       [NumPorts-1:0] port_has_deficit;
   logic       [NumPorts-1:0] port_due;
+  logic       [NumPorts-1:0] port_turn_owed;
   logic       [NumPorts-1:0] port_accept;
   logic                      snp_ready;
   logic                      flush_ready;
@@ -80,7 +81,7 @@ module dh_arb_bank_formal
       .port_part        (port_part),
       .port_credit_ok   (port_credit_ok),
       .port_needs_credit(port_needs_credit),
-      .port_has_deficit (port_has_deficit),
+      .port_has_deficit (port_turn_owed),
       .port_front       (port_front),
       .port_older       (port_older),
       .port_accept      (port_accept),
@@ -112,6 +113,9 @@ module dh_arb_bank_formal
       .port_due           (port_due)
   );
 
+  // As in dh_arb, a due kept write counts as owed in the bank pick
+  assign port_turn_owed = port_has_deficit | port_due;
+
   // ===========================================================================
   // Environment
   // ===========================================================================
@@ -128,8 +132,7 @@ module dh_arb_bank_formal
   for (genvar p = 0; p < NumPorts; p++) begin : g_front_env
     always_comb begin
       if (!reset_q) begin
-        a_front_owed :
-        assume (!port_front[p] || (port_kept[p] && (port_has_deficit[p] || port_due[p])));
+        a_front_owed : assume (!port_front[p] || (port_kept[p] && port_turn_owed[p]));
       end
     end
 
@@ -182,7 +185,7 @@ module dh_arb_bank_formal
       port_ready[p] = port_present[p] && port_credit_ok[p] && !u_bank.port_held[p] &&
                       ((port_groups[p] & groups_busy) == '0);
     end
-    port_owed   = port_ready & port_has_deficit;
+    port_owed   = port_ready & port_turn_owed;
     port_urgent = port_ready & u_bank.port_urgent_req;
     urgent_pick = (port_accept & port_urgent) != '0;
     port_lead   = port_ready & port_front;
@@ -212,7 +215,7 @@ module dh_arb_bank_formal
   logic [2:0] flush_wait_q;
 
   assign flush_passed = snp_ready || fill_grant || urgent_pick || lead_pick ||
-                        ((port_accept & port_has_deficit) != '0);
+                        ((port_accept & port_turn_owed) != '0);
 
   always_ff @(posedge clk) begin
     if (reset_q || !u_bank.snoop_clear || snp_ready) begin
