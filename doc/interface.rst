@@ -1128,9 +1128,12 @@ allocating full-line writes, GO_WritePull      eviction entries over the round t
 144 cycles after each request                  sustains about 0.10 in the default build and in
                                                the 2-port, 32-tracker build.
 Write-pull throughput, non-allocating          at most 0.22 lines per cycle, the ceiling of 32
-full-line writes, GO_WritePull 144 cycles      pull slots over the round trip. The block sustains
-after each request                             0.205 in the default build and 0.196 in the
-                                               2-port, 32-tracker build.
+full-line writes, GO_WritePull 144 cycles      pull slots over the round trip. With every slot
+after each request                             in use the block sustains 0.205 in the default
+                                               build and 0.196 in the 2-port, 32-tracker build,
+                                               counted over 8,000 cycles after 2,000 cycles of
+                                               warm-up (``pull_rate``). The slots retire in
+                                               bunches, so a shorter count can give less.
 Requests merged into one tracker               at most one per port
 Poison                                         none; a line with an uncorrectable error is sent
                                                with its stored data

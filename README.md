@@ -163,7 +163,7 @@ specification.
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.00% | `credit_order` |
 | Completions per port against its weight share, partition short of credits by cap or by the shared pool, 2 to 8 ports, weights rewritten under traffic, R held | within 5% | seeds 1 to 6: 0.10%, 0.16%, 0.32%, 0.39%, 0.96% and 0.00% | `credit_share_weights` |
 | Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.100 (0.100 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `writeback_rate` |
-| Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.205 (0.196 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `pull_rate` |
+| Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.2055 (0.1956 in the reduced build), seeds 1 to 4, 8,000 cycles after 2,000 of warm-up | `pull_rate` |
 | Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle | `bound_evict_request` |
 | Write held by the same-line interlock, AW to B in the `deficit_reload` set-up (weights 4, 4 and six of 1) | at most 288 cycles (16 + W x (18 N + T + 2) at W = 8, N = 1, T = 14) | seed 1: p99 140, worst 147 cycles (4,099 writes) | `bound_interlock` |
 | The same bound at several writer counts, weights, W and N | 16 + W x (18 N + T + 2), T the sum of the port weights (a weight of 0 counted as 1) | seeds 1 to 8: 112 of 160, 237 of 560, 155 of 312, 151 of 328, 35 of 92, 151 of 288, 220 of 384 and 50 of 86 cycles | `bound_interlock_ports` |
@@ -646,12 +646,12 @@ The items below are open. Every test named as failing is listed in
 - `credit_replay_deadlock` fills a partition's credits with trackers that wait for one
   port's replays and runs to completion, but it did not reach the dropped permit from the
   pins on the unfixed design. The fault is reached only by the `arb_permit` unit test.
-- Write-backs sustain 0.100 lines per cycle and write pulls 0.205 (0.196 in the reduced
+- Write-backs sustain 0.100 lines per cycle and write pulls 0.2055 (0.1956 in the reduced
   build), below the ceilings of 0.11 and 0.22 that 16 eviction entries and 32 pull slots
   give over the 144-cycle round trip. An eviction entry is reused about 9.9 cycles after
   its pull data, most of that time queued for the eviction table's single request
   register. `writeback_rate` and `pull_rate` accept figures down to 10% below the
-  ceiling. The reduced build's 0.196 pulls per cycle is below the 0.198 that `pull_rate`
+  ceiling. The reduced build's 0.1956 pulls per cycle is below the 0.198 that `pull_rate`
   accepts, and that build's test list does not include `pull_rate`.
 - The return-slot grant of a merge wake counts a slot for the pick whenever any eligible
   entry needs one, whichever entry is picked, so merged reads go back to their ports more
