@@ -500,13 +500,9 @@ return slot when non-cacheable data arrives has the data discarded, its tracker 
 and goes back to its port as a new request, which sends a new D2H request.
 
 After the fill of a cacheable read the read is answered from the fill data when its port
-has set a return slot aside for it. Otherwise the line is kept for the read, which is
-presented again and served as a hit once its port has a return slot. A kept line is
-never chosen as a victim. Reads, writes and atomics that hit it are served as on any
-line and do not wait for the kept read. Only a snoop, a flush that reaches the line, or
-a GO-I or GO-Err that drops the S copy for a write's upgrade takes the line before its
-read is served, and the read is then a new request and sends a new D2H request. A snoop
-that was waiting for the same line is served first.
+has set a return slot aside for it, and is otherwise re-presented and served as a hit. A
+snoop that was waiting for the same line is served first, so the re-presented read can
+find the line gone. It is then a new request and sends a new D2H request.
 
 Secondary merges
 ----------------

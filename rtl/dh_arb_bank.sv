@@ -314,7 +314,6 @@ module dh_arb_bank
         op_pick.full   = req_pick.full;
         op_pick.amo    = req_pick.amo;
         op_pick.replay = req_pick.replay;
-        op_pick.oldest = req_pick.oldest;
         op_pick.trk    = req_pick.trk;
         op_pick.credit = port_needs_credit[PortSelWidth'(pick_index)];
         op_pick.groups = port_groups[PortSelWidth'(pick_index)];

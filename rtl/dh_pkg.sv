@@ -300,7 +300,7 @@ package dh_pkg;
   // Engine line request, presented by a port and held until accepted or
   // withdrawn for a replay. replay marks an operation performed for tracker
   // trk (no credit taken), and urgent a replay that a parked snoop waits for.
-  // oldest marks the port's oldest read still owed on R. credit_wait describes the port rather than the request and holds with or
+  // credit_wait describes the port rather than the request and holds with or
   // without valid: another request that needs a credit could be presented.
   typedef struct packed {
     op_kind_e   kind;
@@ -311,7 +311,6 @@ package dh_pkg;
     port_slot_t slot;
     logic       replay;
     logic       urgent;
-    logic       oldest;
     trk_idx_t   trk;
     logic       both_groups;
     logic       credit_wait;
@@ -330,7 +329,6 @@ package dh_pkg;
     logic            full;
     amo_op_t         amo;
     logic            replay;
-    logic            oldest;
     trk_idx_t        trk;
     logic            credit;
     logic [NumWayGroups-1:0] groups;
