@@ -526,9 +526,12 @@ module dh_port_chk
   else $error("atomic that returns data without its return slot");
 
   // A write or atomic replay that waits in the port while a snoop is parked on
-  // its tracker is urgent. A park lasts from its T3 outcome to the release
-  // broadcast of the tracker, and a release in the park's own cycle ends it.
+  // its tracker is urgent from the second cycle after the park's T3 outcome,
+  // because the port registers the park. A park lasts from its T3 outcome to
+  // the release broadcast of the tracker, and a release in the park's own
+  // cycle ends it.
   logic       [MaxTrackers-1:0] snoop_parked_q;
+  logic       [MaxTrackers-1:0] snoop_seen_q;
   line_addr_t                   snoop_line_q    [MaxTrackers];
   logic       [MaxTrackers-1:0] snoop_park_now;
   logic       [MaxTrackers-1:0] snoop_free_now;
@@ -552,15 +555,17 @@ module dh_port_chk
     for (int unsigned e = 0; e < PortOutstanding; e++) begin
       replay_not_urgent |= ent[e].replay && (ent[e].kind != OpRead) &&
                            (ent[e].state inside {EntWait, EntPresent}) && !ent[e].urgent &&
-                           snoop_parked_q[ent[e].trk] && (snoop_line_q[ent[e].trk] == ent[e].addr);
+                           snoop_seen_q[ent[e].trk] && (snoop_line_q[ent[e].trk] == ent[e].addr);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snoop_parked_q <= '0;
+      snoop_seen_q   <= '0;
     end else begin
       snoop_parked_q <= (snoop_parked_q | snoop_park_now) & ~snoop_free_now;
+      snoop_seen_q   <= snoop_parked_q & ~snoop_free_now;
     end
   end
 

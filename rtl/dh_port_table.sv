@@ -133,6 +133,31 @@ module dh_port_table
   entry_vec_t                park_vec;
   entry_vec_t                urge_vec;
 
+  // Snoop parks are taken one cycle after T3 from a register, so the tracker
+  // compare with every entry stays off the outcome input. A park is then
+  // seen as if it came a cycle later, against the entries of that cycle.
+  logic     [NumBanks-1:0] snoop_park_q;
+  trk_idx_t                snoop_trk_q  [NumBanks];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_park_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        snoop_park_q[b] <= tag_outcome_t3[b].valid && (tag_outcome_t3[b].src == SrcSnoop) &&
+                           (tag_outcome_t3[b].outcome == OutParkTrk);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (tag_outcome_t3[b].valid) begin
+        snoop_trk_q[b] <= tag_outcome_t3[b].trk;
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       outcome_mine[b] = tag_outcome_t3[b].valid && (tag_outcome_t3[b].src == SrcPort) &&
@@ -148,11 +173,11 @@ module dh_port_table
       outcome_both[e] = tag_outcome_t3[bank].retry_both_groups;
       outcome_primary[e] = !tag_outcome_t3[bank].credit_return;
       // Snoop parks on the tracker that owns the entry or that its replay serves
-      park_vec[e]     = ((ent_q[e].state == EntOwned) &&
-                         snoop_parks_on(tag_outcome_t3[bank], ent_q[e].park_trk)) ||
-                        (ent_q[e].replay &&
-                         (ent_q[e].state inside {EntWait, EntPresent, EntIssued}) &&
-                         snoop_parks_on(tag_outcome_t3[bank], ent_q[e].trk));
+      park_vec[e]     = snoop_park_q[bank] &&
+                        (((ent_q[e].state == EntOwned) && (snoop_trk_q[bank] == ent_q[e].park_trk)) ||
+                         (ent_q[e].replay &&
+                          (ent_q[e].state inside {EntWait, EntPresent, EntIssued}) &&
+                          (snoop_trk_q[bank] == ent_q[e].trk)));
       urge_vec[e]     = park_vec[e] && (ent_q[e].state inside {EntWait, EntPresent});
       wake_hit[e]     = mshr_port_wake.valid && (mshr_port_wake.port == PortId) &&
                         (mshr_port_wake.slot == port_slot_t'(e));
@@ -442,7 +467,8 @@ module dh_port_table
 
         // Outcome
         if (outcome_hit[e]) begin
-          nxt.urgent = cur.urgent && (outcome_kind[e] == OutRetry) && outcome_both[e];
+          nxt.urgent = (cur.urgent || park_vec[e]) && (outcome_kind[e] == OutRetry) &&
+                       outcome_both[e];
           case (outcome_kind[e])
             OutDone: nxt.state = EntDone;
             OutOwned: begin
