@@ -931,20 +931,23 @@ A snoop parked on a tracker whose primary is a write or atomic is answered only 
 primary's replay has passed T2 and released the line. The F2 wake of such a tracker is
 therefore marked urgent (``mshr_port_wake.urgent``) when a snoop is parked on it,
 counting a park at T3 in the F2 cycle. A snoop that parks later makes the replay urgent
-wherever the replay then is. The port compares every T3 snoop park with the tracker of
-each entry the tracker owns and of each replay that waits, is presented or is issued, and
-``dh_arb`` compares it with its request stage and with the request presented in that
+wherever the replay then is. The port registers each T3 snoop park and compares it in
+the next cycle with the tracker of each entry the tracker owns and of each replay that
+waits, is presented or is issued, so a park reaches the port's pick one cycle after T3.
+``dh_arb`` compares it with its request stage and with the request presented in the T3
 cycle. An owned entry keeps such a park in its urgent flag, which takes effect when the
 entry is woken as a write or atomic replay by ``mshr_port_wake`` or as a replay by a
 merge wake. A park in the cycle in which the wake arrives, which the F2 decision cannot
 see, is therefore counted. So is a park on a tracker that holds merged requests or a read
 primary for a merge wake, since the snoop waits for their replays. A read woken by
-``mshr_port_wake`` is not made urgent in this way, because its tracker was freed at F2
-and that release woke the snoop. ``dh_port_chk`` asserts that a write or atomic replay
-that waits in the port while a snoop is parked on its tracker is urgent. The port
-presents the urgent replay ahead of all its other entries and withdraws a held request
-for it, the request stage moves it to the head, and the bank picks it right after the
-snoop rank. The replay is charged to its port's deficit like any other pick but leaves
+``mshr_port_wake`` is not made urgent by a park before its wake cycle, because its
+tracker was freed at F2 and that release woke the snoop. A park in the wake cycle reaches
+the port when the read already waits as a replay of that tracker, and it is then made
+urgent as by any later park. ``dh_port_chk`` asserts that a write or atomic replay that
+waits in the port while a snoop is parked on its tracker is urgent from the second cycle
+after the park's T3 outcome. The port presents the urgent replay ahead of all its other
+entries and withdraws a held request for it, the request stage moves it to the head,
+and the bank picks it right after the snoop rank. The replay is charged to its port's deficit like any other pick but leaves
 the rotation pointer where it was, so the port whose turn it took is still served next.
 The flag is cleared by the replay's outcome, except that a replay sent back to try both
 way groups stays urgent, and when the entry goes back to its port as a new request. A
