@@ -14,6 +14,7 @@ module dh_port_pick
     input  entry_vec_t head_vec,
     input  entry_vec_t follower_of_vec,
     input  entry_vec_t urge_vec,
+    input  entry_vec_t urge_now_vec,
     // return slots
     input  logic       pick_head_ok,
     input  logic       pick_other_ok,
@@ -211,16 +212,20 @@ module dh_port_pick
       cur.amo         = ent_q[e].amo;
       cur.slot        = port_slot_t'(e);
       cur.replay      = ent_q[e].replay;
-      cur.urgent      = ent_q[e].urgent || urge_vec[e];
+      cur.urgent      = ent_q[e].urgent || urge_vec[e] || urge_now_vec[e];
       cur.trk         = ent_q[e].trk;
       cur.both_groups = ent_q[e].both_groups;
       pick_req        = port_req_t'(pick_req | (pick_vec[e] ? cur : '0));
     end
   end
 
+  logic pres_urge;
+
+  assign pres_urge = urge_vec[pres_idx_q] || urge_now_vec[pres_idx_q];
+
   always_comb begin
     pres_req_d = pres_req_q;
-    if (urge_vec[pres_idx_q]) begin
+    if (pres_urge) begin
       pres_req_d.urgent = 1'b1;
     end
     if (pick_any) begin
@@ -246,7 +251,7 @@ module dh_port_pick
       if (pick_any || pick_new) begin
         pres_idx_q <= pick_any ? pick_idx : rd_idx;
       end
-      if (pick_any || pick_new || urge_vec[pres_idx_q]) begin
+      if (pick_any || pick_new || pres_urge) begin
         pres_req_q <= pres_req_d;
       end
     end

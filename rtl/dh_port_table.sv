@@ -132,6 +132,7 @@ module dh_port_table
   entry_vec_t                data_hit;
   entry_vec_t                park_vec;
   entry_vec_t                urge_vec;
+  entry_vec_t                urge_now_vec;
 
   // Snoop parks are taken one cycle after T3 from a register, so the tracker
   // compare with every entry stays off the outcome input. A park is then
@@ -179,6 +180,11 @@ module dh_port_table
                           (ent_q[e].state inside {EntWait, EntPresent, EntIssued}) &&
                           (snoop_trk_q[bank] == ent_q[e].trk)));
       urge_vec[e]     = park_vec[e] && (ent_q[e].state inside {EntWait, EntPresent});
+      // The request formed or held in the park's own cycle is marked urgent at
+      // once, because the arbiter compares the park only with the request
+      // presented in that cycle
+      urge_now_vec[e] = ent_q[e].replay && (ent_q[e].state inside {EntWait, EntPresent}) &&
+                        snoop_parks_on(tag_outcome_t3[bank], ent_q[e].trk);
       wake_hit[e]     = mshr_port_wake.valid && (mshr_port_wake.port == PortId) &&
                         (mshr_port_wake.slot == port_slot_t'(e));
       merge_hit[e]    = mshr_port_merge_wake.valid && mshr_port_merge_wake.ports[PortId] &&
@@ -342,6 +348,7 @@ module dh_port_table
       .head_vec          (head_vec),
       .follower_of_vec   (follower_of_vec),
       .urge_vec          (urge_vec),
+      .urge_now_vec      (urge_now_vec),
       .pick_head_ok      (pick_head_ok),
       .pick_other_ok     (pick_other_ok),
       .new_grant         (new_grant),
