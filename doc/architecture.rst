@@ -1065,16 +1065,23 @@ its share cannot take a credit in each such cycle without paying it back. A part
 that has not been short grants every port, so the ports of a partition with spare
 credits are not held to their weights.
 
-Each port has a second 10-bit signed counter, its credit deficit, which is decremented
-by every credit take, including takes made while the partition has ample credits. A
-take whose op parks or is retried at T3 is given back one cycle after the outcome (up
-to twice the weight), because the op takes a credit again when it is presented again,
-while hits and merges stay charged. The
-counters of a partition are reloaded when none of its waiting ports has credit deficit
-left, and the port weight is added to every counter. A counter saturates at twice the
-weight, so a port that had no credit request at the reload keeps the rest of its
-share. Takes within a partition therefore follow the weights over time, and a
-port that holds a permit also holds the lookup reload like a ready port.
+Each port has a second signed counter, its credit deficit, which is decremented by every
+credit take, including takes made while the partition has ample credits. The counters
+of a partition are reloaded when none of its waiting ports has credit deficit left, and
+the port weight is added to every counter. A reload saturates at twice the weight, so a
+port that had no credit request at the reload keeps the rest of its share. A take at
+the floor of -256 is not charged. Takes within a partition therefore follow the weights
+over time, and a port that holds a permit also holds the lookup reload like a ready
+port.
+
+A take whose op parks or is retried at T3 is given back one cycle after the outcome,
+because the op takes a credit again when it is presented again, while hits and merges
+stay charged. The refund restores exactly the charge of its take, whatever the counter
+stands at. The outcome arrives a fixed 5 cycles after the take, so a 5-stage delay line
+per port records whether each take was charged, and the refund of a take that fell on
+the floor is dropped. A reload between a take and its refund therefore costs the port
+nothing, and the refunds of the takes in flight can lift a counter by up to 5 above
+twice the weight. The counter has 11 bits for the range -256 to 515.
 
 The flush sequencer puts the flushed partition (every partition for flush-all) into
 no-allocate mode, waits for the trackers that were live at the start, walks every set

@@ -28,6 +28,9 @@ module dh_arb_chk
     input pipe_op_t                 arb_tag_op_i       [NumBanks],
     input logic      [NumPorts-1:0] port_accept_bank   [NumBanks],
     input deficit_t                 deficit            [NumPorts],
+    input credit_deficit_t          credit_deficit     [NumPorts],
+    input logic      [NumPorts-1:0] credit_take,
+    input logic      [NumPorts-1:0] credit_refund,
     input outcome_t                 tag_outcome_t3     [NumBanks],
     input credit_return_t           mshr_arb_credit    [NumBanks+1],
     input logic      [         9:0] credit_held        [NumPartitions],
@@ -92,6 +95,32 @@ module dh_arb_chk
     a_deficit_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_deficit >= DeficitFloor && port_deficit <= deficit_t'(255));
+
+    // A refund lands on a take RefundDelay cycles back, and the refunds of
+    // takes still in flight can lift a reloaded counter past twice the weight
+    credit_deficit_t        port_credit_deficit;
+    logic                   refund;
+    logic [RefundDelay-1:0] take_line_q;
+
+    assign port_credit_deficit = credit_deficit[p];
+    assign refund              = credit_refund[p];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        take_line_q <= '0;
+      end else begin
+        take_line_q <= {take_line_q[RefundDelay-2:0], credit_take[p]};
+      end
+    end
+
+    a_refund_after_take :
+    assert property (@(posedge clk) disable iff (!rst_n) refund |-> take_line_q[RefundDelay-1])
+    else $error("dh_arb: port %0d credit refund without a take %0d cycles before", p, RefundDelay);
+
+    a_credit_deficit_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_credit_deficit >= CreditDeficitFloor && port_credit_deficit <= CreditDeficitCeiling)
+    else $error("dh_arb: port %0d credit deficit %0d out of range", p, port_credit_deficit);
   end
 
   a_flush_take_needs_op :
@@ -263,6 +292,9 @@ bind dh_arb dh_arb_chk #(
     .arb_tag_op_i       (arb_tag_op_i),
     .port_accept_bank   (port_accept_bank),
     .deficit            (u_wrr.deficit_q),
+    .credit_deficit     (u_credit.credit_deficit_q),
+    .credit_take        (port_take),
+    .credit_refund      (u_credit.port_refund_q),
     .tag_outcome_t3     (tag_outcome_t3),
     .mshr_arb_credit    (mshr_arb_credit),
     .credit_held        (u_credit.held_q),

@@ -259,19 +259,19 @@ module dh_arb_credit
   // first waiting port with credit deficit may take one, so takes follow the
   // weights. The counters of a partition reload when none of its waiting
   // ports has credit deficit left.
-  deficit_t                     credit_deficit_q [NumPorts];
-  deficit_t                     credit_deficit_d [NumPorts];
-  deficit_t                     credit_weight    [NumPorts];
-  deficit_t                     credit_base      [NumPorts];
-  logic     [     NumPorts-1:0] port_credit_left;
-  logic     [NumPartitions-1:0] part_reload;
-  logic     [     NumPorts-1:0] port_candidate;
-  logic     [     NumPorts-1:0] port_first;
-  logic     [NumPartitions-1:0] part_claimed;
+  credit_deficit_t                     credit_deficit_q [NumPorts];
+  credit_deficit_t                     credit_deficit_d [NumPorts];
+  credit_deficit_t                     credit_weight    [NumPorts];
+  credit_deficit_t                     credit_base      [NumPorts];
+  logic            [     NumPorts-1:0] port_credit_left;
+  logic            [NumPartitions-1:0] part_reload;
+  logic            [     NumPorts-1:0] port_candidate;
+  logic            [     NumPorts-1:0] port_first;
+  logic            [NumPartitions-1:0] part_claimed;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_credit_left[p] = (credit_deficit_q[p] > deficit_t'(0));
+      port_credit_left[p] = (credit_deficit_q[p] > credit_deficit_t'(0));
     end
     for (int n = 0; n < NumPartitions; n++) begin
       part_reload[n] = 1'b1;
@@ -328,6 +328,27 @@ module dh_arb_credit
     end
   end
 
+  // A refund undoes exactly the charge of its take. The bank pipeline never
+  // stalls, so the refund of a take arrives RefundDelay cycles later, and a
+  // delay line of the charges tells whether that take was charged or fell
+  // on the floor. A refund is never clipped at the top, because a reload
+  // between the take and the refund would otherwise keep the charge.
+  logic [ RefundDelay-1:0] take_charged_q[NumPorts];
+  logic [    NumPorts-1:0] port_charge;
+  logic [    NumPorts-1:0] port_repay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        take_charged_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        take_charged_q[p] <= {take_charged_q[p][RefundDelay-2:0], port_charge[p]};
+      end
+    end
+  end
+
   // Every other take is charged, so a port that takes while credits are
   // plentiful goes below zero and gets that much less after its partition's
   // next reload. Deficit left at a reload is kept up to one weight, because a
@@ -335,20 +356,21 @@ module dh_arb_credit
   // otherwise lose the rest of its share.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      credit_weight[p] = deficit_weight(csr_arb_port_weight[p]);
+      credit_weight[p] = credit_deficit_t'(deficit_weight(csr_arb_port_weight[p]));
       credit_base[p]   = credit_deficit_q[p];
       if (part_reload[PartWidth'(port_part[p])]) begin
         credit_base[p] = (credit_deficit_q[p] > credit_weight[p]) ?
                          credit_weight[p] + credit_weight[p] :
                          credit_deficit_q[p] + credit_weight[p];
       end
+      port_charge[p]      = port_take[p] && (credit_base[p] > CreditDeficitFloor);
+      port_repay[p]       = port_refund_q[p] && take_charged_q[p][RefundDelay-1];
       credit_deficit_d[p] = credit_base[p];
-      if (port_take[p] && !port_refund_q[p] && (credit_base[p] > DeficitFloor)) begin
-        credit_deficit_d[p] = credit_base[p] - deficit_t'(1);
+      if (port_charge[p] && !port_repay[p]) begin
+        credit_deficit_d[p] = credit_base[p] - credit_deficit_t'(1);
       end
-      if (port_refund_q[p] && !port_take[p] &&
-          (credit_base[p] < credit_weight[p] + credit_weight[p])) begin
-        credit_deficit_d[p] = credit_base[p] + deficit_t'(1);
+      if (port_repay[p] && !port_charge[p]) begin
+        credit_deficit_d[p] = credit_base[p] + credit_deficit_t'(1);
       end
     end
   end
@@ -360,7 +382,7 @@ module dh_arb_credit
       end
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (part_reload[PartWidth'(port_part[p])] || port_take[p] || port_refund_q[p]) begin
+        if (part_reload[PartWidth'(port_part[p])] || port_charge[p] || port_repay[p]) begin
           credit_deficit_q[p] <= credit_deficit_d[p];
         end
       end

@@ -18,6 +18,20 @@ package dh_arb_pkg;
   endfunction
 
   // ===========================================================================
+  // Credit deficit counters
+  // ===========================================================================
+  // A refund comes back RefundDelay cycles after its take and is never
+  // clipped, so a reload to twice the weight can be followed by the refunds
+  // of the takes still in the bank pipeline.
+  localparam int unsigned RefundDelay = 5;
+  localparam int unsigned CreditDeficitWidth = DeficitWidth + 1;
+
+  typedef logic signed [CreditDeficitWidth-1:0] credit_deficit_t;
+
+  localparam credit_deficit_t CreditDeficitFloor = credit_deficit_t'(-256);
+  localparam credit_deficit_t CreditDeficitCeiling = credit_deficit_t'(2 * 255 + RefundDelay);
+
+  // ===========================================================================
   // Request stage entry
   // ===========================================================================
   typedef struct packed {

@@ -228,6 +228,24 @@ module dh_arb_credit_formal
     end
   end
 
+  // The credit deficit stays within its width. The charges still in the
+  // refund delay line bound how far refunds can lift a reloaded counter.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    int signed deficit;
+    int signed pending;
+
+    assign deficit = int'(u_credit.credit_deficit_q[p]);
+    assign pending = deficit + $countones(u_credit.take_charged_q[p]);
+
+    always_comb begin
+      if (!reset_q) begin
+        a_credit_deficit_range :
+        assert ((deficit >= int'(CreditDeficitFloor)) && (deficit <= int'(CreditDeficitCeiling)));
+        a_credit_deficit_pending : assert (pending <= int'(CreditDeficitCeiling));
+      end
+    end
+  end
+
   for (genvar n = 0; n < NumPartitions; n++) begin : g_part
     always_comb begin
       if (!reset_q) begin

@@ -13,7 +13,12 @@ module tb_arb_share;
   // served replay completes the read, and the port starts a new one. Each
   // setup runs with these fixed delays, with up to LoopJitter cycles added to
   // the first and 1 to ReplayJitter cycles for the second, and with the
-  // credits of every Group cycles of takes returned together.
+  // credits of every Group cycles of takes returned together. In the parked
+  // setups ParkPercent of the takes park at T3 instead, which returns the
+  // credit in the outcome, and the read is presented again as a new credit
+  // request ParkDelay cycles later. Only the takes that do not park count
+  // towards a port's share. The park rate is high so that refunds often
+  // arrive after a reload has raised the port's credit deficit to its cap.
   localparam int NumPorts = DefaultPorts;
   localparam int NumPartitions = DefaultPartitions;
   localparam int NumTrackers = DefaultTrackers;
@@ -24,6 +29,9 @@ module tb_arb_share;
   localparam int ReplayDelay = 2;
   localparam int ReplayJitter = 4;
   localparam int Group = 8;
+  localparam int ParkPercent = 60;
+  localparam int ParkDelay = 8;
+  localparam int T3Delay = 3;
   localparam int Seed = 7;
   localparam int WarmCycles = 3000;
   localparam int WindowCycles = 20000;
@@ -66,6 +74,12 @@ module tb_arb_share;
   longint     replay_cycle [$];
   int         replay_port  [$];
   line_addr_t replay_addr  [$];
+  bit         parking;
+  outcome_t   park_outcome [$];
+  int         park_wait    [$];
+  longint     again_cycle  [$];
+  int         again_port   [$];
+  line_addr_t again_addr   [$];
 
   function automatic line_addr_t make_line(int port, int index);
     line_addr_t line;
@@ -113,7 +127,20 @@ module tb_arb_share;
         if (bus.arb_tag_op_i[b].valid && (bus.arb_tag_op_i[b].src == SrcPort)) begin
           int p;
           p = int'(bus.arb_tag_op_i[b].port);
-          if (bus.arb_tag_op_i[b].credit) begin
+          if (bus.arb_tag_op_i[b].credit && parking && ($urandom_range(99) < ParkPercent)) begin
+            outcome_t park;
+            park               = '0;
+            park.valid         = 1'b1;
+            park.src           = SrcPort;
+            park.kind          = OpRead;
+            park.outcome       = OutParkSet;
+            park.port          = port_idx_t'(p);
+            park.part          = part_idx_t'(0);
+            park.addr          = bus.arb_tag_op_i[b].addr;
+            park.credit_return = 1'b1;
+            park_outcome.push_back(park);
+            park_wait.push_back(T3Delay);
+          end else if (bus.arb_tag_op_i[b].credit) begin
             taken[p]++;
             event_cycle.push_back(longint'(bus.cycle) + loop_delay());
             event_port.push_back(p);
@@ -129,12 +156,41 @@ module tb_arb_share;
     end
   end
 
-  // Credit returns, replays and the presentation of each queue head
+  // Credit returns, T3 outcomes of parked takes, replays and the presentation
+  // of each queue head
   always @(negedge bus.clk) begin
     for (int r = 0; r <= NumBanks; r++) begin
       bus.mshr_arb_credit[r] = '0;
     end
+    for (int b = 0; b < NumBanks; b++) begin
+      bus.tag_outcome_t3[b] = '0;
+    end
     if (bus.rst_n) begin
+      for (int i = park_wait.size() - 1; i >= 0; i--) begin
+        park_wait[i]--;
+        if (park_wait[i] == 0) begin
+          bus.tag_outcome_t3[park_outcome[i].addr[BankWidth-1:0]] = park_outcome[i];
+          again_cycle.push_back(longint'(bus.cycle) + longint'(ParkDelay));
+          again_port.push_back(int'(park_outcome[i].port));
+          again_addr.push_back(park_outcome[i].addr);
+          park_outcome.delete(i);
+          park_wait.delete(i);
+        end
+      end
+      for (int i = again_cycle.size() - 1; i >= 0; i--) begin
+        if (again_cycle[i] <= longint'(bus.cycle)) begin
+          port_req_t again;
+          again       = '0;
+          again.kind  = OpRead;
+          again.addr  = again_addr[i];
+          again.alloc = 1'b1;
+          again.slot  = port_slot_t'(again_addr[i]);
+          queue[again_port[i]].push_front(again);
+          again_cycle.delete(i);
+          again_port.delete(i);
+          again_addr.delete(i);
+        end
+      end
       for (int i = event_cycle.size() - 1; i >= 0; i--) begin
         if (event_cycle[i] <= longint'(bus.cycle)) begin
           credit_due++;
@@ -195,6 +251,11 @@ module tb_arb_share;
     replay_cycle.delete();
     replay_port.delete();
     replay_addr.delete();
+    park_outcome.delete();
+    park_wait.delete();
+    again_cycle.delete();
+    again_port.delete();
+    again_addr.delete();
   endtask
 
   task automatic fail(string message);
@@ -220,6 +281,9 @@ module tb_arb_share;
     end
     if (group_cycles > 1) begin
       label = {name, ", grouped returns"};
+    end
+    if (parking) begin
+      label = {name, ", parked takes"};
     end
     bus.rst_n = 1'b0;
     idle_inputs();
@@ -275,7 +339,7 @@ module tb_arb_share;
     logic [7:0] zero[Members];
     logic [7:0] three_one[Members];
     logic [7:0] equal[Members];
-    real        dev[12];
+    real        dev[14];
     real        worst;
 
     void'($urandom(Seed));
@@ -291,6 +355,12 @@ module tb_arb_share;
       run_case("cap 16 from 0:0 to 3:1", zero, three_one, 16, 0, dev[4*k+2]);
       run_case("cap 16 at 1:1", equal, equal, 16, 0, dev[4*k+3]);
     end
+    jitter       = 1'b0;
+    group_cycles = 1;
+    parking      = 1'b1;
+    run_case("pool 32 at 3:1", three_one, three_one, 255, NumTrackers - 32, dev[12]);
+    run_case("pool 32 at 1:1", equal, equal, 255, NumTrackers - 32, dev[13]);
+    parking = 1'b0;
 
     worst = 0.0;
     foreach (dev[i]) begin
