@@ -888,8 +888,9 @@ Rank Candidate                                    Note
 6    other ready port                             rotating from the bank's pointer
 ==== ============================================ ========================================
 
-The pick is work-conserving. Any other ready port is served whenever no ready port owed
-a lookup is in the bank, so a tracker's write never waits for another port's credit. A
+The pick is work-conserving outside the first cycle of a snoop that cannot go (see
+below). Any other ready port is served whenever no ready port owed a lookup is in the
+bank, so a tracker's write never waits for another port's credit. A
 flush never takes a slot a port is owed, yet it progresses in every round.
 
 The bank's pointer moves past a port that the same-line interlock holds, because other
@@ -972,11 +973,14 @@ picked, and the flush flag when a flush op clear of the interlock is not picked.
 either flag is set, no partial write or atomic is picked in the bank, so no new P+8
 reservation is made and the reservations drain within the five-cycle reservation
 window. A write or atomic to the line of the snoop presented in the bank is held back as
-well, from the cycle the snoop reaches the bank until it is picked. Otherwise such a
-write could be picked while the snoop waits for the data ports and renew the interlock
-at every release, so a snoop clear of the interlock stays clear until it is picked. A
-port held back in either way keeps its deficit and holds the reload back, as a port
-held by its data port does. The bounds that follow are given in the table below,
+well, from the cycle after the snoop reaches the bank until it is picked. Otherwise such
+a write could be picked while the snoop waits for the data ports and renew the interlock
+at every release. The line is compared from a registered copy of the presented snoop,
+so the snoop input stays off the port pick. A snoop that was not presented in the cycle
+before (by its snoop queue index) has no copy yet, and in that cycle the bank picks the
+snoop or nothing. A snoop clear of the interlock therefore stays clear until it is
+picked. A port held back in either way keeps its deficit and holds the reload back, as
+a port held by its data port does. The bounds that follow are given in the table below,
 asserted in ``dh_arb_bank_chk`` and proved with the bank pick.
 
 ============ ============================================================================
@@ -984,11 +988,12 @@ Op           Picked within
 ============ ============================================================================
 snoop        6 cycles of reaching the bank while clear of the interlock
 flush op     6 cycles in which the bank picks no snoop, no urgent replay and no port
-             owed a slot and grants no fill, while clear of the interlock
+             owed a slot, grants no fill and has no snoop in its first cycle, while
+             clear of the interlock
 owed kept    the first cycle in which the bank picks no snoop and no urgent replay and
 head         no older owed kept head is ready
 port with    ``NumPorts`` cycles in which the bank picks no snoop, no urgent replay and
-deficit      no owed kept head, while it stays ready
+deficit      no owed kept head and has no snoop in its first cycle, while it stays ready
 ============ ============================================================================
 
 The flags are registered so that the interlock compare and the pick stay off the port

@@ -108,11 +108,17 @@ module dh_arb_bank
   // within ResvDepth cycles. The flags are registered to keep the interlock
   // compare and the pick out of the port pick.
   //
-  // A write or atomic to the line of the presented snoop is held as well.
+  // A write or atomic to the line of a waiting snoop is held as well.
   // Otherwise it could be picked in a cycle the snoop waits for the data
   // ports and interlock the line again, which repeats at each release. The
-  // compare uses the registered snoop address, not the snoop's own interlock
-  // compare.
+  // line is compared from a registered copy of the presented snoop, to keep
+  // the snoop input off the port pick. A snoop not presented in the cycle
+  // before has no copy yet, so in its first cycle the bank picks the snoop
+  // or nothing.
+  logic                snoop_known_q;
+  snoop_idx_t          snoop_idx_q;
+  line_addr_t          snoop_line_q;
+  logic                snoop_fresh;
   logic                snoop_hold_q;
   logic                flush_hold_q;
   logic                resv_hold;
@@ -121,14 +127,15 @@ module dh_arb_bank
   logic [NumPorts-1:0] port_held;
   logic [NumPorts-1:0] port_urgent_req;
 
-  assign resv_hold = snoop_hold_q || flush_hold_q;
+  assign resv_hold   = snoop_hold_q || flush_hold_q;
+  assign snoop_fresh = snp_op.valid && !(snoop_known_q && (snp_op.snp_idx == snoop_idx_q));
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       port_rmw[p]     = (port_req[p].kind == OpAtomic) ||
                         ((port_req[p].kind == OpWrite) && !port_req[p].full);
-      port_snooped[p] = snp_op.valid && writes_line(port_req[p].kind) &&
-                        (port_req[p].addr == snp_op.addr);
+      port_snooped[p] = snoop_known_q && writes_line(port_req[p].kind) &&
+                        (port_req[p].addr == snoop_line_q);
       port_held[p]    = (resv_hold && port_rmw[p]) || port_snooped[p];
       port_urgent_req[p] = port_req[p].urgent;
     end
@@ -239,6 +246,8 @@ module dh_arb_bank
       case_port_pick[c] = '0;
       if (snoop_go) begin
         case_pick[c] = PickSnoop;
+      end else if (snoop_fresh) begin
+        case_pick[c] = PickNone;
       end else if (|port_urgent) begin
         case_pick[c]      = PickPort;
         case_urgent[c]    = 1'b1;
@@ -342,6 +351,7 @@ module dh_arb_bank
         hist_valid[k] <= 1'b0;
       end
       op_valid_q <= 1'b0;
+      snoop_known_q <= 1'b0;
       snoop_hold_q <= 1'b0;
       flush_hold_q <= 1'b0;
     end else begin
@@ -356,8 +366,17 @@ module dh_arb_bank
         hist_valid[k] <= hist_valid[k-1];
       end
       op_valid_q <= op_pick.valid;
+      snoop_known_q <= snp_op.valid && !snoop_go;
       snoop_hold_q <= snoop_clear && !snoop_go;
       flush_hold_q <= flush_present && flush_clear && (pick != PickFlush);
+    end
+  end
+
+  // Snoop copy, loaded with every presented snoop
+  always_ff @(posedge clk) begin
+    if (snp_op.valid) begin
+      snoop_idx_q  <= snp_op.snp_idx;
+      snoop_line_q <= snp_op.addr;
     end
   end
 

@@ -27,6 +27,7 @@ module dh_arb_bank_chk
     input logic       [    NumPorts-1:0] port_held,
     input logic       [    NumPorts-1:0] port_urgent_req,
     input logic                          snoop_clear,
+    input logic                          snoop_fresh,
     input logic                          flush_clear
 );
 
@@ -53,8 +54,8 @@ module dh_arb_bank_chk
   // clear of the RMW reservation and of a granted fill, and no waiting snoop
   // or flush op holds back its partial write or atomic. The bound is that a
   // port that stays ready with deficit left is picked within NumPorts cycles
-  // in which no snoop, urgent replay or owed kept write is picked. passed
-  // counts the cycles it has waited.
+  // in which no snoop, urgent replay or owed kept write is picked and no
+  // snoop is in its first cycle. passed counts the cycles it has waited.
   logic [NumWayGroups-1:0]                groups_busy;
   logic [    NumPorts-1:0]                port_ready;
   logic [    NumPorts-1:0]                port_urgent;
@@ -95,7 +96,7 @@ module dh_arb_bank_chk
       for (int p = 0; p < NumPorts; p++) begin
         if (!port_owed[p] || port_accept[p]) begin
           passed_q[p] <= '0;
-        end else if (!snp_ready && !urgent_pick && !lead_pick) begin
+        end else if (!snp_ready && !snoop_fresh && !urgent_pick && !lead_pick) begin
           passed_q[p] <= passed_q[p] + 1'b1;
         end
       end
@@ -114,7 +115,7 @@ module dh_arb_bank_chk
   logic [HoldWidth-1:0] snoop_wait_q;
   logic [HoldWidth-1:0] flush_wait_q;
 
-  assign flush_passed = snp_ready || fill_grant || urgent_pick ||
+  assign flush_passed = snp_ready || snoop_fresh || fill_grant || urgent_pick ||
                         ((port_accept & port_has_deficit) != '0);
 
   // presented snoop changed
@@ -182,12 +183,12 @@ module dh_arb_bank_chk
 
   a_urgent_first :
   assert property (@(posedge clk) disable iff (!rst_n || !check_q)
-                   port_urgent != '0 && !snp_ready |-> urgent_pick)
+                   port_urgent != '0 && !snp_ready && !snoop_fresh |-> urgent_pick)
   else $error("dh_arb_bank: urgent replay passed over");
 
   a_lead_first :
   assert property (@(posedge clk) disable iff (!rst_n || !check_q)
-                   port_lead != '0 && port_urgent == '0 && !snp_ready |-> lead_pick)
+                   port_lead != '0 && port_urgent == '0 && !snp_ready && !snoop_fresh |-> lead_pick)
   else $error("dh_arb_bank: owed kept write passed over");
 
   a_lead_oldest :
@@ -197,8 +198,15 @@ module dh_arb_bank_chk
 
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n || !check_q)
-                   port_ready != '0 && !snp_ready |-> port_accept != '0 || flush_ready)
+                   port_ready != '0 && !snp_ready && !snoop_fresh |-> port_accept != '0 || flush_ready)
   else $error("dh_arb_bank: ready port left idle");
+
+  // A snoop in its first cycle is picked or the bank idles, so no write to
+  // its line can pass it before the line is held
+  a_fresh_snoop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q)
+                   snoop_fresh |-> port_accept == '0 && !flush_ready)
+  else $error("dh_arb_bank: pick beside a snoop in its first cycle");
 
   a_snoop_within :
   assert property (@(posedge clk) disable iff (!rst_n || !check_q) int'(snoop_wait_q) <= HoldBound)
@@ -247,5 +255,6 @@ bind dh_arb_bank dh_arb_bank_chk #(
     .port_held       (port_held),
     .port_urgent_req (port_urgent_req),
     .snoop_clear     (snoop_clear),
+    .snoop_fresh     (snoop_fresh),
     .flush_clear     (flush_clear)
 );

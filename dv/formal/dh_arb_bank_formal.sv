@@ -165,8 +165,8 @@ module dh_arb_bank_formal
   // clear of the RMW reservation and of a granted fill, and no waiting snoop
   // or flush op holds back its partial write or atomic. The bound is that a
   // port that stays ready with deficit left is picked within NumPorts cycles
-  // in which no snoop or urgent replay is picked. passed counts the cycles it
-  // has waited.
+  // in which no snoop or urgent replay is picked and no snoop is in its first
+  // cycle. passed counts the cycles it has waited.
   logic [NumWayGroups-1:0] groups_busy;
   logic [    NumPorts-1:0] port_ready;
   logic [    NumPorts-1:0] port_urgent;
@@ -196,7 +196,7 @@ module dh_arb_bank_formal
     for (int p = 0; p < NumPorts; p++) begin
       if (reset_q || !port_owed[p] || port_accept[p]) begin
         passed_q[p] <= '0;
-      end else if (!snp_ready && !urgent_pick && !lead_pick) begin
+      end else if (!snp_ready && !u_bank.snoop_fresh && !urgent_pick && !lead_pick) begin
         passed_q[p] <= passed_q[p] + 1'b1;
       end
     end
@@ -214,7 +214,7 @@ module dh_arb_bank_formal
   logic [2:0] snoop_wait_q;
   logic [2:0] flush_wait_q;
 
-  assign flush_passed = snp_ready || fill_grant || urgent_pick || lead_pick ||
+  assign flush_passed = snp_ready || u_bank.snoop_fresh || fill_grant || urgent_pick || lead_pick ||
                         ((port_accept & port_turn_owed) != '0);
 
   always_ff @(posedge clk) begin
@@ -248,14 +248,17 @@ module dh_arb_bank_formal
       if (port_owed != '0) begin
         a_owed_first : assert ((port_accept & ~port_owed & ~port_urgent & ~port_lead) == '0);
       end
-      if ((port_lead != '0) && (port_urgent == '0) && !snp_ready) begin
+      if ((port_lead != '0) && (port_urgent == '0) && !snp_ready && !u_bank.snoop_fresh) begin
         a_lead_first : assert ((port_accept & ~port_lead) == '0 && port_accept != '0);
       end
-      if ((port_urgent != '0) && !snp_ready) begin
+      if ((port_urgent != '0) && !snp_ready && !u_bank.snoop_fresh) begin
         a_urgent_first : assert (urgent_pick);
       end
-      if ((port_ready != '0) && !snp_ready) begin
+      if ((port_ready != '0) && !snp_ready && !u_bank.snoop_fresh) begin
         a_work_conserving : assert ((port_accept != '0) || flush_ready);
+      end
+      if (u_bank.snoop_fresh) begin
+        a_fresh_snoop_alone : assert ((port_accept == '0) && !flush_ready);
       end
       a_snoop_within : assert (int'(snoop_wait_q) <= HoldBound);
       a_flush_within : assert (int'(flush_wait_q) <= HoldBound);

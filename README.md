@@ -203,7 +203,7 @@ run.
 | `dh_mshr_freelist` | 4 trackers | no index handed out twice, every freed index returns, free count matches the free vector, partition reserve and pool cap held, a bank starved only while the request that starved it finds no offer | proved (k-induction, depth 1) |
 | `dh_d2hreq` | 4 banks and the eviction buffer, 64 credits | no send without a credit, counters never above their maximum or wrapping, a waiting source granted before 5 sends to others | proved (PDR) |
 | `dh_arb_req` | 3-bit entry | no request lost or duplicated in the three-entry stage, a replay refused only behind an entry that needs no credit | proved (PDR) |
-| `dh_arb_bank` with `dh_arb_wrr` | 3 ports | a grant only to a requester, at most one grant per bank per cycle, an owed kept write ahead of every port pick but an urgent replay, a ready port with deficit picked within NumPorts cycles without a snoop, urgent replay or owed kept write pick, a snoop clear of the interlock picked within 6 cycles, a flush op within 6 cycles without a snoop, fill or owed port, deficit within -256 to 255 | proved (PDR) |
+| `dh_arb_bank` with `dh_arb_wrr` | 3 ports | a grant only to a requester, at most one grant per bank per cycle, an owed kept write ahead of every port pick but an urgent replay, a ready port with deficit picked within NumPorts cycles without a snoop, urgent replay or owed kept write pick or a snoop in its first cycle, nothing but the snoop picked in a snoop's first cycle, a snoop clear of the interlock picked within 6 cycles, a flush op within 6 cycles without a snoop, fill or owed port, deficit within -256 to 255 | proved (PDR) |
 | `dh_ecc` | 64-bit data, any error positions | every single-bit error corrected, every double-bit error flagged | proved (PDR) |
 | `dh_arb_credit` | 2 ports, 2 partitions, 8 trackers | credits a partition holds never above its reserve plus pool cap, every port's credit deficit within -256 to 515 | proved (k-induction, depth 3) |
 | `dh_arb_credit_wide` | 6 ports, 2 partitions, 8 trackers | as above, with more ports in a partition than banks | proved (k-induction, depth 8) |
