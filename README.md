@@ -149,14 +149,14 @@ specification.
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
 | A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.805 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 26, 16, 26, 27, 32, 29, 26, 25, 30, 29, 27, 29 and 26 cycles | `a2_snoop_latency` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 25, 16, 28, 26, 27, 26, 25, 27, 30, 30, 27, 28 and 25 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on a write tracker in the cycle of its wake, R and B held | at most 40 cycles | seeds 1 and 2: 26 cycles | `snoop_park_after_wake` |
-| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20 and 1008: 29, 31, 29, 28, 28 and 29 cycles | `contention_snoops` |
+| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20 and 1008: 28, 29, 29, 30, 31 and 32 cycles | `contention_snoops` |
 | Snoop 0 to 6 cycles after the GO of a read, partial-write or atomic tracker with merged reads, R ready and held | at most 40 cycles | seeds 1 and 2: 24 cycles | `snoop_park_wake` |
 | Snoop of a crowded set of writes with B held for 10 to 1500 cycles | at most 40 cycles | seeds 1 to 3: 28, 30 and 31 cycles | `fill_set_b_held` |
-| Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles (31 after the data alone) | `snoop_data_parked` |
-| Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 14 cycles | `starve_snoop_partial` |
+| Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 9 cycles (31 after the data alone) | `snoop_data_parked` |
+| Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 13 cycles | `starve_snoop_partial` |
 | Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 152 and 185 cycles (seeds 1 and 2) | `starve_flush_partial` |
 | A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 31 cycles alone and 31 beside A (0.0%), bandwidth loss 0.74% | `a3_isolation` |
 | A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.14% (misses at 4:2:1:1), at most 0.01% in the other three phases | `a4_fairness` |
@@ -589,12 +589,13 @@ The items below are open. Every test named as failing is listed in
   that parks on a write tracker there, is answered within 40 cycles with little margin
   (on the pick order before the kept writes went ahead of the other ports,
   `contention_snoops` seeds 1 to 30 took 30 to 39 cycles when measured from the H2D Req
-  alone; the listed seeds now take 28 to 31 cycles). About 10 of those cycles pass
-  between the tracker's release and the snoop's next presentation. The hold of new
+  alone; the listed seeds now take 28 to 32 cycles, and seeds 1 to 30 take 23 to 33).
+  About 10 of those cycles pass between the tracker's release and the snoop's next
+  presentation. The hold of new
   writes to the line of a parked snoop compares the head of every port with the 16
   snoop queue lines, which is 128 line compares in `dh_arb`, and no proof covers it.
-  The compare of the presented snoop's line with the port heads lay on the worst path
-  of the earlier `dh_arb` run (see Timing).
+  The line of the snoop presented in a bank is compared with the port heads from a
+  registered copy, so in a snoop's first cycle the bank picks the snoop or nothing.
 - A snoop parked on a tracker whose primary is a write or atomic is answered after the
   tracker's fill, the primary's urgent replay and the same-line interlock of that write.
   Its answer is bounded only through the 24-cycle fill bound that `dh_mshr_chk` asserts,
