@@ -625,10 +625,10 @@ The items below are open. Every test named as failing is listed in
   against 5%).
 - In the reduced build, with ports 0 and 1 at 3:1 each keeping 32 distinct-line reads
   open in a partition limited by its 32 trackers, port 1 completes 4.4% to 5.3% fewer
-  lines than its weighted share over the 200,000 cycles of A4 (`credit_refund_share`,
-  seeds 1 to 8). Seed 7 is beyond the 5% bound. A credit refunded to a port whose
-  deficit counter is at its cap is dropped by the arbiter, so the port loses part of its
-  share.
+  lines than its weighted share over the 200,000 cycles of A4 (`credit_refund_share`
+  with `+SHARE=weighted`, seeds 1 to 8). Seed 7 is beyond the 5% bound and is the listed
+  seed. A credit refunded to a port whose deficit counter is at its cap is dropped by the
+  arbiter, so the port loses part of its share.
 - A new write or atomic is held while an older head of another port for the same line
   has deficit or is kept, and a kept head that is owed goes ahead of the other ports in
   age order. The age order of the heads adds 64 flops and 56 line compares ahead of the
