@@ -423,10 +423,11 @@ gave -190.4 ps on the same start point. The cause of the difference was not trac
 worst path of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
 where the unit run gives 70%. The worst paths of `dh_port` start at its `tag_outcome_t3`
-input. In the `dh_arb` run before the rank of owed kept writes (-205.8 ps), the worst paths
-started at its `snp_arb_op` input, whose line is compared with the head of every port to
-hold writes to the line of the presented snoop, and ran through the bank pick. The
-present run reports its worst endpoints but not their start points. `dh_data` (+99.0 ps) is unchanged and was timed under the
+input. The `dh_arb` figure is of the design before the hold of writes to a waiting snoop's
+line was moved to a registered copy of the line, and the present design has not been
+timed. In the run before that one (-205.8 ps), the worst paths started at the
+`snp_arb_op` input, whose line was compared with the head of every port, and ran through
+the bank pick. The -216.1 ps run reports its worst endpoints but not their start points. `dh_data` (+99.0 ps) is unchanged and was timed under the
 earlier constraints, which did not time the reset release. `dh_amo` closes setup after
 detailed route with the present constraints (see Layout).
 
@@ -695,8 +696,8 @@ The items below are open. Every test named as failing is listed in
   strings that Verible does not break.
 - The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
   `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps, `dh_mshr` by 282.6 ps and
-  `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 216.1 ps under the present
-  constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after
+  `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 216.1 ps (before its
+  registered snoop line) under the present constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after
   detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` have
