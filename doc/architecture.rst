@@ -888,8 +888,9 @@ Rank Candidate                                    Note
 6    other ready port                             rotating from the bank's pointer
 ==== ============================================ ========================================
 
-The pick is work-conserving. Any other ready port is served whenever no ready port owed
-a lookup is in the bank, so a tracker's write never waits for another port's credit. A
+The pick is work-conserving outside the first cycle of a snoop that cannot go (see
+below). Any other ready port is served whenever no ready port owed a lookup is in the
+bank, so a tracker's write never waits for another port's credit. A
 flush never takes a slot a port is owed, yet it progresses in every round.
 
 The bank's pointer moves past a port that the same-line interlock holds, because other
@@ -975,11 +976,14 @@ picked, and the flush flag when a flush op clear of the interlock is not picked.
 either flag is set, no partial write or atomic is picked in the bank, so no new P+8
 reservation is made and the reservations drain within the five-cycle reservation
 window. A write or atomic to the line of the snoop presented in the bank is held back as
-well, from the cycle the snoop reaches the bank until it is picked. Otherwise such a
-write could be picked while the snoop waits for the data ports and renew the interlock
-at every release, so a snoop clear of the interlock stays clear until it is picked. A
-port held back in either way keeps its deficit and holds the reload back, as a port
-held by its data port does. The bounds that follow are given in the table below,
+well, from the cycle after the snoop reaches the bank until it is picked. Otherwise such
+a write could be picked while the snoop waits for the data ports and renew the interlock
+at every release. The line is compared from a registered copy of the presented snoop,
+so the snoop input stays off the port pick. A snoop that was not presented in the cycle
+before (by its snoop queue index) has no copy yet, and in that cycle the bank picks the
+snoop or nothing. A snoop clear of the interlock therefore stays clear until it is
+picked. A port held back in either way keeps its deficit and holds the reload back, as
+a port held by its data port does. The bounds that follow are given in the table below,
 asserted in ``dh_arb_bank_chk`` and proved with the bank pick.
 
 ============ ============================================================================
@@ -987,11 +991,12 @@ Op           Picked within
 ============ ============================================================================
 snoop        6 cycles of reaching the bank while clear of the interlock
 flush op     6 cycles in which the bank picks no snoop, no urgent replay and no port
-             owed a slot and grants no fill, while clear of the interlock
+             owed a slot, grants no fill and has no snoop in its first cycle, while
+             clear of the interlock
 owed kept    the first cycle in which the bank picks no snoop and no urgent replay and
 head         no older owed kept head is ready
 port with    ``NumPorts`` cycles in which the bank picks no snoop, no urgent replay and
-deficit      no owed kept head, while it stays ready
+deficit      no owed kept head and has no snoop in its first cycle, while it stays ready
 ============ ============================================================================
 
 The flags are registered so that the interlock compare and the pick stay off the port
@@ -1068,16 +1073,23 @@ its share cannot take a credit in each such cycle without paying it back. A part
 that has not been short grants every port, so the ports of a partition with spare
 credits are not held to their weights.
 
-Each port has a second 10-bit signed counter, its credit deficit, which is decremented
-by every credit take, including takes made while the partition has ample credits. A
-take whose op parks or is retried at T3 is given back one cycle after the outcome (up
-to twice the weight), because the op takes a credit again when it is presented again,
-while hits and merges stay charged. The
-counters of a partition are reloaded when none of its waiting ports has credit deficit
-left, and the port weight is added to every counter. A counter saturates at twice the
-weight, so a port that had no credit request at the reload keeps the rest of its
-share. Takes within a partition therefore follow the weights over time, and a
-port that holds a permit also holds the lookup reload like a ready port.
+Each port has a second signed counter, its credit deficit, which is decremented by every
+credit take, including takes made while the partition has ample credits. The counters
+of a partition are reloaded when none of its waiting ports has credit deficit left, and
+the port weight is added to every counter. A reload saturates at twice the weight, so a
+port that had no credit request at the reload keeps the rest of its share. A take at
+the floor of -256 is not charged. Takes within a partition therefore follow the weights
+over time, and a port that holds a permit also holds the lookup reload like a ready
+port.
+
+A take whose op parks or is retried at T3 is given back one cycle after the outcome,
+because the op takes a credit again when it is presented again, while hits and merges
+stay charged. The refund restores exactly the charge of its take, whatever the counter
+stands at. The outcome arrives a fixed 5 cycles after the take, so a 5-stage delay line
+per port records whether each take was charged, and the refund of a take that fell on
+the floor is dropped. A reload between a take and its refund therefore costs the port
+nothing, and the refunds of the takes in flight can lift a counter by up to 5 above
+twice the weight. The counter has 11 bits for the range -256 to 515.
 
 The flush sequencer puts the flushed partition (every partition for flush-all) into
 no-allocate mode, waits for the trackers that were live at the start, walks every set

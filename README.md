@@ -149,19 +149,20 @@ specification.
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
 | A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.805 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 26, 16, 26, 27, 32, 29, 26, 25, 30, 29, 27, 29 and 26 cycles | `a2_snoop_latency` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 25, 16, 28, 26, 27, 26, 25, 27, 30, 30, 27, 28 and 25 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on a write tracker in the cycle of its wake, R and B held | at most 40 cycles | seeds 1 and 2: 26 cycles | `snoop_park_after_wake` |
-| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20 and 1008: 29, 31, 29, 28, 28 and 29 cycles | `contention_snoops` |
+| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20 and 1008: 28, 29, 29, 30, 31 and 32 cycles | `contention_snoops` |
 | Snoop 0 to 6 cycles after the GO of a read, partial-write or atomic tracker with merged reads, R ready and held | at most 40 cycles | seeds 1 and 2: 24 cycles | `snoop_park_wake` |
-| Snoop of a crowded set of writes with B held for 10 to 1500 cycles | at most 40 cycles | seeds 1 to 3: 28, 30 and 31 cycles | `fill_set_b_held` |
-| Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 10 cycles (31 after the data alone) | `snoop_data_parked` |
-| Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 14 cycles | `starve_snoop_partial` |
+| Snoop of a crowded set of writes with B held for 10 to 1500 cycles | at most 40 cycles | seeds 1 to 3: 31, 27 and 29 cycles | `fill_set_b_held` |
+| Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 9 cycles (31 after the data alone) | `snoop_data_parked` |
+| Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 13 cycles | `starve_snoop_partial` |
 | Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 152 and 185 cycles (seeds 1 and 2) | `starve_flush_partial` |
 | A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 31 cycles alone and 31 beside A (0.0%), bandwidth loss 0.74% | `a3_isolation` |
 | A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.14% (misses at 4:2:1:1), at most 0.01% in the other three phases | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.00% | `credit_order` |
 | Completions per port against its weight share, partition short of credits by cap or by the shared pool, 2 to 8 ports, weights rewritten under traffic, R held | within 5% | seeds 1 to 6: 0.10%, 0.16%, 0.32%, 0.39%, 0.96% and 0.00% | `credit_share_weights` |
+| Completions per port against its weight share, two ports each keeping 32 distinct-line reads open in a partition of 32 trackers, 200,000 cycles (reduced build) | within 5% | seeds 1, 3, 5 and 7 at 3:1: 0.66%, 0.58%, 1.06% and 0.97%; seeds 2 and 8 at 1:1 with pool cap 48: 0.02% and 0.06% | `credit_refund_share` |
 | Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.100 (0.100 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `writeback_rate` |
 | Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.2055 (0.1956 in the reduced build), seeds 1 to 4, 8,000 cycles after 2,000 of warm-up | `pull_rate` |
 | Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle | `bound_evict_request` |
@@ -203,9 +204,9 @@ run.
 | `dh_mshr_freelist` | 4 trackers | no index handed out twice, every freed index returns, free count matches the free vector, partition reserve and pool cap held, a bank starved only while the request that starved it finds no offer | proved (k-induction, depth 1) |
 | `dh_d2hreq` | 4 banks and the eviction buffer, 64 credits | no send without a credit, counters never above their maximum or wrapping, a waiting source granted before 5 sends to others | proved (PDR) |
 | `dh_arb_req` | 3-bit entry | no request lost or duplicated in the three-entry stage, a replay refused only behind an entry that needs no credit | proved (PDR) |
-| `dh_arb_bank` with `dh_arb_wrr` | 3 ports | a grant only to a requester, at most one grant per bank per cycle, an owed kept write ahead of every port pick but an urgent replay, a ready port with deficit picked within NumPorts cycles without a snoop, urgent replay or owed kept write pick, a snoop clear of the interlock picked within 6 cycles, a flush op within 6 cycles without a snoop, fill or owed port, deficit within -256 to 255 | proved (PDR) |
+| `dh_arb_bank` with `dh_arb_wrr` | 3 ports | a grant only to a requester, at most one grant per bank per cycle, an owed kept write ahead of every port pick but an urgent replay, a ready port with deficit picked within NumPorts cycles without a snoop, urgent replay or owed kept write pick or a snoop in its first cycle, nothing but the snoop picked in a snoop's first cycle, a snoop clear of the interlock picked within 6 cycles, a flush op within 6 cycles without a snoop, fill or owed port, deficit within -256 to 255 | proved (PDR) |
 | `dh_ecc` | 64-bit data, any error positions | every single-bit error corrected, every double-bit error flagged | proved (PDR) |
-| `dh_arb_credit` | 2 ports, 2 partitions, 8 trackers | credits a partition holds never above its reserve plus pool cap | proved (k-induction, depth 3) |
+| `dh_arb_credit` | 2 ports, 2 partitions, 8 trackers | credits a partition holds never above its reserve plus pool cap, every port's credit deficit within -256 to 515 | proved (k-induction, depth 3) |
 | `dh_arb_credit_wide` | 6 ports, 2 partitions, 8 trackers | as above, with more ports in a partition than banks | proved (k-induction, depth 8) |
 | `dh_arb_credit_pool` | 2 ports, 2 partitions, 4 trackers | credits held beyond their reserves by all partitions together never above the trackers less every reserve | proved (k-induction, depth 5) |
 
@@ -422,10 +423,11 @@ gave -190.4 ps on the same start point. The cause of the difference was not trac
 worst path of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
 where the unit run gives 70%. The worst paths of `dh_port` start at its `tag_outcome_t3`
-input. In the `dh_arb` run before the rank of owed kept writes (-205.8 ps), the worst paths
-started at its `snp_arb_op` input, whose line is compared with the head of every port to
-hold writes to the line of the presented snoop, and ran through the bank pick. The
-present run reports its worst endpoints but not their start points. `dh_data` (+99.0 ps) is unchanged and was timed under the
+input. The `dh_arb` figure is of the design before the hold of writes to a waiting snoop's
+line was moved to a registered copy of the line, and the present design has not been
+timed. In the run before that one (-205.8 ps), the worst paths started at the
+`snp_arb_op` input, whose line was compared with the head of every port, and ran through
+the bank pick. The -216.1 ps run reports its worst endpoints but not their start points. `dh_data` (+99.0 ps) is unchanged and was timed under the
 earlier constraints, which did not time the reset release. `dh_amo` closes setup after
 detailed route with the present constraints (see Layout).
 
@@ -589,12 +591,13 @@ The items below are open. Every test named as failing is listed in
   that parks on a write tracker there, is answered within 40 cycles with little margin
   (on the pick order before the kept writes went ahead of the other ports,
   `contention_snoops` seeds 1 to 30 took 30 to 39 cycles when measured from the H2D Req
-  alone; the listed seeds now take 28 to 31 cycles). About 10 of those cycles pass
-  between the tracker's release and the snoop's next presentation. The hold of new
+  alone; the listed seeds now take 28 to 32 cycles, and seeds 1 to 30 take 23 to 33).
+  About 10 of those cycles pass between the tracker's release and the snoop's next
+  presentation. The hold of new
   writes to the line of a parked snoop compares the head of every port with the 16
   snoop queue lines, which is 128 line compares in `dh_arb`, and no proof covers it.
-  The compare of the presented snoop's line with the port heads lay on the worst path
-  of the earlier `dh_arb` run (see Timing).
+  The line of the snoop presented in a bank is compared with the port heads from a
+  registered copy, so in a snoop's first cycle the bank picks the snoop or nothing.
 - A snoop parked on a tracker whose primary is a write or atomic is answered after the
   tracker's fill, the primary's urgent replay and the same-line interlock of that write.
   Its answer is bounded only through the 24-cycle fill bound that `dh_mshr_chk` asserts,
@@ -693,8 +696,8 @@ The items below are open. Every test named as failing is listed in
   strings that Verible does not break.
 - The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
   `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps, `dh_mshr` by 282.6 ps and
-  `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 216.1 ps under the present
-  constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after
+  `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 216.1 ps (before its
+  registered snoop line) under the present constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after
   detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` have
