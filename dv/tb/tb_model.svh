@@ -1083,6 +1083,10 @@ class dh_ref_model;
     return 0;
   endfunction
 
+  function bit oldest_curr(line_addr_t line);
+    return cfg.allow_alloc_curr && has_access(line, 0, 1, -1);
+  endfunction
+
   // A non-allocating write that hits an E line makes it M as well
   function bit writes_pending(line_addr_t line);
     return has_access(line, 1, 1, -1) || has_access(line, 1, 0, -1) || has_access(line, 2, 1, -1) ||
@@ -1297,7 +1301,9 @@ class dh_ref_model;
       D2hRdCurr: begin
         if (!(d.state inside {MesiI, MesiS}) && !racing)
           error($sformatf("%s: RdCurr on a line held %s", what, mesi_name(d.state)));
-        if (!has_access(req.addr, 0, 0, -1) && !read_in_noalloc(req.addr))
+        // a port's oldest read may leave as RdCurr while its set is full of
+        // pending and kept ways, in tests that allow it
+        if (!has_access(req.addr, 0, 0, -1) && !read_in_noalloc(req.addr) && !oldest_curr(req.addr))
           error({what, ": no non-allocating engine read in flight"});
         d.state = MesiI;
       end

@@ -1,0 +1,703 @@
+// -----------------------------------------------------------------------------
+// tests_vkeep2.svh : lines kept for reads filled without a return slot
+// -----------------------------------------------------------------------------
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  localparam int Vkeep2Latency = 20;
+  localparam int Vkeep2HoldCycles = 300;
+  localparam int Vkeep2BlockCycles = 700;
+  localparam int Vkeep2OpLimit = 6000;
+  localparam int Vkeep2FlushLimit = 20000;
+  localparam int Vkeep2SnoopBound = 40;
+  localparam int Vkeep2SetRounds = 4;
+  localparam int Vkeep2SetReads = 8;
+  localparam int Vkeep2SmallReads = 11;
+  localparam int Vkeep2WriteRounds = 6;
+  localparam int Vkeep2MissOps = 6;
+  localparam int Vkeep2MissOpen = 3;
+  localparam int Vkeep2PressReads = 2;
+  localparam int Vkeep2TagBase = 5200;
+  localparam axi_id_t Vkeep2HeldId = 8'h30;
+
+  // Held-port test kinds
+  localparam int Vkeep2Writes = 0;
+  localparam int Vkeep2Flush = 1;
+  localparam int Vkeep2Misses = 2;
+  localparam int Vkeep2Snoop = 3;
+
+  // ===========================================================================
+  // Run state
+  // ===========================================================================
+  static int         vkeep2_tag;
+  static int         vkeep2_bank;
+  static int         vkeep2_set;
+  static eng_op      vkeep2_held_ops[$];
+  static line_addr_t vkeep2_kept[$];
+  static eng_op      vkeep2_other_ops[$];
+  static int         vkeep2_next_id[MaxPorts];
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  static function automatic line_addr_t vkeep2_fresh(tb_env env, int bank, int set);
+    vkeep2_tag++;
+    return line_at(env, bank, set, vkeep2_tag);
+  endfunction
+
+  static function automatic bit vkeep2_read_op(d2h_req_opcode_e op);
+    return op inside {D2hRdShared, D2hRdAny, D2hRdCurr};
+  endfunction
+
+  // Read requests of a line sent from cycle from on, oldest first
+  static function automatic void vkeep2_fetches(tb_env env, line_addr_t line, longint from,
+                                                ref pin_req fetches[$]);
+    fetches.delete();
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.req.addr == line && vkeep2_read_op(r.req.opcode) && r.time_sent >= from)
+        fetches.push_back(r);
+    end
+  endfunction
+
+  static function automatic int vkeep2_count(tb_env env, line_addr_t line, longint from,
+                                             d2h_req_opcode_e op);
+    pin_req fetches[$];
+    int     count = 0;
+    vkeep2_fetches(env, line, from, fetches);
+    foreach (fetches[k]) if (fetches[k].req.opcode == op) count++;
+    return count;
+  endfunction
+
+  static function automatic string vkeep2_list(tb_env env, line_addr_t line, longint from);
+    pin_req fetches[$];
+    string  text = "";
+    vkeep2_fetches(env, line, from, fetches);
+    foreach (fetches[k])
+    text = {text, $sformatf(" %s at %0d", fetches[k].req.opcode.name(), fetches[k].time_sent)};
+    return fetches.size() == 0 ? " none" : text;
+  endfunction
+
+  // A read of the line answered with exactly the requests given, RdCurr
+  // counted only when the port's oldest read may take it (contract of the
+  // kept line, rule 3)
+  static function automatic void vkeep2_expect(tb_env env, line_addr_t line, longint from,
+                                               int shared, bit curr_ok, string why);
+    int rdshared = vkeep2_count(env, line, from, D2hRdShared);
+    int rdcurr = vkeep2_count(env, line, from, D2hRdCurr);
+    int rdany = vkeep2_count(env, line, from, D2hRdAny);
+    bit good = (rdshared + rdcurr + rdany == shared) && (curr_ok || rdcurr == 0);
+    if (!good)
+      env.model.error($sformatf(
+                      "%s: line 0x%0h read requests%s, expected %0d RdShared%s",
+                      why,
+                      line,
+                      vkeep2_list(
+                          env, line, from
+                      ),
+                      shared,
+                      curr_ok ? " (or RdCurr)" : ""
+                      ));
+  endfunction
+
+  static function automatic axi_id_t vkeep2_id(tb_env env, int port);
+    for (int k = 0; k < 32; k++) begin
+      axi_id_t id = axi_id_t'('h40 + (vkeep2_next_id[port] + k) % 32);
+      if (!env.ports[port].id_busy(id)) begin
+        vkeep2_next_id[port] = (vkeep2_next_id[port] + k + 1) % 32;
+        return id;
+      end
+    end
+    return axi_id_t'('h40);
+  endfunction
+
+  static task automatic vkeep2_host(tb_env env, int latency);
+    env.cfg.fixed_latency = 1;
+    env.cfg.fixed_lat     = latency;
+    env.cfg.ready_pct     = 100;
+    env.cfg.valid_gap_max = 0;
+  endtask
+
+  // Wait for GO and data of the last read request of a line
+  static task automatic vkeep2_wait_fill(tb_env env, line_addr_t line, longint from);
+    longint start = env.cycle;
+    forever begin
+      pin_req fetches[$];
+      vkeep2_fetches(env, line, from, fetches);
+      if (fetches.size() > 0 && fetches[$].go_seen && fetches[$].data_seen) break;
+      if (env.cycle - start > longint'(Vkeep2OpLimit)) begin
+        env.report_outstanding();
+        $fatal(1, "[%0d] %s: line 0x%0h not filled after %0d cycles", env.cycle, env.test_name,
+               line, Vkeep2OpLimit);
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  static task automatic vkeep2_wait_all(tb_env env, eng_op ops[$], int limit, string why);
+    longint start = env.cycle;
+    foreach (ops[i]) begin
+      while (!ops[i].done) begin
+        if (env.cycle - start > longint'(limit)) begin
+          env.report_outstanding();
+          $fatal(1, "[%0d] %s: %s: %s not done after %0d cycles", env.cycle, env.test_name, why,
+                 ops[i].name(), limit);
+        end
+        env.wait_cycles(1);
+      end
+    end
+  endtask
+
+  static task automatic vkeep2_okay(tb_env env, eng_op ops[$], string why);
+    foreach (ops[i]) begin
+      if (ops[i].is_atomic) continue;
+      expect_resp(env, ops[i], AxiRespOkay, why);
+    end
+  endtask
+
+  // ===========================================================================
+  // A read filled without a return slot and a read of its set
+  // ===========================================================================
+  // The partition of every port may allocate way 0 only, and the host answers
+  // GO-S and data 20 cycles after each request. Port 0 holds R and presents,
+  // with one ID, reads of resident lines H1, X, H2, H3 and H4 (H1 to H4 in
+  // other sets of X's bank), so its return slots are full when X is filled.
+  // After X's fill port 1, whose R is ready, reads Y of X's set, and 300
+  // cycles later port 0 raises R. X keeps its way, so X and Y send one read
+  // request each and Y's RdShared follows the release.
+  //
+  // In the first round Y is port 1's only read, so it is its port's oldest
+  // and may be sent as RdCurr instead of waiting (contract rule 3). In the
+  // second round port 1 first reads a line that the host holds behind a
+  // slow snoop, with Y's ID, so Y is not the oldest and must wait for X.
+  static task automatic vkeep2_slotless(tb_env env);
+    int         seed = test_seed();
+    int         bank = (seed + 1) % int'(NumBanks);
+    longint     released;
+    eng_op      op;
+    vkeep2_tag = Vkeep2TagBase;
+    start_up(env);
+    vkeep2_host(env, Vkeep2Latency);
+    env.cfg.allow_alloc_curr = 1;
+    env.set_way_mask(0, 8'h01);
+
+    for (int round = 0; round < 2; round++) begin
+      int         set = (4 + 6 * round) % int'(env.cfg.bank_sets);
+      line_addr_t x = vkeep2_fresh(env, bank, set);
+      line_addr_t y = vkeep2_fresh(env, bank, set);
+      line_addr_t hits[4];
+      line_addr_t blocked;
+      host_txn    blocker;
+      eng_op      held_ops[$];
+      eng_op      x_op;
+      eng_op      y_op;
+      eng_op      z_op;
+      eng_op      all_ops[$];
+      longint     from;
+      pin_req     fetches[$];
+
+      // Resident lines in other sets of the bank
+      foreach (hits[k]) begin
+        hits[k] = vkeep2_fresh(env, bank, (set + 1 + k) % int'(env.cfg.bank_sets));
+        env.read_line(0, hits[k], 1, op);
+      end
+      env.wait_cycles(20);
+      from = env.cycle;
+
+      // Port 0 fills its slots ahead of X
+      env.ports[0].hold_r = 1;
+      x_op = env.ports[0].read_line(x, 1, Vkeep2HeldId);
+      held_ops.push_back(env.ports[0].read_line(hits[0], 1, Vkeep2HeldId));
+      held_ops.push_back(x_op);
+      for (int k = 1; k < 4; k++)
+      held_ops.push_back(env.ports[0].read_line(hits[k], 1, Vkeep2HeldId));
+      foreach (held_ops[i]) env.ports[0].push(held_ops[i]);
+      vkeep2_wait_fill(env, x, from);
+      vkeep2_fetches(env, x, from, fetches);
+      while (env.cycle < fetches[0].time_sent + 41) env.wait_cycles(1);
+
+      // Y from port 1, in the second round behind a slow read of its ID
+      if (round == 1) begin
+        blocked = vkeep2_fresh(env, (bank + 1) % int'(NumBanks), set);
+        blocker = env.host.snoop(blocked, SnpInv);
+        blocker.snoop_delay = Vkeep2BlockCycles;
+        z_op = env.ports[1].read_line(blocked, 1, 8'h21);
+        env.ports[1].push(z_op);
+        env.wait_cycles(4);
+      end
+      y_op = env.ports[1].read_line(y, 1, 8'h21);
+      env.ports[1].push(y_op);
+      env.wait_cycles(Vkeep2HoldCycles);
+      released = env.cycle;
+      env.ports[0].hold_r = 0;
+
+      all_ops = held_ops;
+      all_ops.push_back(y_op);
+      if (z_op != null) all_ops.push_back(z_op);
+      vkeep2_wait_all(env, all_ops, Vkeep2OpLimit, $sformatf("round %0d", round));
+      vkeep2_okay(env, all_ops, $sformatf("round %0d", round));
+      env.wait_cycles(10);
+
+      $display(
+          "[%0d] %s: round %0d, X 0x%0h:%s, Y 0x%0h:%s, R raised at %0d, X read done at %0d, Y at %0d",
+          env.cycle, env.test_name, round, x, vkeep2_list(env, x, from), y, vkeep2_list(
+          env, y, from), released, x_op.t_end, y_op.t_end);
+      vkeep2_expect(env, x, from, 1, 0, $sformatf("round %0d, X", round));
+      vkeep2_expect(env, y, from, 1, round == 0, $sformatf("round %0d, Y", round));
+      foreach (hits[k])
+      vkeep2_expect(env, hits[k], from, 0, 0, $sformatf("round %0d, H%0d", round, k + 1));
+
+      // Y waits for the way until X has been served
+      vkeep2_fetches(env, y, from, fetches);
+      if (fetches.size() > 0 && fetches[0].req.opcode != D2hRdCurr && fetches[0].time_sent < released)
+        env.model.error($sformatf(
+                        "round %0d: Y's %s at %0d before port 0 raised R at %0d, while X's line holds the only way",
+                        round,
+                        fetches[0].req.opcode.name(),
+                        fetches[0].time_sent,
+                        released
+                        ));
+      if (round == 1 && y_op.t_end < x_op.t_end)
+        env.model.error($sformatf(
+                        "round 1: Y answered at %0d, before X at %0d", y_op.t_end, x_op.t_end));
+    end
+    env.set_way_mask(0, 8'hff);
+    env.cfg.allow_alloc_curr = 0;
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Sixteen reads of one set with R ready
+  // ===========================================================================
+  // Ports 0 and 1 each present eight single-line allocating reads with eight
+  // IDs, sixteen lines of one set and bank, in the reset configuration. The
+  // seed chooses the host's fixed latency in 4 to 64 cycles, and four rounds
+  // go to four banks. Each line is requested once. A 2-port build sends 11
+  // reads of one set over both ports.
+  static task automatic vkeep2_set_reads(tb_env env);
+    int seed = test_seed();
+    int latency = 4 + (seed * 37 + 11) % 61;
+    int reads = env.cfg.num_ports == 2 ? Vkeep2SmallReads : 2 * Vkeep2SetReads;
+    int shared = 0;
+    int curr = 0;
+    vkeep2_tag = Vkeep2TagBase + 100 * seed;
+    start_up(env);
+    vkeep2_host(env, latency);
+    env.cfg.allow_alloc_curr = 1;
+    $display("%s: host at %0d cycles, %0d reads per round", env.test_name, latency, reads);
+    for (int round = 0; round < Vkeep2SetRounds; round++) begin
+      int         bank = (seed + round) % int'(NumBanks);
+      int         set = (7 + 5 * seed + 3 * round) % int'(env.cfg.bank_sets);
+      longint     from = env.cycle;
+      line_addr_t lines[$];
+      eng_op      ops[$];
+      for (int i = 0; i < reads; i++) begin
+        int         port = i % 2;
+        line_addr_t line = vkeep2_fresh(env, bank, set);
+        eng_op      op = env.ports[port].read_line(line, 1, axi_id_t'(i / 2));
+        lines.push_back(line);
+        ops.push_back(op);
+        env.ports[port].push(op);
+      end
+      vkeep2_wait_all(env, ops, Vkeep2OpLimit, $sformatf("round %0d", round));
+      vkeep2_okay(env, ops, $sformatf("round %0d", round));
+      env.wait_cycles(10);
+      foreach (lines[i]) begin
+        vkeep2_expect(env, lines[i], from, 1, 1, $sformatf("round %0d, read %0d", round, i));
+        shared += vkeep2_count(env, lines[i], from, D2hRdShared);
+        curr += vkeep2_count(env, lines[i], from, D2hRdCurr);
+      end
+      $display("[%0d] %s: round %0d, bank %0d set %0d: RdShared %0d, RdCurr %0d so far", env.cycle,
+               env.test_name, round, bank, set, shared, curr);
+    end
+    if (env.host.snoops_sent != 0)
+      env.model.error($sformatf("%0d snoops sent, none expected", env.host.snoops_sent));
+    env.measure({env.test_name, "_rdshared"}, real'(shared));
+    env.measure({env.test_name, "_rdcurr"}, real'(curr));
+    env.cfg.allow_alloc_curr = 0;
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Port 0 holding R for good over kept lines
+  // ===========================================================================
+  // Port 0 reads resident lines H1 to H4 of other sets with R ready, holds R
+  // and presents with one ID H1, the lines K of the set and H2 to H4, so
+  // that the fills of K find no return slot
+  static task automatic vkeep2_keep(tb_env env, int count);
+    line_addr_t hits[4];
+    eng_op      kept_ops[$];
+    eng_op      op;
+    longint     from;
+    foreach (hits[k]) begin
+      hits[k] = vkeep2_fresh(env, vkeep2_bank, (vkeep2_set + 1 + k) % int'(env.cfg.bank_sets));
+      env.read_line(0, hits[k], 1, op);
+    end
+    env.wait_cycles(20);
+    from = env.cycle;
+    env.ports[0].hold_r = 1;
+    op = env.ports[0].read_line(hits[0], 1, Vkeep2HeldId);
+    env.ports[0].push(op);
+    vkeep2_held_ops.push_back(op);
+    for (int k = 0; k < count; k++) begin
+      line_addr_t line = vkeep2_fresh(env, vkeep2_bank, vkeep2_set);
+      op = env.ports[0].read_line(line, 1, Vkeep2HeldId);
+      env.ports[0].push(op);
+      vkeep2_held_ops.push_back(op);
+      vkeep2_kept.push_back(line);
+      kept_ops.push_back(op);
+    end
+    for (int k = 1; k < 4; k++) begin
+      op = env.ports[0].read_line(hits[k], 1, Vkeep2HeldId);
+      env.ports[0].push(op);
+      vkeep2_held_ops.push_back(op);
+    end
+    foreach (kept_ops[k]) vkeep2_wait_fill(env, line_of(kept_ops[k].aw.addr), from);
+    env.wait_cycles(10);
+    foreach (kept_ops[k])
+      if (kept_ops[k].done)
+        env.model.error($sformatf("%s answered while port 0 holds R", kept_ops[k].name()));
+  endtask
+
+  // Allocating reads of new lines of the set from every other port, all
+  // answered while port 0 holds R
+  static task automatic vkeep2_press(tb_env env, string why);
+    eng_op  ops[$];
+    longint from = env.cycle;
+    for (int p = 1; p < env.ports.size(); p++)
+      for (int k = 0; k < Vkeep2PressReads; k++) begin
+        eng_op op = env.ports[p].read_line(
+            vkeep2_fresh(env, vkeep2_bank, vkeep2_set), 1, vkeep2_id(env, p)
+        );
+        env.ports[p].push(op);
+        ops.push_back(op);
+      end
+    vkeep2_wait_all(env, ops, Vkeep2OpLimit, why);
+    vkeep2_okay(env, ops, why);
+    env.wait_cycles(10);
+    foreach (ops[i]) begin
+      vkeep2_expect(env, line_of(ops[i].aw.addr), from, 1, 1, why);
+      vkeep2_other_ops.push_back(ops[i]);
+    end
+    $display("[%0d] %s: %s, %0d reads of the set answered in %0d cycles while port 0 holds R",
+             env.cycle, env.test_name, why, ops.size(), env.cycle - from);
+  endtask
+
+  static task automatic vkeep2_release(tb_env env);
+    env.ports[0].hold_r = 0;
+    vkeep2_wait_all(env, vkeep2_held_ops, Vkeep2OpLimit, "port 0 after R released");
+    vkeep2_okay(env, vkeep2_held_ops, "port 0 after R released");
+    env.wait_cycles(10);
+  endtask
+
+  // Writes and atomics of the kept lines from the other ports. The first
+  // write of each line upgrades it, after which every write and atomic hits
+  // an M line. A partial write hit is held to the bound of the Interface
+  // Specification, section "Bounds under contention", at W = 1 and N the
+  // number of other ports writing the line in the round.
+  static task automatic vkeep2_writes(tb_env env);
+    int     total = 0;
+    int     weights = env.ports.size();
+    longint worst_partial = 0;
+    longint worst_full = 0;
+    longint worst_atomic = 0;
+    eng_op  ops[$];
+    string  why = "writes of the kept lines";
+
+    // Upgrades
+    ops.push_back(env.ports[1].write_bytes(vkeep2_kept[0], tb_rand::line(), '1, 1, vkeep2_id(env, 1)
+                  ));
+    ops.push_back(env.ports[1].write_bytes(
+                  vkeep2_kept[1], tb_rand::line(), vfill_partial_mask(), 1, vkeep2_id(env, 1)));
+    foreach (ops[i]) env.ports[1].push(ops[i]);
+    vkeep2_wait_all(env, ops, Vkeep2OpLimit, "upgrade writes of the kept lines");
+    vkeep2_okay(env, ops, "upgrade writes of the kept lines");
+    foreach (ops[i]) vkeep2_other_ops.push_back(ops[i]);
+    $display("[%0d] %s: upgrade writes of the kept lines done in %0d and %0d cycles", env.cycle,
+             env.test_name, ops[0].t_end - ops[0].t_addr, ops[1].t_end - ops[1].t_addr);
+
+    // Rounds of hits, writes in even rounds and one atomic per line in odd ones
+    for (int round = 0; round < Vkeep2WriteRounds; round++) begin
+      int writers[2];
+      writers = '{0, 0};
+      ops.delete();
+      for (int p = 1; p < env.ports.size(); p++) begin
+        int         which = p % 2;
+        line_addr_t line = vkeep2_kept[which];
+        eng_op      op;
+        if (round % 2 == 1) begin
+          if (writers[which] > 0 || (p - 1) / 2 != (round / 2) % ((env.ports.size()) / 2)) continue;
+          op = vfill_atomic(env, p, line);
+        end else if (tb_rand::chance(70)) begin
+          op = env.ports[p].write_bytes(line, tb_rand::line(), vfill_partial_mask(), 1,
+                                        vkeep2_id(env, p));
+        end else begin
+          op = env.ports[p].write_bytes(line, tb_rand::line(), '1, 1, vkeep2_id(env, p));
+        end
+        if (op.is_write) writers[which]++;
+        env.ports[p].push(op);
+        ops.push_back(op);
+      end
+      vkeep2_wait_all(env, ops, Vkeep2OpLimit, $sformatf("%s, round %0d", why, round));
+      foreach (ops[i]) begin
+        eng_op  op = ops[i];
+        longint took = op.t_end - op.t_addr;
+        int     others = writers[op.port%2] - 1;
+        int     bound = 16 + (18 * others + weights + 2);
+        bit     partial = op.is_write && !op.is_atomic && (op.wstrb[0] != '1 || op.wstrb[1] != '1);
+        total++;
+        vkeep2_other_ops.push_back(op);
+        if (op.is_atomic) begin
+          if (took > worst_atomic) worst_atomic = took;
+          if (op.bresp != AxiRespOkay)
+            env.model.error($sformatf("%s: atomic hit answered %s", op.name(), op.bresp.name()));
+          continue;
+        end
+        if (!op.is_write) continue;
+        expect_resp(env, op, AxiRespOkay, why);
+        if (!partial) begin
+          if (took > worst_full) worst_full = took;
+          continue;
+        end
+        if (took > worst_partial) worst_partial = took;
+        if (took > longint'(bound))
+          env.model.error($sformatf(
+                          "%s: partial write hit of a kept line, AW at %0d to B at %0d, %0d cycles, bound %0d (N = %0d, T = %0d)",
+                          op.name(),
+                          op.t_addr,
+                          op.t_end,
+                          took,
+                          bound,
+                          others,
+                          weights
+                          ));
+      end
+    end
+    $display(
+        "[%0d] %s: %0d accesses of the kept lines while port 0 holds R, AW to B worst: partial %0d, full %0d, atomic %0d cycles",
+        env.cycle, env.test_name, total, worst_partial, worst_full, worst_atomic);
+    env.measure({env.test_name, "_partial"}, real'(worst_partial));
+  endtask
+
+  // Flushes of the partition and of everything, each beside kept lines
+  static task automatic vkeep2_flush(tb_env env, flush_cmd_e cmd);
+    longint last_busy;
+    longint done_at;
+    longint from = env.cycle;
+    env.model.noalloc_window = 1;
+    env.start_flush(cmd, 0, '0);
+    env.wait_flush(last_busy, done_at, Vkeep2FlushLimit);
+    env.model.noalloc_window = 0;
+    $display("[%0d] %s: %s beside %0d kept lines done after %0d cycles", env.cycle, env.test_name,
+             cmd.name(), vkeep2_kept.size(), done_at - from);
+    env.measure({env.test_name, "_", cmd.name()}, real'(done_at - from));
+  endtask
+
+  // Reads, writes and atomics of new lines of the set from the other ports,
+  // a few open on each port, all answered while port 0 holds R
+  static task automatic vkeep2_misses(tb_env env);
+    eng_op  ops[$];
+    int     issued[MaxPorts];
+    int     kinds[4] = '{0, 0, 0, 0};
+    int     slverr = 0;
+    longint from = env.cycle;
+    string  why = "misses of a set of kept ways";
+    foreach (issued[p]) issued[p] = 0;
+    forever begin
+      bit busy = 0;
+      for (int p = 1; p < env.ports.size(); p++) begin
+        int open = 0;
+        foreach (ops[i]) if (ops[i].port == p && !ops[i].done) open++;
+        if (issued[p] < Vkeep2MissOps) busy = 1;
+        if (issued[p] < Vkeep2MissOps && open < Vkeep2MissOpen && tb_rand::chance(30)) begin
+          line_addr_t  line = vkeep2_fresh(env, vkeep2_bank, vkeep2_set);
+          int unsigned pick = tb_rand::below(100);
+          eng_op       op;
+          if (pick < 40) op = env.ports[p].read_line(line, 1, vkeep2_id(env, p));
+          else if (pick < 65)
+            op = env.ports[p].write_bytes(
+                line, tb_rand::line(), vfill_partial_mask(), 1, vkeep2_id(env, p)
+            );
+          else if (pick < 85)
+            op = env.ports[p].write_bytes(line, tb_rand::line(), '1, 1, vkeep2_id(env, p));
+          else op = vfill_atomic(env, p, line);
+          env.ports[p].push(op);
+          ops.push_back(op);
+          issued[p]++;
+        end
+      end
+      if (!busy) break;
+      env.wait_cycles(1);
+    end
+    vkeep2_wait_all(env, ops, Vkeep2OpLimit, why);
+    env.wait_cycles(10);
+    foreach (ops[i]) begin
+      eng_op      op = ops[i];
+      line_addr_t line = line_of(op.aw.addr);
+      vkeep2_other_ops.push_back(op);
+      if (op.is_atomic) begin
+        kinds[3]++;
+        // no outcome is stated for an atomic that finds every allowed way kept
+        if (op.bresp == AxiRespSlvErr) slverr++;
+        else if (op.bresp != AxiRespOkay)
+          env.model.error($sformatf("%s: %s: B %s", why, op.name(), op.bresp.name()));
+      end else if (op.is_write) begin
+        kinds[1]++;
+        expect_resp(env, op, AxiRespOkay, why);
+      end else begin
+        kinds[0]++;
+        expect_resp(env, op, AxiRespOkay, why);
+        vkeep2_expect(env, line, from, 1, 1, why);
+      end
+    end
+    $display(
+        "[%0d] %s: %0d reads, %0d writes and %0d atomics (%0d SLVERR) of the set answered in %0d cycles while port 0 holds R",
+        env.cycle, env.test_name, kinds[0], kinds[1], kinds[3], slverr, env.cycle - from);
+  endtask
+
+  // Snoops of the kept lines while port 0 holds R
+  static task automatic vkeep2_snoops(tb_env env, ref longint worst, ref longint snooped);
+    host_txn invalidate = env.host.snoop(vkeep2_kept[0], SnpInv);
+    host_txn share = env.host.snoop(vkeep2_kept[1], SnpData);
+    host_txn both[2] = '{invalidate, share};
+    expect_snoop(env, invalidate, MesiS, MesiI, 0, "SnpInv of a kept line");
+    expect_snoop(env, share, MesiS, MesiS, 0, "SnpData of a kept line");
+    snooped = invalidate.t_snoop;
+    foreach (both[k]) begin
+      longint took = both[k].t_rsp - both[k].t_snoop;
+      if (took > worst) worst = took;
+      if (took > longint'(Vkeep2SnoopBound))
+        env.model.error($sformatf(
+                        "%s of kept line 0x%0h at %0d answered at %0d, %0d cycles, bound %0d",
+                        both[k].snp_op.name(),
+                        both[k].addr,
+                        both[k].t_snoop,
+                        both[k].t_rsp,
+                        took,
+                        Vkeep2SnoopBound
+                        ));
+    end
+  endtask
+
+  // Every allowed way of the set (two) is kept for port 0, whose R stays low
+  // until the checks of the kind have run. In each kind the other ports also
+  // read new lines of the set, and a kept line must not be their victim.
+  //
+  // keep_held_writes: writes (full and partial) and atomics of the kept lines
+  // from the other ports complete, the partial write hits within their bound.
+  // keep_held_flush: a flush of the partition, and then one of everything,
+  // each beside kept lines of its own, ends, and each kept read is answered
+  // after R is raised, with a new request allowed where a flush took its line.
+  // keep_held_misses: reads, writes and atomics that miss in the set
+  // complete. A port's oldest read may leave as RdCurr, and a write without
+  // allocation.
+  // keep_held_snoop: SnpInv and SnpData of kept lines are answered within 40
+  // cycles, and the read of the invalidated line sends a new request.
+  static task automatic vkeep2_held(tb_env env, int kind);
+    int     seed = test_seed();
+    longint from;
+    longint snooped = 0;
+    longint worst_snoop = 0;
+    int     first_kept;
+    vkeep2_tag  = Vkeep2TagBase + 1000 + 100 * seed;
+    vkeep2_bank = seed % int'(NumBanks);
+    vkeep2_set  = (9 + 7 * seed) % int'(env.cfg.bank_sets);
+    vkeep2_held_ops.delete();
+    vkeep2_kept.delete();
+    vkeep2_other_ops.delete();
+    env.hang_limit = 100000;
+    start_up(env);
+    vkeep2_host(env, Vkeep2Latency);
+    env.cfg.allow_alloc_curr = 1;
+    env.set_way_mask(0, 8'h03);
+    $display("%s: bank %0d set %0d, ways 0x03, host at %0d cycles", env.test_name, vkeep2_bank,
+             vkeep2_set, Vkeep2Latency);
+    from = env.cycle;
+    vkeep2_keep(env, 2);
+
+    case (kind)
+      Vkeep2Writes: begin
+        vkeep2_writes(env);
+        vkeep2_press(env, "reads of the set after the writes");
+      end
+      Vkeep2Flush: begin
+        vkeep2_press(env, "reads of the set before the partition flush");
+        vkeep2_flush(env, FlushPartition);
+        vkeep2_release(env);
+        vkeep2_keep(env, 2);
+        vkeep2_press(env, "reads of the set before the flush of everything");
+        vkeep2_flush(env, FlushAll);
+        vkeep2_release(env);
+        vkeep2_keep(env, 2);
+        vkeep2_press(env, "reads of the set after the flushes");
+      end
+      Vkeep2Misses: vkeep2_misses(env);
+      default: begin
+        vkeep2_snoops(env, worst_snoop, snooped);
+        vkeep2_press(env, "reads of the set after the snoops");
+      end
+    endcase
+    vkeep2_release(env);
+
+    // Requests of the kept lines
+    foreach (vkeep2_kept[k])
+      $display(
+          "%s: kept line 0x%0h:%s",
+          env.test_name,
+          vkeep2_kept[k],
+          vkeep2_list(
+              env, vkeep2_kept[k], from
+          )
+      );
+    first_kept = kind == Vkeep2Flush ? vkeep2_kept.size() - 2 : 0;
+    for (int k = 0; k < vkeep2_kept.size(); k++) begin
+      string why = $sformatf("kept line %0d", k);
+      if (k < first_kept) begin
+        int count = vkeep2_count(
+            env, vkeep2_kept[k], from, D2hRdShared
+        ) + vkeep2_count(
+            env, vkeep2_kept[k], from, D2hRdCurr
+        );
+        if (count < 1 || count > 2)
+          env.model.error($sformatf(
+                          "%s, taken by a flush: line 0x%0h read requests%s, expected 1 or 2",
+                          why,
+                          vkeep2_kept[k],
+                          vkeep2_list(
+                              env, vkeep2_kept[k], from
+                          )
+                          ));
+      end else if (kind == Vkeep2Snoop && k == 0) begin
+        vkeep2_expect(env, vkeep2_kept[k], from, 2, 1, {why, ", invalidated by SnpInv"});
+        if (vkeep2_count(
+                env, vkeep2_kept[k], snooped, D2hRdShared
+            ) + vkeep2_count(
+                env, vkeep2_kept[k], snooped, D2hRdCurr
+            ) != 1)
+          env.model.error($sformatf("%s: no new request after the SnpInv at %0d", why, snooped));
+      end else begin
+        vkeep2_expect(env, vkeep2_kept[k], from, 1, 0, why);
+      end
+    end
+    if (kind == Vkeep2Snoop) env.measure({env.test_name, "_snoop"}, real'(worst_snoop));
+    env.set_way_mask(0, 8'hff);
+    env.cfg.allow_alloc_curr = 0;
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Selection
+  // ===========================================================================
+  static task automatic run_vkeep2_test(string name, tb_env env, output bit found);
+    found = 1;
+    case (name)
+      "keep_slotless_read": vkeep2_slotless(env);
+      "keep_set_reads":     vkeep2_set_reads(env);
+      "keep_held_writes":   vkeep2_held(env, Vkeep2Writes);
+      "keep_held_flush":    vkeep2_held(env, Vkeep2Flush);
+      "keep_held_misses":   vkeep2_held(env, Vkeep2Misses);
+      "keep_held_snoop":    vkeep2_held(env, Vkeep2Snoop);
+      default:              found = 0;
+    endcase
+  endtask
