@@ -112,6 +112,40 @@
     return axi_id_t'('h40);
   endfunction
 
+  // An atomic that returns its old value on R, so the model takes the old
+  // value from R when it does not hold the line's bytes alone. No write of the
+  // line may be open while it runs.
+  static function automatic eng_op vkeep2_atomic(tb_env env, int port, line_addr_t line);
+    int unsigned kind = tb_rand::below(3);
+    int          size = int'(tb_rand::below(4));
+    logic [5:0]  atop;
+    int unsigned offset;
+    case (kind)
+      0: atop = {2'b10, 1'(tb_rand::below(2)), 3'(tb_rand::below(8))};
+      1: atop = 6'b110000;
+      default: begin
+        atop = 6'b110001;
+        size = 1 + int'(tb_rand::below(5));
+      end
+    endcase
+    offset = tb_rand::below(64 >> size) << size;
+    return env.ports[port].atomic(
+        paddr_of(
+            line
+        ) + PaddrWidth'(offset),
+        atop,
+        size,
+        {
+          tb_rand::next(), tb_rand::next()
+        },
+        {
+          tb_rand::next(), tb_rand::next()
+        },
+        vkeep2_id(
+            env, port)
+    );
+  endfunction
+
   static task automatic vkeep2_host(tb_env env, int latency);
     env.cfg.fixed_latency = 1;
     env.cfg.fixed_lat     = latency;
@@ -428,7 +462,7 @@
         eng_op      op;
         if (round % 2 == 1) begin
           if (writers[which] > 0 || (p - 1) / 2 != (round / 2) % ((env.ports.size()) / 2)) continue;
-          op = vfill_atomic(env, p, line);
+          op = vkeep2_atomic(env, p, line);
         end else if (tb_rand::chance(70)) begin
           op = env.ports[p].write_bytes(line, tb_rand::line(), vfill_partial_mask(), 1,
                                         vkeep2_id(env, p));
@@ -521,7 +555,7 @@
             );
           else if (pick < 85)
             op = env.ports[p].write_bytes(line, tb_rand::line(), '1, 1, vkeep2_id(env, p));
-          else op = vfill_atomic(env, p, line);
+          else op = vkeep2_atomic(env, p, line);
           env.ports[p].push(op);
           ops.push_back(op);
           issued[p]++;
