@@ -614,6 +614,20 @@
     end
   endtask
 
+  // Cycles at which atomics of the other ports sent RdOwn for their lines
+  static function automatic void vkeep2_atomic_owns(tb_env env, longint from, ref longint owns[$]);
+    owns.delete();
+    foreach (vkeep2_other_ops[i]) begin
+      eng_op op = vkeep2_other_ops[i];
+      if (!op.is_atomic) continue;
+      foreach (env.model.req_history[k]) begin
+        pin_req r = env.model.req_history[k];
+        if (r.req.addr == line_of(op.aw.addr) && r.req.opcode == D2hRdOwn && r.time_sent >= from)
+          owns.push_back(r.time_sent);
+      end
+    end
+  endfunction
+
   // Every allowed way of the set (two) is kept for port 0, whose R stays low
   // until the checks of the kind have run. In each kind the other ports also
   // read new lines of the set, and a kept line must not be their victim.
@@ -624,8 +638,9 @@
   // each beside kept lines of its own, ends, and each kept read is answered
   // after R is raised, with a new request allowed where a flush took its line.
   // keep_held_misses: reads, writes and atomics that miss in the set
-  // complete. A port's oldest read may leave as RdCurr, and a write without
-  // allocation.
+  // complete. A port's oldest read may leave as RdCurr, a write without
+  // allocation, and a port's oldest atomic may take a kept way, whose read
+  // then sends a new request (Interface Specification, section GO outcomes).
   // keep_held_snoop: SnpInv and SnpData of kept lines are answered within 40
   // cycles, and the read of the invalidated line sends a new request.
   static task automatic vkeep2_held(tb_env env, int kind);
@@ -634,6 +649,8 @@
     longint snooped = 0;
     longint worst_snoop = 0;
     int     first_kept;
+    int     taken = 0;
+    longint owns[$];
     vkeep2_tag  = Vkeep2TagBase + 1000 + 100 * seed;
     vkeep2_bank = seed % int'(NumBanks);
     vkeep2_set  = (9 + 7 * seed) % int'(env.cfg.bank_sets);
@@ -685,6 +702,7 @@
           )
       );
     first_kept = kind == Vkeep2Flush ? vkeep2_kept.size() - 2 : 0;
+    vkeep2_atomic_owns(env, from, owns);
     for (int k = 0; k < vkeep2_kept.size(); k++) begin
       string why = $sformatf("kept line %0d", k);
       if (k < first_kept) begin
@@ -702,6 +720,14 @@
                               env, vkeep2_kept[k], from
                           )
                           ));
+      end else if (kind == Vkeep2Misses) begin
+        pin_req fetches[$];
+        int     owned;
+        owned = 0;
+        vkeep2_fetches(env, vkeep2_kept[k], from, fetches);
+        if (fetches.size() == 2) foreach (owns[i]) if (owns[i] < fetches[1].time_sent) owned++;
+        if (fetches.size() == 2 && owned > taken) taken++;
+        else vkeep2_expect(env, vkeep2_kept[k], from, 1, 0, {why, ", no atomic took its way"});
       end else if (kind == Vkeep2Snoop && k == 0) begin
         vkeep2_expect(env, vkeep2_kept[k], from, 2, 1, {why, ", invalidated by SnpInv"});
         if (vkeep2_count(
