@@ -562,6 +562,11 @@
         end
       end
       if (!busy) break;
+      if (env.cycle - from > longint'(Vkeep2OpLimit)) begin
+        env.report_outstanding();
+        $fatal(1, "[%0d] %s: %s: accesses still waiting to be issued after %0d cycles", env.cycle,
+               env.test_name, why, Vkeep2OpLimit);
+      end
       env.wait_cycles(1);
     end
     vkeep2_wait_all(env, ops, Vkeep2OpLimit, why);

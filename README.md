@@ -174,13 +174,14 @@ The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/pa
 so their reduced-build figures were read from its simulator, built by
 `scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
-`make test` runs 401 simulations: the 21 unit tests of `dv/unit/`, the 295 top-level runs
-of `dv/tests/list.txt` in the default build (163 tests, some of them with several seeds),
-64 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
+`make test` runs 420 simulations: the 21 unit tests of `dv/unit/`, the 307 top-level runs
+of `dv/tests/list.txt` in the default build (169 tests, some of them with several seeds),
+71 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
 wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro models of
 `dv/unit/ram/asap7`, and 21 in a wide build (5 ports, 96 trackers, 256 KiB, 3
-partitions). In the `.ci/run` of the present design 350 passed and the 51 runs listed in
-`dv/tests/known_fail.txt` failed as listed. The reference model checks every read
+partitions). In the `.ci/run` of the present design, made before the `keep_slotless_read`,
+`keep_set_reads` and `keep_held` tests were added, 350 of 401 runs passed and the 51 runs
+then listed in `dv/tests/known_fail.txt` failed as listed. The reference model checks every read
 value, every beat of every burst (wrapped beats included, each byte counted against the
 burst's size), every D2H message and every snoop answer, and the bound checkers hold the
 AXI, APB and host-channel handshakes and credits and the proved properties below. Data
@@ -585,6 +586,12 @@ The items below are open. Every test named as failing is listed in
   everything beside kept lines never ended, and a write or atomic of a kept line waits
   for the read's engine R with no bound. It has not been timed. None of these changes
   is part of the block.
+- The same defect fails `keep_slotless_read` (a read filled while its port's four
+  return slots are full loses its only allowed way to another port's read and sends a
+  second RdShared), `keep_set_reads` (seeds 1 to 4, 22 to 29 RdShared for each round of
+  16 reads of one set with R ready) and the four `keep_held` tests, in which one engine
+  holds R for good over two kept ways while other ports write the kept lines, miss in
+  the set, flush or snoop. The reduced build's runs of these tests fail as well.
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
   (on the pick order before the kept writes went ahead of the other ports,
