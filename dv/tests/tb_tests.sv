@@ -1700,6 +1700,7 @@ package dh_tb_tests_pkg;
     `include "tests_vfree.svh"
     `include "tests_vkeep.svh"
     `include "tests_vcredit.svh"
+    `include "tests_vkeep2.svh"
 
     // ===========================================================================
     // Selection
@@ -1734,6 +1735,7 @@ package dh_tb_tests_pkg;
       if (!found) run_vfree_test(name, env, found);
       if (!found) run_vkeep_test(name, env, found);
       if (!found) run_vcredit_test(name, env, found);
+      if (!found) run_vkeep2_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
