@@ -1699,6 +1699,7 @@ package dh_tb_tests_pkg;
     `include "tests_vfill2.svh"
     `include "tests_vfree.svh"
     `include "tests_vkeep.svh"
+    `include "tests_vadv.svh"
 
     // ===========================================================================
     // Selection
@@ -1732,6 +1733,7 @@ package dh_tb_tests_pkg;
       if (!found) run_vfill2_test(name, env, found);
       if (!found) run_vfree_test(name, env, found);
       if (!found) run_vkeep_test(name, env, found);
+      if (!found) run_vadv_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
