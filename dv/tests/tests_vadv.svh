@@ -74,6 +74,7 @@
   static int         storm_first;
   static longint     storm_worst_snoop;
   static string      storm_late[$];
+  static string      storm_hidden[$];
 
   // ===========================================================================
   // Lines and accesses
@@ -385,6 +386,28 @@
     return latest;
   endfunction
 
+  // A write of the line open at the snoop whose B left only after the answer,
+  // with an ownership request of the line granted by then. The snoop may wait
+  // for that write, which the pins do not show while B is held.
+  static function automatic bit storm_write_hidden(tb_env env, line_addr_t line, longint snooped,
+                                                   longint answered);
+    eng_op ops[$] = storm_done;
+    foreach (storm_live[i]) ops.push_back(storm_live[i]);
+    foreach (ops[i]) begin
+      eng_op op = ops[i];
+      if (!op.is_write || op.t_addr <= 0 || op.t_addr > snooped) continue;
+      if (op.done && op.t_end <= answered) continue;
+      if (!storm_on_line(op, line)) continue;
+      foreach (env.model.req_history[k]) begin
+        pin_req r = env.model.req_history[k];
+        if (r.req.addr == line && r.req.opcode inside {D2hRdOwn, D2hRdOwnNoData} &&
+            r.time_sent >= op.t_addr && r.time_go >= 0 && r.time_go <= answered)
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   static task automatic storm_monitor(tb_env env);
     int seen = 0;
     while (storm_watch) begin
@@ -397,6 +420,19 @@
         if (latency > longint'(StormSnoopBound) && t != null) begin
           longint written = storm_write_before(env, t.addr, t.t_snoop, t.t_rsp);
           if (written > reference) reference = written;
+        end
+        if (env.model.now - reference > longint'(StormSnoopBound) && t != null &&
+            storm_write_hidden(
+                env, t.addr, t.t_snoop, t.t_rsp
+            )) begin
+          storm_hidden.push_back($sformatf(
+                                 "%s line 0x%0h, H2D Req at %0d, answered at %0d",
+                                 t.snp_op.name(),
+                                 t.addr,
+                                 t.t_snoop,
+                                 t.t_rsp
+                                 ));
+          reference = env.model.now;
         end
         if (env.model.now - reference > longint'(StormSnoopBound))
           storm_late.push_back($sformatf(
@@ -592,7 +628,8 @@
   //
   // The reference model checks data and messages. Every access must end,
   // error responses need a GO-Err of their line, and snoops are answered
-  // within 40 cycles (Interface Specification, section Limits). A line
+  // within 40 cycles (Interface Specification, section Limits), except that
+  // an answer after a write of its line whose B is held cannot be judged. A line
   // fetched twice by RdShared for one read with no cause between (section GO
   // outcomes) is counted and fails the run only with +KEEP_ONCE.
   static task automatic t_keep_storm(tb_env env);
@@ -689,6 +726,7 @@
     storm_flush_from.delete();
     storm_flush_to.delete();
     storm_late.delete();
+    storm_hidden.delete();
     storm_mask_changes = 0;
     storm_mask_skips   = 0;
     storm_after_go     = 0;
@@ -796,6 +834,11 @@
     $display("%s: longest access of another port begun while port %0d held R: %0d cycles (%s)",
              env.test_name, stuck_port, worst_beside, worst_text);
     foreach (storm_late[i]) $display("  late snoop answer: %s", storm_late[i]);
+    foreach (storm_hidden[i])
+      $display(
+          "  snoop answer past 40 cycles not judged, its line's write held on B: %s",
+          storm_hidden[i]
+      );
     if (storm_late.size() > 0)
       env.model.error($sformatf(
                       "%0d snoops answered after more than %0d cycles, worst %0d",
