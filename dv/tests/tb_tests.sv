@@ -1701,6 +1701,7 @@ package dh_tb_tests_pkg;
     `include "tests_vkeep.svh"
     `include "tests_vcredit.svh"
     `include "tests_vkeep2.svh"
+    `include "tests_vadv.svh"
 
     // ===========================================================================
     // Selection
@@ -1736,6 +1737,7 @@ package dh_tb_tests_pkg;
       if (!found) run_vkeep_test(name, env, found);
       if (!found) run_vcredit_test(name, env, found);
       if (!found) run_vkeep2_test(name, env, found);
+      if (!found) run_vadv_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 
