@@ -148,7 +148,7 @@ specification.
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
-| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.805 | `a1_stream` |
+| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.803 | `a1_stream` |
 | A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 25, 16, 28, 26, 27, 26, 25, 27, 30, 30, 27, 28 and 25 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on a write tracker in the cycle of its wake, R and B held | at most 40 cycles | seeds 1 and 2: 26 cycles | `snoop_park_after_wake` |
@@ -158,7 +158,7 @@ specification.
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 9 cycles (31 after the data alone) | `snoop_data_parked` |
 | Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 13 cycles | `starve_snoop_partial` |
 | Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 152 and 185 cycles (seeds 1 and 2) | `starve_flush_partial` |
-| A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 31 cycles alone and 31 beside A (0.0%), bandwidth loss 0.74% | `a3_isolation` |
+| A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 31 cycles alone and 33 beside A (6.5%), bandwidth loss 1.12% | `a3_isolation` |
 | A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.14% (misses at 4:2:1:1), at most 0.01% in the other three phases | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.00% | `credit_order` |
 | Completions per port against its weight share, partition short of credits by cap or by the shared pool, 2 to 8 ports, weights rewritten under traffic, R held | within 5% | seeds 1 to 6: 0.10%, 0.16%, 0.32%, 0.39%, 0.96% and 0.00% | `credit_share_weights` |
@@ -408,6 +408,7 @@ builds.
 
 | Unit | Worst setup slack | Worst recovery slack | Target |
 | --- | --- | --- | --- |
+| `dh_data` | -89.8 ps (10 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_data NETLIST=1` |
 | `dh_h2drx` (128 trackers) | +555.2 ps | +1229.8 ps | `make unit-timing UNIT=dh_h2drx NETLIST=1` |
 | `dh_csr` | +386.6 ps | +1229.8 ps | `make unit-timing UNIT=dh_csr NETLIST=1` |
 | `dh_snp` | +301.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_snp NETLIST=1` |
@@ -415,21 +416,18 @@ builds.
 | `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
 | `dh_mshr` (128 trackers) | -282.6 ps (181 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
 | `dh_tag` | -84.0 ps (166 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
-| `dh_port` (one port) | -436.8 ps (600 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
-| `dh_arb` | -216.1 ps (19,310 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
+| `dh_port` (one port) | not timed after its last change | | `make unit-timing UNIT=dh_port NETLIST=1` |
+| `dh_arb` | not timed after its last change | | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
 The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input. Its run before the
 change of the free list's starved flag, which adds one term to a flag off that path,
 gave -190.4 ps on the same start point. The cause of the difference was not traced. The
 worst path of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
-where the unit run gives 70%. The worst paths of `dh_port` start at its `tag_outcome_t3`
-input. The `dh_arb` figure is of the design before the hold of writes to a waiting snoop's
-line was moved to a registered copy of the line, and the present design has not been
-timed. In the run before that one (-205.8 ps), the worst paths started at the
-`snp_arb_op` input, whose line was compared with the head of every port, and ran through
-the bank pick. The -216.1 ps run reports its worst endpoints but not their start points. `dh_data` (+99.0 ps) is unchanged and was timed under the
-earlier constraints, which did not time the reset release. `dh_amo` closes setup after
+where the unit run gives 70%. The worst path of `dh_data` runs from flop to flop inside
+the unit. `dh_port` and `dh_arb` compare the snoop parks of T3 and the line of the
+presented snoop from registered copies, and their runs after that change have not
+finished. `dh_amo` closes setup after
 detailed route with the present constraints (see Layout).
 
 `make top-timing` times the whole-design netlist of `make synth SYNTH_UNITS=dh_top` with
@@ -461,7 +459,9 @@ Setup and recovery are at the slow corner, hold and removal at the fast corner.
 denser core. `dh_snp` closes setup at floorplan (+301.0 ps) but misses it by 27.1 ps after
 detailed route. `dh_amo` (`make pnr UNIT=dh_amo NETLIST=1 SYNTH_UNITS=dh_amo`, one run)
 misses hold and removal at the fast corner by 2.8 ps after detailed route, so its
-layout is not signed off. `dh_evict` could not be routed in two attempts on its earlier
+layout is not signed off. A second run with a hold repair margin of 10 ps
+(`HOLD_SLACK_MARGIN=10`) was stopped in detailed route, unfinished, to free the machine
+for unit timing runs. `dh_evict` could not be routed in two attempts on its earlier
 logic (hold repair at its register-file macros hit its buffer limit, then global routing
 overflowed).
 
@@ -560,40 +560,29 @@ The items below are open. Every test named as failing is listed in
   take the line first. The read then misses and sends a new RdShared. Every read is
   still answered, because the oldest line that a port owes on R holds the port's reserve
   credit and is answered from its fill. The specification (section GO outcomes) allows
-  only a snoop to take the line. `fill_reserve_ways` fails on it (28 RdShared for 16
-  reads of one set), and so do `fill_set_stall` and `fill_set_flush` (every seed, also
-  in the reduced build), in which engines hold R at random while their reads crowd one
-  set, and `fill_part_reads` (seeds 1, 2 and 4, and the wide build's seed 2) and
-  `fill_part_credits` (seed 4), in which two partitions share one set under way masks of one
-  and two ways. `keep_own_set`, `keep_cross_set`, `keep_snoop_set` and `keep_mixed_set`
-  (seeds 1 to 4) fail on it too, with one engine holding R for long stretches and for
-  good while its own and other ports' reads, snoops, writes, atomics and flushes crowd
-  one set (12 to 339 second RdShared without a snoop or flush of the line per run). A port lends a general credit only while no entry waits for its pick
-  and two slots stay free for the pick, so in streaming most fills find none. The design
-  of the fill model (a read without a credit keeps its tracker and line until its
-  replay, or until it goes back for want of a slot) passes the model. Built in
-  `dh_mshr` with a back that frees the tracker on its bank's replay free lane, it gives
-  0.765 lines per cycle in `a1_stream` against 0.8, `credit_weight_share` seed 1 16.8%
-  off against 5%, and still 18 RdShared for 16 reads in `fill_reserve_ways`, because a
-  read that goes back for want of a slot loses its line. Lending general credits while
-  new reads wait for the pick raised the fills answered from the fill line in
-  `a1_stream` from 29.9% to 35.0% and cut `fill_reserve_ways` to 18 to 20 RdShared per
-  round, but the `port` unit test's urgent atomic replay was then not presented while R
-  was held. A third design keeps the line without the tracker (a kept bit per way),
-  serves other reads from the kept line, lets the woken read wait in its port for a
-  slot, and sends the port's oldest request without allocation when every allowed way
-  is kept. It passed every fill test named above, the reduced and wide lists and
-  `a1_stream` (0.805), with `a2_snoop_latency` at worst 34 cycles. In `keep_mixed_set`
-  seeds 5 and 6 and the reduced build's seed 1, however, a flush of a partition or of
-  everything beside kept lines never ended, and a write or atomic of a kept line waits
-  for the read's engine R with no bound. It has not been timed. None of these changes
-  is part of the block.
-- The same defect fails `keep_slotless_read` (a read filled while its port's four
-  return slots are full loses its only allowed way to another port's read and sends a
-  second RdShared), `keep_set_reads` (seeds 1 to 4, 22 to 29 RdShared for each round of
-  16 reads of one set with R ready) and the four `keep_held` tests, in which one engine
-  holds R for good over two kept ways while other ports write the kept lines, miss in
-  the set, flush or snoop. The reduced build's runs of these tests fail as well.
+  only a snoop to take the line. These runs fail on it: `fill_reserve_ways` (28 RdShared
+  for 16 reads of one set), `fill_set_stall` and `fill_set_flush` (every seed, also in
+  the reduced build), `fill_part_reads` (seeds 1, 2 and 4, and the wide build's seed 2),
+  `fill_part_credits` (seed 4), `keep_own_set`, `keep_cross_set`, `keep_snoop_set` and
+  `keep_mixed_set` (seeds 1 to 4), `keep_slotless_read` (a read filled while its port's
+  four return slots are full loses its only allowed way to another port's read),
+  `keep_set_reads` (22 to 29 RdShared for each round of 16 reads of one set with R
+  ready) and the four `keep_held` tests (one engine holds R for good over two kept ways
+  while other ports write the kept lines, miss in the set, flush or snoop), the last
+  three also in the reduced build. `keep_storm` reports such second fetches (5 in seed
+  2) without failing on them. A design that keeps the line with a kept bit per way and
+  the allocating port in the tag entry, serves every hit from a kept line, sends a port's
+  oldest read as RdCurr (its oldest atomic takes a kept way, a write goes without
+  allocation) when every allowed way is kept for a port whose oldest request has no data
+  yet, and presents a set-parked request again at once when it becomes its port's oldest
+  passes the other runs named here, `a1_stream` (0.805) and the snoop bounds, but it is
+  not part of the block. In it `keep_held_writes`, `keep_held_flush` and
+  `keep_held_misses` still fail, because a miss of another port waits without bound
+  while the engine of every kept read of its set holds R, `fill_part_reads` seeds 2 and 4
+  reject its RdCurr, a RdCurr whose data finds no return slot is sent
+  again many times, a kept read served as a member of a live tracker leaves its way kept,
+  `keep_storm` seeds 13, 17 and 19 choose a pending way as victim, and `dh_mshr` and
+  `dh_tag` have not been timed with it.
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
   (on the pick order before the kept writes went ahead of the other ports,
@@ -701,11 +690,11 @@ The items below are open. Every test named as failing is listed in
 - The Verible flags remove the column alignment of `localparam` lines in packages and
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
-- The block does not meet 575 MHz. The last runs of `dh_port`, `dh_arb`, `dh_evict`,
-  `dh_tag` and `dh_mshr` missed it, `dh_evict` by 621.5 ps, `dh_mshr` by 282.6 ps and
-  `dh_tag` by 84.0 ps, `dh_port` by 436.8 ps and `dh_arb` by 216.1 ps (before its
-  registered snoop line) under the present constraints (see Timing). `dh_snp` closes at floorplan but misses by 27.1 ps after
-  detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
+- The block does not meet 575 MHz. `dh_evict` misses it by 621.5 ps, `dh_mshr` by
+  282.6 ps, `dh_data` by 89.8 ps and `dh_tag` by 84.0 ps under the present constraints,
+  and the present `dh_port` and `dh_arb` have not been timed (see Timing). `dh_snp`
+  closes at floorplan but misses by 27.1 ps after
+detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` have
   been routed with the present constraints, so the sign-off of the reset release, the zero input minimum and
