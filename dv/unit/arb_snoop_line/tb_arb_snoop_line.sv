@@ -15,7 +15,10 @@ module tb_arb_snoop_line;
   // for the interlock (InterlockCycles) and then at most HoldBound cycles for
   // the data ports (Dehradun-DCOH Architecture, section Lookup pick). The
   // interlock allows each line one write per InterlockCycles + 1 cycles, and
-  // the bench must reach at least half of that.
+  // the bench must reach at least half of that. A second phase snoops a third
+  // line that no writer touches, so each snoop is clear of the interlock at once
+  // and must be picked within HoldBound cycles while the writers keep both way
+  // groups reserved without a gap.
   localparam int NumPorts = DefaultPorts;
   localparam int NumPartitions = DefaultPartitions;
   localparam int NumTrackers = DefaultTrackers;
@@ -56,6 +59,8 @@ module tb_arb_snoop_line;
   int         snoops_done;
   int         worst;
   int         write_picks;
+  int         phase;
+  int         phase_worst;
 
   function automatic line_addr_t make_line(int index);
     line_addr_t line;
@@ -99,7 +104,7 @@ module tb_arb_snoop_line;
       for (int p = 0; p < Writers; p++) begin
         if (accepted[p]) begin
           bus.port_arb_req_valid[p] = 1'b0;
-          gap[p]                = $urandom_range(2);
+          gap[p]                = (phase == 0) ? $urandom_range(2) : 0;
         end
         if (!bus.port_arb_req_valid[p]) begin
           if (gap[p] > 0) begin
@@ -119,7 +124,7 @@ module tb_arb_snoop_line;
         snoop_gap   = $urandom_range(40, 5);
       end else if (snoop_valid) begin
         snoop_wait++;
-        if (snoop_wait > Bound) begin
+        if (snoop_wait > ((phase == 0) ? Bound : HoldBound)) begin
           fail($sformatf("snoop of %h waited %0d cycles", snoop_line, snoop_wait));
         end
       end
@@ -128,7 +133,7 @@ module tb_arb_snoop_line;
           snoop_gap--;
         end else begin
           snoop_valid = 1'b1;
-          snoop_line  = pair[$urandom_range(1)];
+          snoop_line  = (phase == 0) ? pair[$urandom_range(1)] : make_line(2);
           snoop_wait  = 0;
         end
       end
@@ -168,6 +173,7 @@ module tb_arb_snoop_line;
     snoop_gap            = 20;
     snoops_done          = 0;
     worst                = 0;
+    phase                = 0;
 
     repeat (4) @(negedge bus.clk);
     bus.rst_n = 1'b1;
@@ -179,6 +185,15 @@ module tb_arb_snoop_line;
     if (write_picks * (InterlockCycles + 1) < bus.cycle) begin
       fail($sformatf("lines not contended, %0d write picks", write_picks));
     end
+
+    // snoops clear of the interlock beside back-to-back writes
+    phase       = 1;
+    phase_worst = worst;
+    worst       = 0;
+    wait (snoops_done == 2 * Snoops);
+    @(negedge bus.clk);
+    $display("%0d snoops of an unwritten line, worst wait %0d cycles against %0d", Snoops,
+             worst, HoldBound);
     $display("TEST PASSED arb_snoop_line");
     $finish;
   end

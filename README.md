@@ -273,8 +273,9 @@ its quota while snoops arrive among them) and one for each review finding.
 
 `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test bugs, one-line
 faults on copies of the tree, most drawn by `scripts/mutants.sh`) and runs its test. The
-table holds 132 rows. In the `.ci/run` of the present design (see CI time) 128 rows were
-killed and none survived. Rows 2 and 30 are waived, each with a reason in
+table holds 132 rows. In the `.ci/run` of the present design (see CI time) 126 rows were
+killed, and rows 103 and 122 survived and are listed as known survivors (see Known
+issues). Rows 2 and 30 are waived, each with a reason in
 `dv/mutants/waived.txt` that holds for every input, and rows 58 and 61 were proved
 equivalent by eqy (`dv/mutants/m58.eqy` and `m61.eqy`, run in the same stage). A copy
 that does not build is built again alone after the others, because copies built side
@@ -664,6 +665,15 @@ The items below are open. Every test named as failing is listed in
   recalled credit frees its slot two cycles after the recall is decided. A non-cacheable
   read whose completion finds no usable credit has its data discarded and is sent again,
   as it was when a slot was refused.
+- Mutant rows 103 (the snoop hold of the data-port reservations) and 122 (the spill of a
+  starved bank's free index) survive their tests and are listed as known survivors. The
+  `dh_arb_bank` proof fails its `a_snoop_within` property under row 103, but no test in
+  simulation holds off a snoop that is clear of the interlock by reservations since the
+  first cycle of a presented snoop picks nothing else, including the second phase of
+  `arb_snoop_line`, which snoops an unwritten line beside back-to-back partial writes.
+  Row 122 was killed by `snoop_data_parked`, which no longer reaches a starved bank
+  after the registered snoop compares moved its timing, and no other test tried
+  (`free_*`, `merge_writes` 1 to 3, `credit_full`, `tracker_loop`, `random_mixed`) kills it.
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
 - The random generator skips an atomic whose own bytes the reference model still holds
   open after a line dropped on GO-Err, so those bytes see fewer atomics until a later drop
