@@ -17,8 +17,8 @@ module tb_arb_snoop_line;
   // interlock allows each line one write per InterlockCycles + 1 cycles, and
   // the bench must reach at least half of that. A second phase snoops a third
   // line that no writer touches, so each snoop is clear of the interlock at once
-  // and must be picked within HoldBound cycles while the writers keep both way
-  // groups reserved without a gap.
+  // and must be picked within HoldBound cycles while the writers present their
+  // partial writes without a gap.
   localparam int NumPorts = DefaultPorts;
   localparam int NumPartitions = DefaultPartitions;
   localparam int NumTrackers = DefaultTrackers;
@@ -60,7 +60,6 @@ module tb_arb_snoop_line;
   int         worst;
   int         write_picks;
   int         phase;
-  int         phase_worst;
 
   function automatic line_addr_t make_line(int index);
     line_addr_t line;
@@ -188,12 +187,11 @@ module tb_arb_snoop_line;
 
     // snoops clear of the interlock beside back-to-back writes
     phase       = 1;
-    phase_worst = worst;
     worst       = 0;
     wait (snoops_done == 2 * Snoops);
     @(negedge bus.clk);
-    $display("%0d snoops of an unwritten line, worst wait %0d cycles against %0d", Snoops,
-             worst, HoldBound);
+    $display("%0d snoops of an unwritten line, worst wait %0d cycles against %0d", Snoops, worst,
+             HoldBound);
     $display("TEST PASSED arb_snoop_line");
     $finish;
   end
