@@ -542,16 +542,19 @@ and a half times the memory of the reduced build's.
 
 `.ci/run` was run on the present design in a fresh clone with an empty HOME (`env -i
 HOME=<empty folder> PATH=$PATH CI=true bash .ci/run`, `JOBS` the eight cores of the
-machine), with a compiler cache that earlier builds had filled (`CCACHE_DIR` outside the
-clone), while other test builds and a timing run shared the machine. It closed with
-`354 passed, 0 failed` after 27 min: `make test` (350 passed, 51 listed known
-failures) in 780 s with lint (45 s), elab (149 s) and the proofs (59 s) beside it, then
-840 s for the mutants (128 killed, 0 survived, no copy built again). The run took
-9,521 s of user and 1,065 s of system time.
+machine), with a compiler cache (`CCACHE_DIR` outside the clone) that a run on the same
+RTL had filled just before. It closed with `362 passed, 0 failed` after 18 min 36 s:
+`make test` (358 passed, the listed known failures failed as listed) in 777 s with lint
+(87 s), elab (222 s) and the proofs (128 s) beside it, then 339 s for the mutants (126
+killed, 2 known survivors, no copy built again). The run took 6,481 s of user and 414 s
+of system time. The run before it on the same RTL, with the compiler cache cold for the
+changed files and a unit timing run beside it, took 52 min and 19,501 s of processor
+time.
 
-No two-core run was made on the present design. Its 10,586 s of processor time spread
-over two cores give about 88 min, which assumes that two cores are kept as busy as eight and
-is an estimate, not a measurement. A run without a filled compiler cache takes longer.
+No two-core run was made. The warm run's 6,895 s of processor time spread over two cores
+give about 57 min and the cold run's about 163 min, which assume that two cores are kept
+as busy as eight and are estimates, not measurements. Whether a run without a filled
+compiler cache stays within the 100-minute budget on two cores was not measured.
 
 ## Known issues
 
@@ -675,6 +678,8 @@ The items below are open. Every test named as failing is listed in
   Row 122 was killed by `snoop_data_parked`, which no longer reaches a starved bank
   after the registered snoop compares moved its timing, and no other test tried
   (`free_*`, `merge_writes` 1 to 3, `credit_full`, `tracker_loop`, `random_mixed`) kills it.
+- The last `.ci/run` without a warm compiler cache used 19,501 s of processor time, about
+  163 min over two cores by estimate, against the 100-minute budget (see CI time).
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
 - The random generator skips an atomic whose own bytes the reference model still holds
   open after a line dropped on GO-Err, so those bytes see fewer atomics until a later drop
