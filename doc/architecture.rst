@@ -381,7 +381,7 @@ OutOwned          tracker ``trk`` allocated; the port waits for ``mshr_port_wake
 OutParkTrk        live tracker on the line; wait for ``mshr_rel_trk`` of ``trk``
 OutParkEvict      line in the eviction buffer, or no eviction credit; wait for
                   any ``evict_rel``
-OutParkSet        every allowed way pending or RMW-busy; wait for a tracker release
+OutParkSet        every allowed way pending, kept or RMW-busy; wait for a tracker release
                   in the bank or 8 cycles from the outcome; also a CLFlush whose line
                   is still valid or pending, which the flush sequencer retries
 OutParkFlush      atomic in a partition in no-allocate mode, or new engine access to
@@ -440,14 +440,10 @@ and its state set. What follows depends on the primary.
 
 * Read without merged requests: the pending bit is cleared and the tracker freed with
   its address. When the port holds a return slot credit that the read can use (see
-  Engine ports), the read is answered from the fill line in the same F2, so no other
-  allocation can take the line before the read is served. Without one the port is woken
-  to re-present the read, which is then a hit unless the line has been taken. The line
-  is not kept for it, because a line kept for a read that waits for a return slot could
-  hold up the older requests of its port, whose lines the slots wait for. The oldest
-  line a port owes holds the reserve credit, so a read is answered from its fill at the
-  latest once it is its port's oldest, and reads of one set that take each other's lines
-  cannot do so for ever.
+  Engine ports), the read is answered from the fill line in the same F2. Without one
+  the way is marked kept for the read (see Kept lines) and the port is woken to
+  re-present the read, which is then served as a hit from the kept line unless a snoop
+  has taken it.
 * Write or atomic: the state is set but the pending bit is kept (``fill_state_t.keep``),
   the port re-presents the op with ``replay`` and its tracker, and T2 performs it as a
   hit on its own tracker. The pending bit is cleared and the address released by that
@@ -469,6 +465,49 @@ with the byte mask (partial line) or ItoMWr (full line), and the write data goes
 pull slot as for a non-allocating write. The engine's B is OKAY once the pull and GO of
 the re-issued request are done. An atomic answered with GO-I or GO-Err, and a write
 answered with GO-Err, complete with SLVERR and change nothing.
+
+Kept lines
+----------
+
+Each tag row holds a kept bit per way beside the pending bit, and each tag entry records
+the port of the request that allocated the way (3 bits beside the tag and the owner
+partition). A way is marked kept at the F2 of a read primary that is freed without a
+usable return slot credit, and at the reserve settle of a read primary that went back
+to its port, in both cases only while the way is still pending and valid. A kept line
+serves every hit like any valid line. Its kept bit is cleared by:
+
+* a read hit of the recorded port, which is the kept read itself, because a port has
+  one request per line in flight;
+* the line leaving the way (state I): a snoop, a flush, or a take described below.
+
+A read of the recorded port that finds its kept line pending for another tracker (the
+upgrade of another port's write or atomic) parks on that tracker (OutParkTrk) instead of
+merging into it, so that its hit after the release clears the bit.
+
+Each port reports to ``dh_tag`` from flops (``port_tag_head``): its oldest line owed on
+R that needs a slot (the reserve head, as valid and table entry), whether that line
+still waits for its data, and whether its R channel is held, which is a line valid on R
+without a handshake in each of the last 1,024 cycles (``RHeldCycles``). ``dh_tag``
+compares the op's port and slot with the report of its port at T1 and looks up the
+report of each way's recorded port there, and registers both, so T2 reads flops.
+
+A kept way is never a victim, except as follows.
+
+* A way kept for a port whose R channel is held counts as not kept: it is an ordinary
+  victim candidate, and its read may have to fetch its line again. An engine that holds
+  R for good therefore blocks the misses of other ports of its set for at most about
+  1,024 cycles.
+* When every allowed way is pending or kept, and a way is kept for a port whose oldest
+  line still waits for its data, the two ports may wait on each other through their
+  return slots. The port's oldest read is then sent as RdCurr, without a way, and its
+  oldest atomic takes such a kept way that is neither pending nor RMW-busy.
+* When every allowed way is pending or kept and one of them is kept, an allocating
+  write is sent without allocation, as a non-allocating write of its partition would
+  be (WrInv with its byte mask, ItoMWr or WrCur for a full line), rather than wait.
+
+Any other miss of such a set parks on the set and is presented again at a tracker
+release of its bank or 8 cycles later, so a request that becomes its port's oldest
+while parked takes the escape above within 8 cycles.
 
 Secondary merges
 ----------------
@@ -1421,7 +1460,9 @@ channel or of the host is an event that has not yet taken place, and each run is
 exhaustive over every order of events.
 
 The fill of a read without a usable credit is modelled in four forms, selected by the
-constant ``Form``. The held form is described below.
+constant ``Form``. The held form is described below. The block follows the shared form,
+with a kept bit beside the pending bit and the escapes of section "Kept lines", of which
+the model holds only the RdCurr of the oldest read.
 
 * Return slots. A new read takes a slot at its pick and keeps it when it is served. It
   gives the slot back when it is owned or parks. The oldest read still owed on R may take

@@ -500,9 +500,22 @@ return slot when non-cacheable data arrives has the data discarded, its tracker 
 and goes back to its port as a new request, which sends a new D2H request.
 
 After the fill of a cacheable read the read is answered from the fill data when its port
-has set a return slot aside for it, and is otherwise re-presented and served as a hit. A
-snoop that was waiting for the same line is served first, so the re-presented read can
-find the line gone. It is then a new request and sends a new D2H request.
+has set a return slot aside for it. Otherwise the line is kept for the read, which is
+re-presented and served as a hit. No other allocation takes a kept line before its read
+is served, with these exceptions:
+
+* A snoop that was waiting for the same line is served first.
+* A line kept for a read whose port has held R (a line valid on R without a handshake
+  in each of the last 1,024 cycles) is an ordinary victim while R stays held.
+* When every way that a request may allocate is pending or kept, and a line is kept for
+  a port whose oldest read or atomic still waits for its data, the requesting port's
+  oldest atomic may take that line.
+
+A read that finds its line gone is a new request and sends a new D2H request. When every
+way that a request may allocate is pending or kept, one of them kept, an allocating
+write is sent as a non-allocating write (WrInv, or ItoMWr or WrCur for a full line), and
+a port's oldest read that waits for its data is sent as RdCurr when a line of the set is
+kept for a port whose oldest line also waits. Other requests wait for a way.
 
 Secondary merges
 ----------------
@@ -1256,9 +1269,11 @@ specification.
 2. A tracker of a read request is freed only after both GO and data have arrived, also
    with GO-I and GO-Err, because the host always sends the data.
 3. A cacheable read is answered from its fill when its port holds a return-slot credit
-   for it, and is otherwise served by re-presenting it after the fill. If a waiting
-   snoop has taken the line first, the read leaves T2 with OutRetry and no side effect, and its
-   port presents it again as a new request (``replay`` = 0, taking a credit).
+   for it, and is otherwise served by re-presenting it after the fill, its line kept
+   for it as in section "GO outcomes". If a waiting snoop, or one of the exceptions
+   given there, has taken the line first, the read leaves T2 with OutRetry and no side
+   effect, and its port presents it again as a new request (``replay`` = 0, taking a
+   credit).
 4. The fill of an RdOwn upgrade installs the H2D data and never keeps the old S copy,
    because a snoop may have invalidated the copy while the upgrade waited.
 5. A snoop that hits an eviction entry before its GO sets the entry's state to the
