@@ -559,6 +559,19 @@ package dh_pkg;
     logic     pending_only;
   } fill_state_t;
 
+  // Report of each port to dh_tag, from flops: the port's oldest line owed on
+  // R that needs a slot (valid, table entry slot), whether that line still
+  // waits for its data, and whether the port's R channel has held a line
+  // without a handshake in each of the last RHeldCycles cycles.
+  localparam int unsigned RHeldCycles = 1024;
+
+  typedef struct packed {
+    logic       valid;
+    port_slot_t slot;
+    logic       wait_data;
+    logic       r_held;
+  } port_head_t;
+
   // Address release broadcast
   typedef struct packed {
     logic       valid;
