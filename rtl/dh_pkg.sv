@@ -733,11 +733,15 @@ package dh_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
-  // A snoop parked on tracker trk at T3 makes the replay of that tracker urgent
+  // Snoop parks at T3. A park on tracker trk makes the replay of that tracker
+  // urgent.
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic snoop_parks(outcome_t outcome);
+    return outcome.valid && (outcome.src == SrcSnoop) && (outcome.outcome == OutParkTrk);
+  endfunction
+
   function automatic logic snoop_parks_on(outcome_t outcome, trk_idx_t trk);
-    return outcome.valid && (outcome.src == SrcSnoop) && (outcome.outcome == OutParkTrk) &&
-           (outcome.trk == trk);
+    return snoop_parks(outcome) && (outcome.trk == trk);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -145,8 +145,7 @@ module dh_port_table
       snoop_park_q <= '0;
     end else begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        snoop_park_q[b] <= tag_outcome_t3[b].valid && (tag_outcome_t3[b].src == SrcSnoop) &&
-                           (tag_outcome_t3[b].outcome == OutParkTrk);
+        snoop_park_q[b] <= snoop_parks(tag_outcome_t3[b]);
       end
     end
   end
