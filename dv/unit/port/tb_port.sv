@@ -717,8 +717,9 @@ module tb_port;
   longint   merge_sent_back;
   // owned requests sent back by the release of their line
   longint   owned_released;
-  // accepted line requests per line
+  // accepted line requests per line, and the slot of the last one
   int       line_accepts [line_addr_t];
+  int       accept_slot  [line_addr_t];
   // cycles from a set park without a release to the next presentation
   longint   park_reentry [$];
 
@@ -793,6 +794,7 @@ module tb_port;
              inflight[op.req.addr], slot);
     end
     inflight[op.req.addr] = slot;
+    accept_slot[op.req.addr] = slot;
     if (line_accepts.exists(op.req.addr)) begin
       line_accepts[op.req.addr]++;
     end else begin
@@ -1430,6 +1432,15 @@ module tb_port;
     late_parks    = 1'b0;
   endtask
 
+  task automatic wait_accepted(line_addr_t line, string what);
+    for (int waited = 0; accept_slot.exists(line) == 0; waited++) begin
+      if (waited > 400) begin
+        $fatal(1, "%s: no line request of %0h accepted", what, line);
+      end
+      @(negedge clk);
+    end
+  endtask
+
   function automatic void force_next(outcome_e kind, int action, int delay);
     forced_outcome.push_back(kind);
     forced_action.push_back(action);
@@ -1640,7 +1651,11 @@ module tb_port;
     for (int k = 0; k < 3; k++) begin
       force_next(OutDone, 0, 0);
     end
+    // The forced outcomes go in the order of acceptance, and the atomic's W
+    // beat can let a read pass it, so the reads follow its acceptance
+    accept_slot.delete(line_addr_t'(base >> LineOffsetWidth));
     issue(make_atomic(8'hA4, base + 52'h08, 3, 6'b10_0_000));
+    wait_accepted(line_addr_t'(base >> LineOffsetWidth), "urgent atomic");
     for (int k = 0; k < 3; k++) begin
       issue(make_txn(
             1'b0, axi_id_t'(32'hB0 + k), base + 52'h40 + paddr_t'(k * 64), 1, 5, AxiBurstIncr));
