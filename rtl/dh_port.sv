@@ -43,7 +43,9 @@ module dh_port
     output merge_back_t    port_mshr_back,
     input  trk_release_t   mshr_rel_trk       [NumBanks],
     input  evict_release_t evict_rel,
-    input  logic           csr_port_flush_done
+    input  logic           csr_port_flush_done,
+    // reserve head and held R, to dh_tag
+    output port_head_t     port_tag_head
 );
 
   localparam port_idx_t PortId = port_idx_t'(PortIndex);
@@ -124,6 +126,8 @@ module dh_port
   ret_slot_t                 slot_data_idx;
   logic                      slot_mshr_we;
   ret_slot_t                 slot_mshr_idx;
+  entry_vec_t                table_head_vec;
+  entry_vec_t                table_complete_vec;
 
   dh_port_rd u_rd (
       .clk           (clk),
@@ -222,7 +226,9 @@ module dh_port
       .slot_data_we       (slot_data_we),
       .slot_data_idx      (slot_data_idx),
       .slot_mshr_we       (slot_mshr_we),
-      .slot_mshr_idx      (slot_mshr_idx)
+      .slot_mshr_idx      (slot_mshr_idx),
+      .table_head_vec     (table_head_vec),
+      .table_complete_vec (table_complete_vec)
   );
 
   dh_port_rsp u_rsp (
@@ -272,5 +278,42 @@ module dh_port
 
   assign port_arb_req_wdata = ram_rdata[LineWidth-1:0];
   assign port_arb_req_wstrb = ram_rdata[RamWidth-1:LineWidth];
+
+  // ===========================================================================
+  // Head report
+  // ===========================================================================
+  localparam int unsigned RStallWidth = $clog2(RHeldCycles);
+
+  typedef logic [RStallWidth-1:0] r_stall_count_t;
+
+  // The count saturates one short of RHeldCycles, and a stall on top of it
+  // completes the run that sets r_held
+  logic           r_stall;
+  logic           r_stall_full;
+  r_stall_count_t r_stall_count_q;
+
+  assign r_stall      = eng_rvalid && !eng_rready;
+  assign r_stall_full = (r_stall_count_q == r_stall_count_t'(RHeldCycles - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_stall_count_q <= '0;
+    end else if (!r_stall) begin
+      r_stall_count_q <= '0;
+    end else if (!r_stall_full) begin
+      r_stall_count_q <= r_stall_count_q + r_stall_count_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_tag_head <= '0;
+    end else begin
+      port_tag_head.valid     <= |table_head_vec;
+      port_tag_head.slot      <= entry_encode(table_head_vec);
+      port_tag_head.wait_data <= |(table_head_vec & ~table_complete_vec);
+      port_tag_head.r_held    <= r_stall && r_stall_full;
+    end
+  end
 
 endmodule

@@ -36,6 +36,7 @@ module dh_port_chk
     input merge_wake_t                      mshr_port_merge_wake,
     input trk_release_t                     mshr_rel_trk       [       NumBanks],
     input logic                             csr_port_flush_done,
+    input port_head_t                       port_tag_head,
     // outstanding table
     input entry_t                           ent                [PortOutstanding],
     input entry_vec_t                       ent_older          [PortOutstanding],
@@ -583,6 +584,79 @@ module dh_port_chk
       back_trk_now[mshr_port_merge_wake.trk])
   else $error("merge wake finds no owned entry");
 
+  // ===========================================================================
+  // Head report
+  // ===========================================================================
+  // Each field holds its definition of the cycle before. The head is the
+  // owed line that needs a slot with no older such line, and the stall run
+  // counts the cycles of RVALID without RREADY up to the current one.
+  logic        head_found;
+  int unsigned head_count;
+  port_slot_t  head_entry;
+  logic        head_incomplete;
+  entry_vec_t  owed_slot;
+  int unsigned r_stall_run;
+  int unsigned r_stall_run_q;
+  port_head_t  head_due_q;
+
+  always_comb begin
+    head_found      = 1'b0;
+    head_count      = 0;
+    head_entry      = '0;
+    head_incomplete = 1'b0;
+    for (int unsigned e = 0; e < PortOutstanding; e++) begin
+      owed_slot[e] = (ent[e].state != EntIdle) && ent[e].uses_r && !ent[e].r_sent &&
+                     ent[e].needs_slot;
+    end
+    for (int unsigned e = 0; e < PortOutstanding; e++) begin
+      if (owed_slot[e] && ((owed_slot & ent_older[e]) == '0)) begin
+        head_found      = 1'b1;
+        head_count      = head_count + 1;
+        head_entry      = port_slot_t'(e);
+        head_incomplete = (ent[e].state != EntComplete);
+      end
+    end
+    r_stall_run = (eng_rvalid && !eng_rready) ? r_stall_run_q + 1 : 0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_stall_run_q <= 0;
+      head_due_q    <= '0;
+    end else begin
+      r_stall_run_q        <= r_stall_run;
+      head_due_q.valid     <= head_found;
+      head_due_q.slot      <= head_entry;
+      head_due_q.wait_data <= head_incomplete;
+      head_due_q.r_held    <= (r_stall_run >= RHeldCycles);
+    end
+  end
+
+  a_head_single :
+  assert property (@(posedge clk) disable iff (!rst_n) head_count <= 1)
+  else $error("%0d oldest lines owed on R", head_count);
+
+  a_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) port_tag_head.valid == head_due_q.valid)
+  else $error("head report valid %0d, expected %0d", port_tag_head.valid, head_due_q.valid);
+
+  a_head_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_due_q.valid |-> (port_tag_head.slot == head_due_q.slot))
+  else $error("head report names entry %0d, expected %0d", port_tag_head.slot, head_due_q.slot);
+
+  a_head_wait_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_due_q.valid |-> (port_tag_head.wait_data == head_due_q.wait_data))
+  else
+    $error(
+        "head report wait_data %0d, expected %0d", port_tag_head.wait_data, head_due_q.wait_data
+    );
+
+  a_head_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n) port_tag_head.r_held == head_due_q.r_held)
+  else $error("head report r_held %0d, expected %0d", port_tag_head.r_held, head_due_q.r_held);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
@@ -615,6 +689,7 @@ bind dh_port dh_port_chk #(
     .mshr_port_merge_wake(mshr_port_merge_wake),
     .mshr_rel_trk       (mshr_rel_trk),
     .csr_port_flush_done(csr_port_flush_done),
+    .port_tag_head      (port_tag_head),
     .ent                (u_table.ent_q),
     .ent_older          (u_table.older_q),
     .line_busy_vec      (u_table.line_busy_vec),

@@ -65,7 +65,10 @@ module dh_port_table
     output logic           slot_data_we,
     output ret_slot_t      slot_data_idx,
     output logic           slot_mshr_we,
-    output ret_slot_t      slot_mshr_idx
+    output ret_slot_t      slot_mshr_idx,
+    // head report
+    output entry_vec_t     table_head_vec,
+    output entry_vec_t     table_complete_vec
 );
 
   localparam int unsigned Entries = PortOutstanding;
@@ -248,7 +251,14 @@ module dh_port_table
   ret_slot_t  merge_slot;
   slot_vec_t  slot_release;
 
-  assign table_rd_idx = rd_idx;
+  assign table_rd_idx   = rd_idx;
+  assign table_head_vec = head_vec;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      table_complete_vec[e] = (ent_q[e].state == EntComplete);
+    end
+  end
 
   dh_port_link u_link (
       .clk             (clk),

@@ -178,6 +178,10 @@ module dh_top
   line_strb_t     port_arb_req_wstrb     [NumPorts];
   logic           arb_port_req_ready     [NumPorts];
   port_credit_t   port_mshr_cpl_credit   [NumPorts];
+  // Head reports of the ports, not read yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_head_t     port_tag_head          [NumPorts];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // lookup lane
   pipe_op_t       arb_tag_op_i           [NumBanks];
@@ -303,7 +307,8 @@ module dh_top
         .port_mshr_back     (port_mshr_back[p]),
         .mshr_rel_trk       (mshr_rel_trk),
         .evict_rel          (evict_rel),
-        .csr_port_flush_done(csr_port_flush_done)
+        .csr_port_flush_done(csr_port_flush_done),
+        .port_tag_head      (port_tag_head[p])
     );
   end
 

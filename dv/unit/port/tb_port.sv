@@ -13,6 +13,8 @@ module tb_port;
   localparam int LateParkTxns = 600;
   localparam int LateParkChecks = 20;
   localparam int ParkSetWait = 8;
+  localparam int RHeldLimit = 1024;
+  localparam int HeadOwnedCycles = 150;
 
   // ===========================================================================
   // Clock, reset, cycle count
@@ -72,6 +74,7 @@ module tb_port;
   trk_release_t   mshr_rel_trk        [NumBanks];
   evict_release_t evict_rel;
   logic           csr_port_flush_done;
+  port_head_t     port_tag_head;
 
   dh_port #(
       .PortIndex(PortIndex)
@@ -109,7 +112,8 @@ module tb_port;
       .port_mshr_back     (port_mshr_back),
       .mshr_rel_trk       (mshr_rel_trk),
       .evict_rel          (evict_rel),
-      .csr_port_flush_done(csr_port_flush_done)
+      .csr_port_flush_done(csr_port_flush_done),
+      .port_tag_head      (port_tag_head)
   );
 
   // ===========================================================================
@@ -118,6 +122,8 @@ module tb_port;
   int unsigned arb_ready_pct;
   int unsigned rready_mode;
   int unsigned rready_pct;
+  int unsigned r_hold_limit;
+  int unsigned r_hold_count;
   int unsigned bready_pct;
   int unsigned valid_gap_pct;
   bit          hits_only;
@@ -621,6 +627,13 @@ module tb_port;
     unique case (rready_mode)
       0:       eng_rready <= 1'b0;
       1:       eng_rready <= ($urandom_range(99) < rready_pct);
+      // RREADY low for the first r_hold_limit cycles of RVALID, then high
+      3: begin
+        if (eng_rvalid && !eng_rready) begin
+          r_hold_count++;
+        end
+        eng_rready <= (r_hold_count >= r_hold_limit);
+      end
       default: eng_rready <= 1'b1;
     endcase
     eng_bready <= ($urandom_range(99) < bready_pct);
@@ -1687,6 +1700,143 @@ module tb_port;
     default_controls();
   endtask
 
+  // The engine holds RREADY low for the first hold cycles of RVALID. The port
+  // reports R held in each cycle that follows RHeldLimit such cycles, up to
+  // and including the handshake cycle.
+  task automatic directed_r_held(int hold);
+    axi_txn t;
+    longint handshake_at;
+    longint held_last;
+    int     held_cycles;
+    int     stall_cycles;
+    int     expect_cycles;
+    hits_only     = 1'b1;
+    arb_ready_pct = 100;
+    noise_on      = 1'b0;
+    valid_gap_pct = 0;
+    r_hold_limit  = hold;
+    r_hold_count  = 0;
+    rready_mode   = 3;
+    t             = make_txn(1'b0, 8'h71, BaseLow + 52'h7000, 1, 5, AxiBurstIncr);
+    issue(t);
+    handshake_at = -1;
+    held_last    = -1;
+    held_cycles  = 0;
+    stall_cycles = 0;
+    while ((handshake_at < 0) || (now < handshake_at + 4)) begin
+      @(negedge clk);
+      if (port_tag_head.r_held) begin
+        held_cycles++;
+        held_last = now;
+      end
+      if (eng_rvalid && !eng_rready) begin
+        stall_cycles++;
+      end
+      if (eng_rvalid && eng_rready && (handshake_at < 0)) begin
+        handshake_at = now;
+      end
+      if (stall_cycles > hold + 100) begin
+        $fatal(1, "R held: no handshake after %0d cycles of RVALID", stall_cycles);
+      end
+    end
+    wait_all("R held");
+    if (stall_cycles != hold) begin
+      $fatal(1, "R held: RREADY low for %0d cycles of RVALID, %0d intended", stall_cycles, hold);
+    end
+    expect_cycles = (hold >= RHeldLimit) ? hold - RHeldLimit + 1 : 0;
+    if (held_cycles != expect_cycles) begin
+      $fatal(1, "R held for %0d cycles: r_held reported in %0d cycles, expected %0d", hold,
+             held_cycles, expect_cycles);
+    end
+    if ((expect_cycles > 0) && (held_last != handshake_at)) begin
+      $fatal(1, "R held for %0d cycles: r_held last at %0d, handshake at %0d", hold, held_last,
+             handshake_at);
+    end
+    $display("R held for %0d cycles: r_held reported in %0d cycles, cleared after the handshake",
+             hold, held_cycles);
+    default_controls();
+  endtask
+
+  // A one-beat read, which leaves the table's R order with its first beat,
+  // waits on R while the next read is owned by a tracker and then completed
+  // by it. The owned read is the reserve head, first waiting for its
+  // data and from the cycle after its completion is taken with it. No head is
+  // reported once both have left R.
+  task automatic directed_head_report();
+    axi_txn     first;
+    axi_txn     second;
+    line_addr_t line;
+    int         slot;
+    longint     cpl_at;
+    longint     refused;
+    longint     waited;
+    arb_ready_pct = 100;
+    noise_on      = 1'b0;
+    valid_gap_pct = 0;
+    rready_mode   = 0;
+    refused       = mcpl_refused;
+    @(negedge clk);
+    if (port_tag_head.valid || port_tag_head.r_held) begin
+      $fatal(1, "head report %p with the port idle", port_tag_head);
+    end
+    force_next(OutDone, 0, 0);
+    force_next(OutOwned, 50, HeadOwnedCycles);
+    first = make_txn(1'b0, 8'h75, BaseLow + 52'h7400, 0, 5, AxiBurstIncr);
+    issue(first);
+    waited = 0;
+    while (!eng_rvalid) begin
+      @(negedge clk);
+      if (++waited > 200) begin
+        $fatal(1, "head report: first read not on R");
+      end
+    end
+    second = make_txn(1'b0, 8'h76, BaseLow + 52'h7440, 1, 5, AxiBurstIncr);
+    line   = line_addr_t'((BaseLow + 52'h7440) >> LineOffsetWidth);
+    issue(second);
+    wait_accepted(line, "head report");
+    slot = accept_slot[line];
+
+    // Owned without data, up to the cycle after the completion
+    repeat (12) @(negedge clk);
+    cpl_at = -1;
+    while ((cpl_at < 0) || (now <= cpl_at + 1)) begin
+      if (!port_tag_head.valid || (int'(port_tag_head.slot) != slot) ||
+          !port_tag_head.wait_data) begin
+        $fatal(1, "head report %p at %0d, entry %0d waiting for data expected", port_tag_head, now,
+               slot);
+      end
+      if (mshr_port_cpl.valid && (int'(mshr_port_cpl.slot) == slot) && (cpl_at < 0)) begin
+        cpl_at = now;
+      end
+      @(negedge clk);
+      if (++waited > 400 + longint'(HeadOwnedCycles)) begin
+        $fatal(1, "head report: no completion for entry %0d", slot);
+      end
+    end
+
+    // Complete and still owed on R
+    repeat (10) begin
+      if (!port_tag_head.valid || (int'(port_tag_head.slot) != slot) ||
+          port_tag_head.wait_data) begin
+        $fatal(1, "head report %p at %0d, entry %0d with its data expected", port_tag_head, now,
+               slot);
+      end
+      @(negedge clk);
+    end
+    rready_mode = 2;
+    wait_all("head report");
+    if (port_tag_head.valid) begin
+      $fatal(1, "head report %p after both reads left R", port_tag_head);
+    end
+    if (mcpl_refused != refused) begin
+      $fatal(1, "head report: completion of the oldest owed line went back without a slot");
+    end
+    $display(
+        "head report: entry %0d waiting for data, then complete two cycles after its completion",
+        slot);
+    default_controls();
+  endtask
+
   // Random traffic in which a snoop parks on the tracker of every owned write,
   // atomic or merged request in its wake cycle or up to two cycles before,
   // and no wake is urgent. Each such replay must be presented as urgent.
@@ -1967,6 +2117,10 @@ module tb_port;
     directed_wrap_lines();
     directed_atomics();
     directed_urgent_atomic();
+    directed_r_held(RHeldLimit - 1);
+    directed_r_held(RHeldLimit);
+    directed_r_held(RHeldLimit + 5);
+    directed_head_report();
     directed_late_parks();
     directed_park_set();
     directed_port_full();

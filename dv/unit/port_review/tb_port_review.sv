@@ -85,6 +85,7 @@ module tb_port_review;
   trk_release_t   mshr_rel_trk        [NumBanks];
   evict_release_t evict_rel;
   logic           csr_port_flush_done;
+  port_head_t     port_tag_head;
 
   dh_port #(
       .PortIndex(PortIndex)
@@ -122,7 +123,8 @@ module tb_port_review;
       .port_mshr_back      (port_mshr_back),
       .mshr_rel_trk        (mshr_rel_trk),
       .evict_rel           (evict_rel),
-      .csr_port_flush_done (csr_port_flush_done)
+      .csr_port_flush_done (csr_port_flush_done),
+      .port_tag_head       (port_tag_head)
   );
 
   // ===========================================================================
