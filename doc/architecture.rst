@@ -472,9 +472,11 @@ Kept lines
 Each tag row holds a kept bit per way beside the pending bit, and each tag entry records
 the port of the request that allocated the way (3 bits beside the tag and the owner
 partition). A way is marked kept at the F2 of a read primary that is freed without a
-usable return slot credit, and at the reserve settle of a read primary that went back
-to its port, in both cases only while the way is still pending and valid. A kept line
-serves every hit like any valid line. Its kept bit is cleared by:
+usable return slot credit, and at the settle of a tracker whose read primary went back
+to its port for want of a return slot, in both cases only while the way is still
+pending and valid. A reserve settle leaves the pending bit to its primary, which holds
+its slot, so it marks nothing. A kept line serves every hit like any valid line. Its
+kept bit is cleared by:
 
 * a read hit of the recorded port, which is the kept read itself, because a port has
   one request per line in flight;

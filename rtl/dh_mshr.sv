@@ -92,6 +92,7 @@ module dh_mshr
   logic           [NumTrackers-1:0] table_wake_pending;
   logic           [NumTrackers-1:0] table_reserve;
   logic           [NumTrackers-1:0] table_reserved;
+  logic           [NumTrackers-1:0] table_primary_back;
   trk_settle_t                      table_settle     [  NumSettle];
   logic                             table_wake_pop;
   merge_wake_entry_t                table_wake_head;
@@ -134,6 +135,7 @@ module dh_mshr
       .table_wake_pending    (table_wake_pending),
       .table_reserve         (table_reserve),
       .table_reserved        (table_reserved),
+      .table_primary_back    (table_primary_back),
       .table_settle          (table_settle),
       .table_wake_pop        (table_wake_pop),
       .table_wake_head       (table_wake_head),
@@ -424,6 +426,7 @@ module dh_mshr
       .table_parked_fill     (table_parked_fill),
       .table_wake_pending    (table_wake_pending),
       .table_reserved        (table_reserved),
+      .table_primary_back    (table_primary_back),
       .table_snoop           (table_snoop),
       .tag_outcome_t3        (tag_outcome_t3),
       .table_entry           (table_entry),

@@ -20,6 +20,7 @@ module dh_mshr_fill
     input  logic           [  NumTrackers-1:0] table_parked_fill,
     input  logic           [  NumTrackers-1:0] table_wake_pending,
     input  logic           [  NumTrackers-1:0] table_reserved,
+    input  logic           [  NumTrackers-1:0] table_primary_back,
     input  logic           [  NumTrackers-1:0] table_snoop,
     input  outcome_t                           tag_outcome_t3        [NumBanks],
     input  trk_entry_t                         table_entry           [NumTrackers],
@@ -97,6 +98,7 @@ module dh_mshr_fill
     logic                 pending_only;
     mesi_e                tag_state;
     logic                 keep;
+    logic                 kept;
     logic                 serve_read;
     logic                 replay;
     set_idx_t             set;
@@ -554,11 +556,9 @@ module dh_mshr_fill
     held_read = members && fill_f1_entry.cacheable && cacheable_go &&
                 fill_f1_entry.primary_kind == OpRead && !snoop_parked_f1;
     // A read primary freed here is answered from the fill when its port holds
-    // a return slot credit that it can use, so that no other allocation can
-    // take the line before the read is served. Without one it is woken to be
-    // presented again. Its line is not kept for it then, because a line kept
-    // for a read that waits for a return slot could hold up the older requests
-    // of its port, whose lines the slots wait for.
+    // a return slot credit that it can use. Without one it is woken to be
+    // presented again, and its way is kept for it at F2 so that no other
+    // allocation takes the line first.
     serve_read = fill_f1_entry.cacheable && cacheable_go &&
                  fill_f1_entry.primary_kind == OpRead && !held_read;
 
@@ -574,6 +574,7 @@ module dh_mshr_fill
                            fill_f1_entry.primary_kind inside {OpWrite, OpAtomic}) ||
                           held_read || reissue;
     f2_d.keep = f2_d.replay && cacheable_go;
+    f2_d.kept = 1'b0;
     f2_d.set = set_idx_t'(fill_f1_entry.addr[BankWidth+:SetWidth]);
     f2_d.way = fill_f1_entry.way;
     f2_d.wake_fill = (fill_f1_entry.cacheable && cacheable_go && !held_read) || reissue;
@@ -598,13 +599,15 @@ module dh_mshr_fill
 
     // A settled tracker gives back its address and credit, and clears the
     // pending bit of a line it installed, unless the bit is left to the read
-    // primary of a reserve settle
+    // primary of a reserve settle, which holds its return slot. The line of a
+    // read primary that went back for want of a slot is kept for it.
     if (f1_q.settle) begin
       f2_d.ram_write      = 1'b0;
       f2_d.tag_update     = fill_f1_entry.cacheable && cacheable_go &&
                             !table_reserved[f1_q.trk[RamAddrWidth-1:0]];
       f2_d.pending_only   = 1'b1;
       f2_d.keep           = 1'b0;
+      f2_d.kept           = table_primary_back[f1_q.trk[RamAddrWidth-1:0]];
       f2_d.serve_read      = 1'b0;
       f2_d.replay         = 1'b0;
       f2_d.wake_fill      = 1'b0;
@@ -751,6 +754,7 @@ module dh_mshr_fill
       mshr_tag_fill_f2[b].way          = f2_q.way;
       mshr_tag_fill_f2[b].state        = f2_q.tag_state;
       mshr_tag_fill_f2[b].keep         = f2_q.keep;
+      mshr_tag_fill_f2[b].kept         = f2_q.kept || (f2_q.serve_read && !port_ready);
       mshr_tag_fill_f2[b].pending_only = f2_q.pending_only;
     end
   end

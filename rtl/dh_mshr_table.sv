@@ -44,6 +44,7 @@ module dh_mshr_table
     output logic           [NumTrackers-1:0] table_wake_pending,
     output logic           [NumTrackers-1:0] table_reserve,
     output logic           [NumTrackers-1:0] table_reserved,
+    output logic           [NumTrackers-1:0] table_primary_back,
     output trk_settle_t                      table_settle          [NumSettle],
     output logic                             table_wake_pop,
     output merge_wake_entry_t                table_wake_head,
@@ -73,6 +74,7 @@ module dh_mshr_table
   logic [NumTrackers-1:0] filled_q;
   logic [NumTrackers-1:0] reserve_q;
   logic [NumTrackers-1:0] clear_owed_q;
+  logic [NumTrackers-1:0] primary_back_q;
 
   function automatic logic [MaxTrackers-1:0] index_mask();
     logic [MaxTrackers-1:0] mask;
@@ -641,6 +643,7 @@ module dh_mshr_table
       filled_q     <= '0;
       reserve_q    <= '0;
       clear_owed_q <= '0;
+      primary_back_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NumTrackers; t++) begin
         if (fresh[t]) begin
@@ -652,6 +655,7 @@ module dh_mshr_table
           filled_q[t]     <= 1'b0;
           reserve_q[t]    <= 1'b0;
           clear_owed_q[t] <= 1'b0;
+          primary_back_q[t] <= 1'b0;
         end else begin
           merged_q[t] <= (merged_q[t] | merge_add[t]) & ~merge_clear[t];
           if (names(
@@ -682,6 +686,9 @@ module dh_mshr_table
                 )) begin
               clear_owed_q[t] <= 1'b1;
             end
+          end
+          if (names(back_primary, back_trk, TrkIdxWidth'(t))) begin
+            primary_back_q[t] <= 1'b1;
           end
           if (names(
                   back_primary, back_trk, TrkIdxWidth'(t)
@@ -792,5 +799,6 @@ module dh_mshr_table
   assign table_snoop    = snoop_q;
   assign table_reserve  = reserve_q;
   assign table_reserved = reserve_q & ~clear_owed_q;
+  assign table_primary_back = primary_back_q;
 
 endmodule

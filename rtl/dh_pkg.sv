@@ -549,13 +549,15 @@ package dh_pkg;
   } port_credit_t;
 
   // Fill lane state update at F2. A settled tracker only clears the pending
-  // bit (pending_only) and leaves the state its replays wrote.
+  // bit (pending_only) and leaves the state its replays wrote. kept turns a
+  // pending way into one kept for the read that allocated it.
   typedef struct packed {
     logic     valid;
     set_idx_t set;
     way_idx_t way;
     mesi_e    state;
     logic     keep;
+    logic     kept;
     logic     pending_only;
   } fill_state_t;
 

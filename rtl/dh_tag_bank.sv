@@ -21,6 +21,7 @@ module dh_tag_bank
     input  evict_offer2_t evict_tag_offer,
     input  pull_offer2_t  evict_tag_pull_offer,
     input  fill_state_t   mshr_tag_fill_f2,
+    input  port_head_t    port_tag_head       [MaxPorts],
     output data_op_t      tag_data_op_t2,
     output trk_alloc_t    tag_mshr_alloc_t3,
     output trk_merge_t    tag_mshr_merge_t3,
@@ -33,7 +34,7 @@ module dh_tag_bank
   localparam int unsigned SetsPerBank = sets_per_bank(CapacityKib);
   localparam int unsigned SetWidth = $clog2(SetsPerBank);
   localparam int unsigned TagWidth = LineAddrWidth - BankWidth - SetWidth;
-  localparam int unsigned EntryWidth = TagWidth + PartIdxWidth;
+  localparam int unsigned EntryWidth = TagWidth + PartIdxWidth + PortIdxWidth;
   localparam int unsigned RowWidth = NumWays * EntryWidth;
   localparam int unsigned BusyDepth = 4;
   localparam int unsigned PartSelWidth = (NumPartitions > 1) ? $clog2(NumPartitions) : 1;
@@ -45,16 +46,19 @@ module dh_tag_bank
   typedef struct packed {
     mesi_e [NumWays-1:0] state;
     way_mask_t           pend;
+    way_mask_t           kept;
     logic [6:0]          plru;
   } row_t;
 
-  // Tag write of an op past T2, patched into the RAM reads that missed it
+  // Tag write of an op past T2, patched into the RAM reads that missed it.
+  // port is the allocating request's, which is the port a kept way waits for.
   typedef struct packed {
     set_t      set;
     logic      tag_we;
     way_idx_t  tag_way;
     tag_t      tag;
     part_idx_t part;
+    port_idx_t port;
   } ahead_t;
 
   typedef struct packed {
@@ -70,6 +74,30 @@ module dh_tag_bank
   function automatic logic trk_merges_writes(trk_kind_e kind);
     return kind inside {TrkRdOwn, TrkRdOwnNoData};
   endfunction
+
+  // Fill lane write of one way. A way turns kept only while it is still
+  // pending and valid, so a read that was served before its settle, or a
+  // line a snoop took, leaves no stale bit.
+  function automatic logic fill_kept_next(logic was_pend, logic was_kept, mesi_e state,
+                                          logic make_kept);
+    return (make_kept ? was_pend : was_kept) && (state != MesiI);
+  endfunction
+
+  // valid and set were matched by the caller
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic row_t fill_apply(row_t row, fill_state_t fill);
+    row_t result;
+    result = row;
+    if (!fill.pending_only) begin
+      result.state[fill.way] = fill.state;
+    end
+    result.pend[fill.way] = fill.keep;
+    result.kept[fill.way] = fill_kept_next(
+        row.pend[fill.way], row.kept[fill.way], result.state[fill.way], fill.kept
+    );
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // I stage
@@ -90,7 +118,7 @@ module dh_tag_bank
   // the write mask comes from its own flops and never from the T2 decision.
   always_comb begin
     ram_we    = ahead_valid_q && ahead_q.tag_we;
-    ram_wdata = {NumWays{ahead_q.part, ahead_q.tag}};
+    ram_wdata = {NumWays{ahead_q.port, ahead_q.part, ahead_q.tag}};
     for (int w = 0; w < NumWays; w++) begin
       ram_wmask[w*EntryWidth+:EntryWidth] = {EntryWidth{ahead_way_hot_q[w]}};
     end
@@ -169,7 +197,12 @@ module dh_tag_bank
 
   tag_t      t1_tag             [    NumWays];
   part_idx_t t1_owner           [    NumWays];
+  port_idx_t t1_keeper          [    NumWays];
   way_mask_t t1_match;
+  logic      t1_head;
+  way_mask_t t1_own;
+  way_mask_t t1_stuck;
+  way_mask_t t1_held;
   way_mask_t t1_busy;
   logic      t1_same_set_ahead;
   logic      t1_same_line_ahead;
@@ -183,17 +216,20 @@ module dh_tag_bank
   // was at T2 from the ahead record, younger last.
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
-      t1_tag[w]   = ram_rdata[w*EntryWidth+:TagWidth];
-      t1_owner[w] = ram_rdata[w*EntryWidth+TagWidth+:PartIdxWidth];
+      t1_tag[w]    = ram_rdata[w*EntryWidth+:TagWidth];
+      t1_owner[w]  = ram_rdata[w*EntryWidth+TagWidth+:PartIdxWidth];
+      t1_keeper[w] = ram_rdata[w*EntryWidth+TagWidth+PartIdxWidth+:PortIdxWidth];
       if (second_valid_q && second_q.tag_we && second_q.set == t1_set_q &&
           second_q.tag_way == way_idx_t'(w)) begin
-        t1_tag[w]   = second_q.tag;
-        t1_owner[w] = second_q.part;
+        t1_tag[w]    = second_q.tag;
+        t1_owner[w]  = second_q.part;
+        t1_keeper[w] = second_q.port;
       end
       if (ahead_valid_q && ahead_q.tag_we && ahead_q.set == t1_set_q &&
           ahead_q.tag_way == way_idx_t'(w)) begin
-        t1_tag[w]   = ahead_q.tag;
-        t1_owner[w] = ahead_q.part;
+        t1_tag[w]    = ahead_q.tag;
+        t1_owner[w]  = ahead_q.part;
+        t1_keeper[w] = ahead_q.port;
       end
       t1_match[w] = (t1_tag[w] == t1_op_q.addr[LineAddrWidth-1:BankWidth+SetWidth]);
       t1_busy[w]  = 1'b0;
@@ -216,14 +252,24 @@ module dh_tag_bank
     end
   end
 
+  // Port reports of the op and of each way's keeper. A way whose tag the op
+  // one ahead writes is left pending and not kept, so its flags need no
+  // forward at T2.
+  always_comb begin
+    t1_head = (t1_op_q.src == SrcPort) && port_tag_head[t1_op_q.port].valid &&
+              (port_tag_head[t1_op_q.port].slot == t1_op_q.slot);
+    for (int w = 0; w < NumWays; w++) begin
+      t1_own[w]   = (t1_keeper[w] == t1_op_q.port);
+      t1_stuck[w] = port_tag_head[t1_keeper[w]].valid && port_tag_head[t1_keeper[w]].wait_data;
+      t1_held[w]  = port_tag_head[t1_keeper[w]].r_held;
+    end
+  end
+
   // Row read, with the fill written this cycle
   always_comb begin
     t1_row = row_q[t1_set_q];
     if (fill_q.valid && (set_t'(fill_q.set) == t1_set_q)) begin
-      if (!fill_q.pending_only) begin
-        t1_row.state[fill_q.way] = fill_q.state;
-      end
-      t1_row.pend[fill_q.way] = fill_q.keep;
+      t1_row = fill_apply(t1_row, fill_q);
     end
   end
 
@@ -236,6 +282,10 @@ module dh_tag_bank
   row_t       t2_row_q;
   tag_t       t2_tag_q            [NumWays];
   part_idx_t  t2_owner_q          [NumWays];
+  logic       t2_head_q;
+  way_mask_t  t2_own_q;
+  way_mask_t  t2_stuck_q;
+  way_mask_t  t2_held_q;
   way_mask_t  t2_match_q;
   way_mask_t  t2_busy_q;
   logic       t2_same_set_ahead_q;
@@ -254,10 +304,7 @@ module dh_tag_bank
     tag_fwd   = t2_tag_q;
     owner_fwd = t2_owner_q;
     if (t2_fill_match_q) begin
-      if (!fill_q.pending_only) begin
-        row_fwd.state[fill_q.way] = fill_q.state;
-      end
-      row_fwd.pend[fill_q.way] = fill_q.keep;
+      row_fwd = fill_apply(row_fwd, fill_q);
     end
     if (t2_same_set_ahead_q && ahead_q.tag_we) begin
       tag_fwd[ahead_q.tag_way]   = ahead_q.tag;
@@ -384,6 +431,7 @@ module dh_tag_bank
   evict_snoop_t       evict_snoop;
   mesi_e              state_new   [NumWays];
   way_mask_t          pend_new;
+  way_mask_t          kept_new;
   logic               plru_we;
   logic         [6:0] plru_new;
   logic               tag_we;
@@ -404,6 +452,11 @@ module dh_tag_bank
       .set         (set_idx_t'(t2_set_q)),
       .way_state   (state_fwd),
       .way_pend    (row_fwd.pend),
+      .way_kept    (row_fwd.kept),
+      .way_own     (t2_own_q),
+      .way_stuck   (t2_stuck_q),
+      .way_held    (t2_held_q),
+      .op_head     (t2_head_q),
       .way_match   (t2_match_q),
       .way_busy    (t2_busy_q),
       .way_owner   (owner_fwd),
@@ -424,6 +477,7 @@ module dh_tag_bank
       .evict_snoop (evict_snoop),
       .state_new   (state_new),
       .pend_new    (pend_new),
+      .kept_new    (kept_new),
       .plru_we     (plru_we),
       .plru_new    (plru_new),
       .tag_we      (tag_we),
@@ -439,6 +493,7 @@ module dh_tag_bank
       row_new.state[w] = state_new[w];
     end
     row_new.pend = pend_new;
+    row_new.kept = kept_new;
     row_new.plru = plru_we ? plru_new : row_fwd.plru;
   end
 
@@ -481,6 +536,10 @@ module dh_tag_bank
       t2_row_q            <= t1_row_fwd;
       t2_tag_q            <= t1_tag;
       t2_owner_q          <= t1_owner;
+      t2_head_q           <= t1_head;
+      t2_own_q            <= t1_own;
+      t2_stuck_q          <= t1_stuck;
+      t2_held_q           <= t1_held;
       t2_match_q          <= t1_match_fwd;
       t2_busy_q           <= t1_busy_fwd;
       t2_same_set_ahead_q <= t1_same_set_ahead;
@@ -508,6 +567,12 @@ module dh_tag_bank
               row_q[s].state[w] <= fill_q.state;
             end
             row_q[s].pend[w] <= fill_q.keep;
+            row_q[s].kept[w] <= fill_kept_next(
+                row_q[s].pend[w],
+                row_q[s].kept[w],
+                fill_q.pending_only ? row_q[s].state[w] : fill_q.state,
+                fill_q.kept
+            );
           end
         end
       end
@@ -543,6 +608,7 @@ module dh_tag_bank
     ahead_q.tag_way <= tag_way;
     ahead_q.tag     <= t2_op_q.addr[LineAddrWidth-1:BankWidth+SetWidth];
     ahead_q.part    <= t2_op_q.part;
+    ahead_q.port    <= t2_op_q.port;
     second_q        <= ahead_q;
     for (int w = 0; w < NumWays; w++) begin
       ahead_way_hot_q[w] <= (tag_way == way_idx_t'(w));

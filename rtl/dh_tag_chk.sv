@@ -25,9 +25,16 @@ module dh_tag_chk
     input way_idx_t     tag_way,
     input way_mask_t    pend_fwd,
     input way_mask_t    pend_new,
+    input way_mask_t    kept_fwd,
+    input way_mask_t    kept_new,
+    input way_mask_t    own_fwd,
+    input way_mask_t    stuck_fwd,
+    input way_mask_t    held_fwd,
+    input logic         head_t2,
     input way_mask_t    busy_fwd,
     input way_mask_t    match_fwd,
     input mesi_e        state_fwd          [NumWays],
+    input mesi_e        state_new          [NumWays],
     input part_cfg_t    cfg,
     input evict_lookup_t evict_lookup,
     input logic         csr_tag_flush_hold,
@@ -104,6 +111,75 @@ module dh_tag_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (t2_valid_q && tag_we) |-> !pend_fwd[tag_way] && !busy_fwd[tag_way]);
 
+  // ===========================================================================
+  // Kept ways
+  // ===========================================================================
+  way_mask_t valid_fwd;
+  way_mask_t valid_new;
+  way_mask_t kept_counted;
+  way_mask_t kept_dropped;
+  logic      allocating;
+  logic      set_full;
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      valid_fwd[w] = state_fwd[w] != MesiI;
+      valid_new[w] = state_new[w] != MesiI;
+    end
+    kept_counted = cfg.way_mask & kept_fwd & ~held_fwd;
+    kept_dropped = kept_fwd & ~kept_new & valid_new;
+    allocating   = t2_op_q.alloc && !cfg.no_alloc && (cfg.way_mask != '0);
+    set_full     = (cfg.way_mask & ~pend_fwd & ~kept_counted) == '0;
+  end
+
+  a_kept_is_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t2_valid_q |-> (kept_fwd & ~valid_fwd) == '0);
+
+  a_kept_not_set_at_t2 :
+  assert property (@(posedge clk) disable iff (!rst_n) t2_valid_q |-> (kept_new & ~kept_fwd) == '0);
+
+  // A line that stays valid loses its kept bit only to the read of its port
+  a_kept_cleared_by_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (t2_valid_q && (kept_dropped != '0)) |->
+      (t2_op_q.kind == OpRead) && (outcome.outcome == OutDone) &&
+      ((kept_dropped & ~(match_fwd & own_fwd)) == '0));
+
+  a_kept_read_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (t2_valid_q && (t2_op_q.kind == OpRead) && (outcome.outcome == OutDone)) |->
+      (kept_new & match_fwd & own_fwd) == '0);
+
+  a_kept_read_not_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_merge.valid && (t2_op_q.kind == OpRead)) |-> (match_fwd & kept_fwd & own_fwd) == '0);
+
+  // A kept way is a victim while its port holds R, and otherwise only of a
+  // port's oldest atomic past a full set
+  a_victim_not_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (t2_valid_q && tag_we && kept_fwd[tag_way] && !held_fwd[tag_way]) |->
+      (t2_op_q.kind == OpAtomic) && head_t2 && stuck_fwd[tag_way] && set_full);
+
+  a_curr_read_escape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_alloc.valid && (trk_alloc.kind == TrkRdCurr) && allocating) |->
+      head_t2 && set_full && ((kept_counted & stuck_fwd) != '0));
+
+  a_write_bypass_escape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_alloc.valid && (trk_alloc.kind inside {TrkWrInv, TrkItoMWr, TrkWrCur}) &&
+     allocating && !t2_op_q.replay) |->
+      set_full && (kept_counted != '0));
+
+  // A write never parks on a full set with a kept way
+  a_full_set_write_bypassed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (t2_valid_q && t2_op_q.src == SrcPort && t2_op_q.kind == OpWrite &&
+     outcome.outcome == OutParkSet && ((pend_fwd & match_fwd) == '0) && allocating) |->
+      !set_full || (kept_counted == '0));
+
   a_data_op_in_groups :
   assert property (@(posedge clk) disable iff (!rst_n)
     (tag_data_op_t2.valid && tag_data_op_t2.kind != DataPull) |->
@@ -164,7 +240,8 @@ module dh_tag_chk
   a_park_set_on_busy_way :
   assert property (@(posedge clk) disable iff (!rst_n)
     (t2_valid_q && t2_op_q.src == SrcPort && outcome.outcome == OutParkSet) |->
-      ((pend_fwd & match_fwd) != '0) || (((pend_fwd | busy_fwd) & cfg.way_mask) != '0));
+      ((pend_fwd & match_fwd) != '0) ||
+      (((pend_fwd | busy_fwd | kept_fwd) & cfg.way_mask) != '0));
 
   a_atomic_no_ways :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -197,9 +274,16 @@ bind dh_tag_bank dh_tag_chk u_chk (
     .tag_way             (tag_way),
     .pend_fwd            (row_fwd.pend),
     .pend_new            (pend_new),
+    .kept_fwd            (row_fwd.kept),
+    .kept_new            (kept_new),
+    .own_fwd             (t2_own_q),
+    .stuck_fwd           (t2_stuck_q),
+    .held_fwd            (t2_held_q),
+    .head_t2             (t2_head_q),
     .busy_fwd            (t2_busy_q),
     .match_fwd           (t2_match_q),
     .state_fwd           (state_fwd),
+    .state_new           (state_new),
     .cfg                 (t2_cfg_q),
     .evict_lookup        (evict_lookup),
     .csr_tag_flush_hold  (csr_tag_flush_hold),

@@ -12,6 +12,11 @@ module dh_tag_decide
     input  set_idx_t            set,
     input  mesi_e               way_state   [NumWays],
     input  way_mask_t           way_pend,
+    input  way_mask_t           way_kept,
+    input  way_mask_t           way_own,
+    input  way_mask_t           way_stuck,
+    input  way_mask_t           way_held,
+    input  logic                op_head,
     input  way_mask_t           way_match,
     input  way_mask_t           way_busy,
     input  part_idx_t           way_owner   [NumWays],
@@ -35,6 +40,7 @@ module dh_tag_decide
     // row writes
     output mesi_e               state_new   [NumWays],
     output way_mask_t           pend_new,
+    output way_mask_t           kept_new,
     output logic                plru_we,
     output logic          [6:0] plru_new,
     output logic                tag_we,
@@ -91,6 +97,18 @@ module dh_tag_decide
   logic      other_trk;
   logic      allocating;
   logic      victim_found;
+  logic      plru_found;
+  way_idx_t  plru_way;
+  way_mask_t kept_vec;
+  way_mask_t kept_read_vec;
+  logic      kept_read;
+  logic      set_full;
+  logic      set_kept;
+  way_mask_t kept_stuck;
+  way_mask_t kept_taken;
+  logic      take_kept;
+  logic      curr_read;
+  logic      bypass_write;
   way_idx_t  victim_way;
   mesi_e     victim_state;
   logic      victim_dirty;
@@ -134,15 +152,34 @@ module dh_tag_decide
                      (trk_lookup.go_state == GoM));
     go_lost       = trk_lookup.hit && trk_lookup.go_seen &&
                     ((trk_lookup.go_state == GoI) || (trk_lookup.go_state == GoErr));
+    // A port has one request per line in flight, so a read of the keeper's
+    // port that finds its kept line is the kept read itself
+    kept_read_vec = way_match & way_kept & way_own;
+    kept_read     = (op.kind == OpRead) && (kept_read_vec != '0);
+    // A way kept for a port whose R channel is held counts as not kept
+    kept_vec      = cfg.way_mask & way_kept & ~way_held;
+    set_full      = (cfg.way_mask & ~way_pend & ~kept_vec) == '0;
+    set_kept      = kept_vec != '0;
+    kept_stuck    = kept_vec & way_stuck;
+    // a kept line may also be pending for an upgrade, which it must keep
+    kept_taken    = kept_stuck & ~way_busy & ~way_pend;
+    take_kept     = set_full && (op.kind == OpAtomic) && op_head && (kept_taken != '0);
+    curr_read     = set_full && (op.kind == OpRead) && op_head && (kept_stuck != '0);
+    bypass_write  = set_full && (op.kind == OpWrite) && set_kept;
   end
 
   dh_tag_plru u_plru (
-      .allowed     (cfg.way_mask & ~way_pend & ~way_busy),
+      .allowed     (cfg.way_mask & ~way_pend & ~way_busy & ~kept_vec),
       .way_valid   (way_valid),
       .plru        (plru),
-      .victim_found(victim_found),
-      .victim_way  (victim_way)
+      .victim_found(plru_found),
+      .victim_way  (plru_way)
   );
+
+  // The oldest atomic of a port takes a way kept for a port that waits on
+  // its own oldest request, which breaks a wait across two ports.
+  assign victim_found = plru_found || take_kept;
+  assign victim_way   = take_kept ? first_way(kept_taken) : plru_way;
 
   assign victim_state     = way_state[victim_way];
   assign victim_dirty     = (victim_state == MesiE) || (victim_state == MesiM);
@@ -195,6 +232,7 @@ module dh_tag_decide
     evict_snoop            = '0;
     state_new              = way_state;
     pend_new               = way_pend;
+    kept_new               = way_kept;
     plru_we                = 1'b0;
     plru_new               = plru_touch(plru, hit_way);
     tag_we                 = 1'b0;
@@ -241,6 +279,9 @@ module dh_tag_decide
               if (op.kind != OpRead) begin
                 state_new[hit_way] = MesiM;
               end
+              if (kept_read) begin
+                kept_new = way_kept & ~kept_read_vec;
+              end
               data_op.valid = 1'b1;
               data_op.way   = hit_way;
               unique case (op.kind)
@@ -250,7 +291,9 @@ module dh_tag_decide
               endcase
               rmw_busy = (op.kind == OpAtomic) || ((op.kind == OpWrite) && !op.full);
             end
-          end else if (other_trk && merge_ok) begin
+          end else if (other_trk && merge_ok && !kept_read) begin
+            // A kept read parks on the tracker of its line instead, so that
+            // its hit after the release clears the kept bit
             outcome.outcome = OutOwned;
             outcome.trk     = trk_lookup.trk;
             outcome.miss    = 1'b1;
@@ -274,6 +317,7 @@ module dh_tag_decide
               outcome.outcome   = OutDone;
               plru_we           = 1'b1;
               pend_new[hit_way] = 1'b0;
+              kept_new          = way_kept & ~kept_read_vec;
               data_op.valid     = 1'b1;
               data_op.kind      = DataReadPort;
               data_op.way       = hit_way;
@@ -292,6 +336,9 @@ module dh_tag_decide
               plru_we         = 1'b1;
               data_op.valid   = 1'b1;
               data_op.way     = hit_way;
+              if (kept_read) begin
+                kept_new = way_kept & ~kept_read_vec;
+              end
               unique case (op.kind)
                 OpRead:   data_op.kind = DataReadPort;
                 OpAtomic: data_op.kind = DataAtomic;
@@ -321,7 +368,7 @@ module dh_tag_decide
               trk_alloc.upgrade   = 1'b1;
               pend_new[hit_way]   = 1'b1;
             end
-          end else if (allocating) begin
+          end else if (allocating && !curr_read && !bypass_write) begin
             // cacheable miss
             if (!victim_found) begin
               outcome.outcome = OutParkSet;
@@ -365,7 +412,8 @@ module dh_tag_decide
               end
             end
           end else if (op.kind == OpRead) begin
-            // non-allocating read
+            // Non-allocating read, or the oldest read of a port past a set
+            // whose kept lines may wait on that port's return slots
             if (trk_ok) begin
               outcome.outcome = OutOwned;
               outcome.trk     = trk_offer.trk;
@@ -375,7 +423,8 @@ module dh_tag_decide
               trk_alloc.kind  = TrkRdCurr;
             end
           end else begin
-            // non-allocating write, an S copy is dropped first
+            // Non-allocating write, an S copy is dropped first. An allocating
+            // write goes the same way rather than wait for kept lines.
             if (!pull_ok) begin
               outcome.outcome = OutParkEvict;
             end else if (trk_ok) begin
@@ -506,6 +555,13 @@ module dh_tag_decide
 
         default: outcome.outcome = OutError;
       endcase
+    end
+
+    // A line that leaves is no longer kept
+    for (int w = 0; w < NumWays; w++) begin
+      if (state_new[w] == MesiI) begin
+        kept_new[w] = 1'b0;
+      end
     end
   end
 

@@ -178,10 +178,7 @@ module dh_top
   line_strb_t     port_arb_req_wstrb     [NumPorts];
   logic           arb_port_req_ready     [NumPorts];
   port_credit_t   port_mshr_cpl_credit   [NumPorts];
-  // Head reports of the ports, not read yet
-  /* verilator lint_off UNUSEDSIGNAL */
   port_head_t     port_tag_head          [NumPorts];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // lookup lane
   pipe_op_t       arb_tag_op_i           [NumBanks];
@@ -198,6 +195,7 @@ module dh_top
   evict_lookup_t  evict_tag_lookup_t2    [NumBanks];
   evict_offer2_t  evict_tag_offer        [NumBanks];
   pull_offer2_t   evict_tag_pull_offer   [NumBanks];
+  port_head_t     port_tag_head_all      [MaxPorts];
 
   // snoops and flushes
   pipe_op_t       snp_arb_op             [NumBanks];
@@ -348,6 +346,16 @@ module dh_top
   // ===========================================================================
   // Tag pipelines
   // ===========================================================================
+  // Ports beyond NumPorts report no head
+  always_comb begin
+    for (int unsigned p = 0; p < MaxPorts; p++) begin
+      port_tag_head_all[p] = '0;
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      port_tag_head_all[p] = port_tag_head[p];
+    end
+  end
+
   dh_tag #(
       .NumPartitions(NumPartitions),
       .CapacityKib  (CapacityKib)
@@ -365,6 +373,7 @@ module dh_top
       .evict_tag_offer     (evict_tag_offer),
       .evict_tag_pull_offer(evict_tag_pull_offer),
       .mshr_tag_fill_f2    (mshr_tag_fill_f2),
+      .port_tag_head       (port_tag_head_all),
       .tag_data_op_t2      (tag_data_op_t2),
       .tag_mshr_alloc_t3   (tag_mshr_alloc_t3),
       .tag_mshr_merge_t3   (tag_mshr_merge_t3),

@@ -344,6 +344,7 @@ module tb_mshr;
     longint     snoop_cyc;
     bit         settling;
     bit         primary_woken;
+    bit         primary_back;
     bit         reserve;
     longint     settle_cyc;
     bit         clear_owed;
@@ -388,6 +389,7 @@ module tb_mshr;
     m.snoop_cyc    = 0;
     m.settling     = 1'b0;
     m.primary_woken = 1'b0;
+    m.primary_back  = 1'b0;
     m.reserve      = 1'b0;
     m.settle_cyc   = 0;
     m.clear_owed   = 1'b0;
@@ -1428,6 +1430,7 @@ module tb_mshr;
         if (!mshr_tag_fill_f2[b].valid || mshr_tag_fill_f2[b].state != state_mesi(
                 tm[t].go
             ) || mshr_tag_fill_f2[b].keep != (writer || held) || mshr_tag_fill_f2[b].pending_only ||
+                mshr_tag_fill_f2[b].kept != (!writer && !held && !answer) ||
                 mshr_tag_fill_f2[b].way != tm[t].way || mshr_tag_fill_f2[b].set != addr_set(
                 tm[t].addr
             )) begin
@@ -1763,6 +1766,7 @@ module tb_mshr;
           reqs[id].replay   = 1'b0;
           reqs[id].ready_at = cyc + 2;
           tm[t].served      = 1'b1;
+          tm[t].primary_back = 1'b1;
           // The back reaches the tracker next cycle and sees snoops parked before this one
           if (tm[t].snoop && tm[t].snoop_cyc < cyc) begin
             settle_send_back(t);
@@ -1823,7 +1827,8 @@ module tb_mshr;
       bit installed;
       t = int'(u_mshr.fill_free_f2.trk);
       // A line installed by the tracker loses its pending bit, and nothing
-      // else, unless the bit is left to the read primary of a reserve settle
+      // else, unless the bit is left to the read primary of a reserve settle.
+      // The line is kept for a read primary that went back to its port.
       installed = tm[t].cacheable && state_cacheable(tm[t].go) &&
                   (!tm[t].reserve || tm[t].clear_owed);
       if (mshr_tag_fill_f2[tm[t].bank].valid != installed) begin
@@ -1836,6 +1841,7 @@ module tb_mshr;
       end
       if (installed && (!mshr_tag_fill_f2[tm[t].bank].pending_only ||
                         mshr_tag_fill_f2[tm[t].bank].keep ||
+                        mshr_tag_fill_f2[tm[t].bank].kept != tm[t].primary_back ||
                         mshr_tag_fill_f2[tm[t].bank].way != tm[t].way ||
                         mshr_tag_fill_f2[tm[t].bank].set != addr_set(
               tm[t].addr

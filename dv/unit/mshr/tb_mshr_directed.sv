@@ -666,7 +666,8 @@ module tb_mshr_directed #(
              cyc < parked + longint'(LateReplay) + 60) begin
         @(posedge clk);
         if (mshr_tag_fill_f2[variant].valid && mshr_tag_fill_f2[variant].pending_only &&
-            !mshr_tag_fill_f2[variant].keep && cyc < parked + longint'(LateReplay)) begin
+            !mshr_tag_fill_f2[variant].keep && !mshr_tag_fill_f2[variant].kept &&
+            cyc < parked + longint'(LateReplay)) begin
           cleared = 1'b1;
         end
       end
@@ -683,7 +684,7 @@ module tb_mshr_directed #(
       end
       if (cleared) begin
         fail($sformatf(
-             "variant %0d: pending bit of tracker %0d cleared before its read came back",
+             "variant %0d: line of tracker %0d neither pending nor kept before its read came back",
              variant,
              trk
              ));

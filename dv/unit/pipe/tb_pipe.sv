@@ -59,6 +59,7 @@ module tb_pipe;
   evict_offer2_t        evict_tag_offer     [     NumBanks];
   pull_offer2_t         evict_tag_pull_offer[     NumBanks];
   fill_state_t          mshr_tag_fill_f2    [     NumBanks];
+  port_head_t           port_tag_head       [     MaxPorts];
   data_op_t             tag_data_op_t2      [     NumBanks];
   trk_alloc_t           tag_mshr_alloc_t3   [     NumBanks];
   evict_alloc_t         tag_evict_alloc_t3  [     NumBanks];
@@ -66,6 +67,13 @@ module tb_pipe;
   perf_event_t          tag_csr_perf_t3     [     NumBanks];
   logic                 csr_tag_flush_hold;
   line_addr_t           csr_tag_flush_addr;
+
+  // The bench fills no kept line, so the port reports stay empty
+  always_comb begin
+    for (int p = 0; p < MaxPorts; p++) begin
+      port_tag_head[p] = '0;
+    end
+  end
 
   dh_arb #(
       .NumPorts     (NumPorts),
@@ -114,6 +122,7 @@ module tb_pipe;
       .evict_tag_offer     (evict_tag_offer),
       .evict_tag_pull_offer(evict_tag_pull_offer),
       .mshr_tag_fill_f2    (mshr_tag_fill_f2),
+      .port_tag_head       (port_tag_head),
       .tag_data_op_t2      (tag_data_op_t2),
       .tag_mshr_alloc_t3   (tag_mshr_alloc_t3),
       .tag_mshr_merge_t3   (tag_mshr_merge_t3),
