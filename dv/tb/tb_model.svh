@@ -113,6 +113,11 @@ class pin_req;
   bit [MaxPorts-1:0] member_ports;
   bit       served;
   longint   credit_idle;
+  // bytes of the engine writes a write request may carry, when only
+  // allocating ones are in flight
+  bit       for_alloc;
+  mask_t    write_mask[$];
+  line_t    write_data[$];
 endclass
 
 // Snoop at the pins
@@ -1083,8 +1088,52 @@ class dh_ref_model;
     return 0;
   endfunction
 
-  function bit oldest_curr(line_addr_t line);
-    return cfg.allow_alloc_curr && has_access(line, 0, 1, -1);
+  // ===========================================================================
+  // Reads owed first on R
+  // ===========================================================================
+  // A miss that finds every allowed way of its set pending or kept is sent as
+  // RdCurr when it is its port's oldest request owed on R. The pins give the
+  // port's AR order only, so the read is taken as oldest when no read of its
+  // port with an earlier AR is still open. This accepts too much only when the
+  // port returns R in another order than AR across IDs, for every line of the
+  // oldest burst, and beside an older data-returning atomic of the port,
+  // because an atomic is entered before its AW and has no begin cycle here.
+  function bit owed_first(eng_access a);
+    foreach (inflight[line])
+    foreach (inflight[line][i]) begin
+      eng_access b = inflight[line][i];
+      if (b.port != a.port || b.is_write || b.is_atomic || b.t_begin < 0) continue;
+      if (b.t_begin < a.t_begin) return 0;
+    end
+    return 1;
+  endfunction
+
+  function bit owed_first_read(line_addr_t line);
+    if (!inflight.exists(line)) return 0;
+    foreach (inflight[line][i]) begin
+      eng_access a = inflight[line][i];
+      if (a.is_write || a.is_atomic || !a.alloc) continue;
+      if (owed_first(a)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit same_set(line_addr_t a, line_addr_t b);
+    line_addr_t span = line_addr_t'(NumBanks) * line_addr_t'(cfg.bank_sets);
+    return a % span == b % span;
+  endfunction
+
+  // An atomic that is its port's oldest owed request may take the way of a
+  // line kept for a read, which then misses and is requested again without a
+  // snoop or flush. Its RdOwn for another line of the set shows it.
+  function bit set_taken_by_atomic(line_addr_t line, longint from);
+    for (int i = req_history.size() - 1; i >= 0 && req_history[i].time_sent >= from; i--)
+    if (req_history[i].req.opcode == D2hRdOwn && req_history[i].atomic_primary &&
+          req_history[i].req.addr != line && same_set(
+            req_history[i].req.addr, line
+        ))
+      return 1;
+    return 0;
   endfunction
 
   // A non-allocating write that hits an E line makes it M as well
@@ -1131,6 +1180,7 @@ class dh_ref_model;
       else cached = read_kind && g.go_state inside {GoS, GoE, GoM};
       if (!cached) continue;
       if (line_taken.exists(req.addr) && line_taken[req.addr] >= g.time_go) continue;
+      if (set_taken_by_atomic(req.addr, g.time_go)) continue;
       error($sformatf(
             "%s: second request for a merged group; port %0d joined the %s at %0d (GO-%s)",
             what,
@@ -1299,12 +1349,14 @@ class dh_ref_model;
         d.state = MesiI;
       end
       D2hRdCurr: begin
+        bit explained = has_access(req.addr, 0, 0, -1) || read_in_noalloc(req.addr);
+        bit alloc_read = has_access(req.addr, 0, 1, -1);
         if (!(d.state inside {MesiI, MesiS}) && !racing)
           error($sformatf("%s: RdCurr on a line held %s", what, mesi_name(d.state)));
-        // a port's oldest read may leave as RdCurr while its set is full of
-        // pending and kept ways, in tests that allow it
-        if (!has_access(req.addr, 0, 0, -1) && !read_in_noalloc(req.addr) && !oldest_curr(req.addr))
-          error({what, ": no non-allocating engine read in flight"});
+        if (!explained && !owed_first_read(req.addr)) begin
+          if (alloc_read) error({what, ": RdCurr of a read not owed first on R by its port"});
+          else error({what, ": no non-allocating engine read in flight"});
+        end
         d.state = MesiI;
       end
       D2hRdOwn: begin
@@ -1329,6 +1381,7 @@ class dh_ref_model;
         r.was_upgrade = (d.state == MesiS);
       end
       D2hItoMWr, D2hWrCur: begin
+        alloc_write_bytes(r);
         if (req.opcode == D2hWrCur && !cfg.allow_wrcur)
           error({what, ": WrCur while no partition selects it"});
         if ((d.state inside {MesiE, MesiM}) && !racing)
@@ -1338,6 +1391,7 @@ class dh_ref_model;
         d.state = MesiI;
       end
       D2hWrInv: begin
+        alloc_write_bytes(r);
         if ((d.state inside {MesiE, MesiM}) && !racing)
           error($sformatf("%s: WrInv on a line held %s", what, mesi_name(d.state)));
         if (!has_access(req.addr, 1, 0, -1) && !has_access(req.addr, 1, 1, -1))
@@ -1369,6 +1423,26 @@ class dh_ref_model;
       open_group(r);
     end
     reqs[req.cqid] = r;
+  endfunction
+
+  // A write that finds every allowed way pending or kept, one of them kept,
+  // is sent without allocation and carries exactly the bytes of one engine
+  // write of the line
+  function void alloc_write_bytes(pin_req r);
+    if (has_access(r.req.addr, 1, 0, -1) || !has_access(r.req.addr, 1, 1, -1)) return;
+    r.for_alloc = 1;
+    foreach (writes[wid]) begin
+      if (writes[wid].line != r.req.addr || writes[wid].atomic) continue;
+      r.write_mask.push_back(writes[wid].mask);
+      r.write_data.push_back(writes[wid].data);
+    end
+  endfunction
+
+  function bit carries_write(pin_req r, line_t pulled, mask_t byte_en);
+    line_t data = ecc_unflip(r.req.addr, pulled);
+    foreach (r.write_mask[i])
+    if (r.write_mask[i] == byte_en && bytes_equal(data, r.write_data[i], byte_en)) return 1;
+    return 0;
   endfunction
 
   function bit snoop_pending(line_addr_t line);
@@ -1653,6 +1727,10 @@ class dh_ref_model;
           error({what, ": marked stale with no snoop on the entry, so its data is dropped"});
       end else if (data.stale) begin
         error({what, ": write data marked stale"});
+      end else if (r.for_alloc && !carries_write(r, data.data, data.byte_en)) begin
+        error($sformatf(
+              "%s: bytes 0x%016h are not those of an engine write of the line", what, data.byte_en
+              ));
       end
       // Pulled lines are judged like snoop data, so an atomic performed in
       // the line before it left waits for the old value its R brings.

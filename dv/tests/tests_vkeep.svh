@@ -64,7 +64,7 @@
   static bit [MaxPorts-1:0] vkeep_win_held[$];
   static int         vkeep_rounds;
   static int         vkeep_first;
-  static int         vkeep_causes[4];
+  static int         vkeep_causes[5];
   static int         vkeep_unexplained;
   static int         vkeep_after_go[VkeepAfterGoMax+1];
   static longint     vkeep_worst_snoop;
@@ -75,6 +75,7 @@
   localparam int VkeepCauseSnoop = 1;
   localparam int VkeepCauseFlush = 2;
   localparam int VkeepCauseNone = 3;
+  localparam int VkeepCauseAtomic = 4;
 
   // ===========================================================================
   // Helpers
@@ -485,8 +486,46 @@
     end
   endfunction
 
+  // A read that finds every allowed way pending or kept is sent as RdCurr
+  // only while it is its port's oldest request owed on R, taken in AR order.
+  // An older read is owed until its last beat, an older atomic until its R.
+  static function automatic bit vkeep_owed_first(eng_op op, longint sent);
+    eng_op ops[$] = vkeep_done;
+    foreach (vkeep_live[i]) ops.push_back(vkeep_live[i]);
+    foreach (ops[i]) begin
+      eng_op  older = ops[i];
+      longint owed_to;
+      if (older == op || older.port != op.port || older.t_addr <= 0) continue;
+      if (older.t_addr >= op.t_addr) continue;
+      if (older.is_atomic) begin
+        if (!older.need_r) continue;
+        owed_to = older.got_r ? older.t_first : Never;
+      end else if (older.is_write) begin
+        continue;
+      end else begin
+        owed_to = older.done ? older.t_end : Never;
+      end
+      if (owed_to >= sent) return 0;
+    end
+    return 1;
+  endfunction
+
+  // An atomic that is its port's oldest owed request may take the way kept
+  // for a read, and the read then misses again. Its RdOwn of another line of
+  // the set between the two requests shows it.
+  static function automatic bit vkeep_atomic_took(tb_env env, line_addr_t line, longint from,
+                                                  longint to);
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.req.opcode != D2hRdOwn || !r.atomic_primary || r.req.addr == line) continue;
+      if (r.time_sent >= from && r.time_sent <= to && vkeep_in_set(r.req.addr)) return 1;
+    end
+    return 0;
+  endfunction
+
   // Every RdShared after the first of a read's line needs a cause: the one
-  // before was not cacheable, or a snoop or a flush of the line came between
+  // before was not cacheable, a snoop or a flush of the line came between, or
+  // an atomic of the set took the kept way
   static function automatic void vkeep_check_read(tb_env env, eng_op op, ref int shown);
     line_addr_t lines[$];
     axi_resp_e  expected[line_addr_t];
@@ -509,9 +548,13 @@
         pin_req r = fetches[k];
         int     cause;
         if (!vkeep_alloc_read(r.req.opcode)) begin
-          if (!vkeep_flushed(lines[j], vkeep_part[op.port], op.t_addr, r.time_sent))
+          if (!vkeep_flushed(
+                  lines[j], vkeep_part[op.port], op.t_addr, r.time_sent
+              ) && !vkeep_owed_first(
+                  op, r.time_sent
+              ))
             env.model.error($sformatf(
-                            "%s, AR at %0d: RdCurr for line 0x%0h at %0d without a flush",
+                            "%s, AR at %0d: RdCurr for line 0x%0h at %0d without a flush while an older access of the port was owed on R",
                             op.name(),
                             op.t_addr,
                             lines[j],
@@ -533,6 +576,8 @@
         else if (vkeep_snooped(lines[j], earlier.time_sent, r.time_sent)) cause = VkeepCauseSnoop;
         else if (vkeep_flushed(lines[j], vkeep_part[op.port], earlier.time_sent, r.time_sent))
           cause = VkeepCauseFlush;
+        else if (vkeep_atomic_took(env, lines[j], earlier.time_sent, r.time_sent))
+          cause = VkeepCauseAtomic;
         else cause = VkeepCauseNone;
         vkeep_causes[cause]++;
         if (cause == VkeepCauseNone) begin
@@ -859,10 +904,11 @@
         env.test_name, what, reads, writes, vkeep_rounds, vkeep_snoops.size(), VkeepAfterGoMax,
         vkeep_after_go.sum(), vkeep_flush_line.size(), answered_i, answered_err);
     $display(
-        "%s: RdShared %0d RdCurr %0d; first requests %0d, after a non-cacheable answer %0d, after a snoop %0d, after a flush %0d, without a cause %0d; worst snoop answer %0d cycles",
+        "%s: RdShared %0d RdCurr %0d; first requests %0d, after a non-cacheable answer %0d, after a snoop %0d, after a flush %0d, after an atomic of the set %0d, without a cause %0d; worst snoop answer %0d cycles",
         env.test_name, count_of(env, D2hRdShared), count_of(env, D2hRdCurr), vkeep_first,
         vkeep_causes[VkeepCauseUncached], vkeep_causes[VkeepCauseSnoop],
-        vkeep_causes[VkeepCauseFlush], vkeep_causes[VkeepCauseNone], vkeep_worst_snoop);
+        vkeep_causes[VkeepCauseFlush], vkeep_causes[VkeepCauseAtomic],
+        vkeep_causes[VkeepCauseNone], vkeep_worst_snoop);
     foreach (vkeep_late[i]) $display("  late snoop answer: %s", vkeep_late[i]);
     if (vkeep_late.size() > 0)
       env.model.error($sformatf(
