@@ -512,13 +512,22 @@
 
   // An atomic that is its port's oldest owed request may take the way kept
   // for a read, and the read then misses again. Its RdOwn of another line of
-  // the set between the two requests shows it.
+  // the set after the kept line's GO and before the new request shows it.
   static function automatic bit vkeep_atomic_took(tb_env env, line_addr_t line, longint from,
                                                   longint to);
+    eng_op ops[$] = vkeep_done;
+    foreach (vkeep_live[i]) ops.push_back(vkeep_live[i]);
     foreach (env.model.req_history[i]) begin
       pin_req r = env.model.req_history[i];
       if (r.req.opcode != D2hRdOwn || !r.atomic_primary || r.req.addr == line) continue;
-      if (r.time_sent >= from && r.time_sent <= to && vkeep_in_set(r.req.addr)) return 1;
+      if (r.time_sent < from || r.time_sent > to || !vkeep_in_set(r.req.addr)) continue;
+      foreach (ops[k]) begin
+        eng_op atomic = ops[k];
+        if (!atomic.is_atomic || !atomic.need_r || line_of(atomic.aw.addr) != r.req.addr) continue;
+        if (atomic.t_addr <= 0 || atomic.t_addr > r.time_sent) continue;
+        if (atomic.done && atomic.t_end < r.time_sent) continue;
+        if (vkeep_owed_first(atomic, r.time_sent)) return 1;
+      end
     end
     return 0;
   endfunction
@@ -576,7 +585,7 @@
         else if (vkeep_snooped(lines[j], earlier.time_sent, r.time_sent)) cause = VkeepCauseSnoop;
         else if (vkeep_flushed(lines[j], vkeep_part[op.port], earlier.time_sent, r.time_sent))
           cause = VkeepCauseFlush;
-        else if (vkeep_atomic_took(env, lines[j], earlier.time_sent, r.time_sent))
+        else if (vkeep_atomic_took(env, lines[j], earlier.time_go, r.time_sent))
           cause = VkeepCauseAtomic;
         else cause = VkeepCauseNone;
         vkeep_causes[cause]++;
