@@ -52,6 +52,7 @@ class eng_op;
   bit          w_queued;
   int          w_ahead_taken;
   int          w_ahead_refused;
+  r_burst      r_owed;
 
   function int unsigned beats();
     return int'(aw.len) + 1;
@@ -450,6 +451,7 @@ class eng_agent;
     pair_aw  = aw_cur;
     pair_ar  = ar_cur;
     sample_pair();
+    model.r_sample(port, vif.rvalid && !vif.rready);
     if (aw_shake && ar_shake) pair_held = entries_held();
     if (vif.wvalid && w_q.size() > 0 && w_q[0].t_addr == 0 && !(aw_shake && aw_cur == w_q[0])) begin
       if (w_shake) w_q[0].w_ahead_taken++;
@@ -484,6 +486,7 @@ class eng_agent;
     if (aw_shake) begin
       aw_cur.t_addr = model.now;
       open_lines(aw_cur);
+      if (aw_cur.is_atomic && aw_cur.need_r) owe_r(aw_cur);
       if (!aw_cur.w_queued) w_q.push_back(aw_cur);
       // a line whose beats came ahead of the AW is formed with the AW
       if (!aw_cur.is_atomic)
@@ -502,12 +505,14 @@ class eng_agent;
         op.t_start = model.now;
         void'(w_q.pop_front());
         write_started(op);
+        model.r_formed(op.r_owed);
       end
     end
     if (ar_shake) begin
       ar_cur.t_addr     = model.now;
       ar_cur.read_token = model.read_open(model.now);
       open_lines(ar_cur);
+      owe_r(ar_cur);
       rd_out.push_back(ar_cur);
       ar_cur = null;
     end
@@ -565,6 +570,20 @@ class eng_agent;
           line, port, op.is_write && !op.is_atomic, op.is_atomic, op.alloc(), mask[line] == '1));
     end
     functional_cover.eng_open(op);
+  endfunction
+
+  // Burst owed on R, and the first beat of each line's share of it
+  function void owe_r(eng_op op);
+    int  beats = op.is_atomic ? 1 : int'(op.beats());
+    bit  formed = !op.is_atomic || op.beats_sent == int'(op.beats());
+    op.r_owed = model.r_open(port, op.is_atomic, beats, formed, op.error_data_any);
+    foreach (op.lines[i]) begin
+      op.access[i].burst   = op.r_owed;
+      op.access[i].r_first = 0;
+      for (int n = beats - 1; n >= 0; n--)
+      if (line_of(beat_addr(op.aw.addr, op.aw.len, op.aw.size, op.aw.burst, n)) == op.lines[i])
+        op.access[i].r_first = n;
+    end
   endfunction
 
   // An atomic whose old value is one the line holds alone has its result
@@ -662,6 +681,7 @@ class eng_agent;
     end
     if (op.rdata.size() == 0) op.t_first = model.now;
     op.rdata.push_back(r_seen.data);
+    model.r_beat(op.r_owed);
     op.rresp.push_back(axi_resp_e'(r_seen.resp));
     if (op.is_atomic) begin
       if (!r_seen.last) model.error($sformatf("%s: atomic R without RLAST", op.name()));

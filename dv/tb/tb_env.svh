@@ -312,6 +312,7 @@ class tb_env;
     csr_write(12'h038, {12'd0, paddr[51:32]});
     csr_write(12'h030, {25'd0, 3'(part), 2'd0, 2'(cmd)});
     if (cmd == FlushAddr) model.flush_addr_begin(line);
+    model.flush_begin(int'(cmd), part, line);
     $display("[%0d] %s: %s partition %0d line 0x%0h written", cycle, test_name, cmd.name(), part,
              line);
   endtask
@@ -332,6 +333,7 @@ class tb_env;
       end
     end
     done_at = cycle;
+    model.flush_end();
     functional_cover.flush_done();
     if (!status[1])
       model.error($sformatf("FLUSH_STATUS 0x%0h: busy cleared without last flush done", status));

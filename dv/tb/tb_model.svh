@@ -54,6 +54,37 @@ endclass
 
 typedef class pin_req;
 
+// Burst of one port owed on R: a read from its AR, or an atomic that
+// returns data from its AW. An atomic is formed once its AW and W are both in.
+class r_burst;
+  int     port;
+  bit     is_atomic;
+  bit     no_slot;
+  int     beats;
+  longint t_addr;
+  longint t_formed;
+  longint t_left;
+  longint beat_time[$];
+endclass
+
+// Causes of a second read request for a read whose line was filled
+typedef enum int {
+  RefetchNone,
+  RefetchUncached,
+  RefetchSnoop,
+  RefetchFlush,
+  RefetchAtomic,
+  RefetchHeld
+} refetch_e;
+
+localparam int RefetchCauses = 6;
+
+// Held R of the Interface Specification, and the cycles that the port's
+// count and the tag lookup may lag the pins, so a hold that ended that
+// shortly before a fill still counts for it
+localparam int RHeldCyclesTb = 1024;
+localparam int RHeldSlack = 4;
+
 // In-flight engine access to one line
 class eng_access;
   int     port;
@@ -66,6 +97,9 @@ class eng_access;
   int     group_reqs;
   bit     has_write;
   bit     gone;
+  // burst owed on R, and the beat that starts the line's share of it
+  r_burst burst;
+  int     r_first;
 endclass
 
 // Device view of one line at the pins
@@ -118,6 +152,8 @@ class pin_req;
   bit       for_alloc;
   mask_t    write_mask[$];
   line_t    write_data[$];
+  // sent for a read or an atomic that was its port's oldest line owed on R
+  bit       owed_first;
 endclass
 
 // Snoop at the pins
@@ -212,12 +248,25 @@ class dh_ref_model;
   int        snoop_hits;
   int        tracker_snoops;
 
+  // bursts owed on R by port, runs of held R, snoops by line and flushes
+  r_burst    r_owed[MaxPorts][$];
+  longint    r_held_from[MaxPorts];
+  longint    r_runs_from[MaxPorts][$];
+  longint    r_runs_to[MaxPorts][$];
+  longint    snoop_sent[line_addr_t][$];
+  int        flush_log_kind[$];
+  int        flush_log_part[$];
+  line_addr_t flush_log_line[$];
+  longint    flush_log_from[$];
+  longint    flush_log_to[$];
+
   function new(tb_cfg cfg);
     this.cfg     = cfg;
     next_wid      = 1;
     next_read     = 1;
     noalloc_seen  = -1;
     flush_refetch = -1;
+    foreach (r_held_from[p]) r_held_from[p] = -1;
   endfunction
 
   // ===========================================================================
@@ -990,6 +1039,7 @@ class dh_ref_model;
     snoops.delete();
     flush_live    = 0;
     flush_refetch = -1;
+    foreach (r_owed[p]) r_owed[p].delete();
   endfunction
 
   // A line with an uncorrectable error leaves as stored, so undo its flips
@@ -1089,26 +1139,70 @@ class dh_ref_model;
   endfunction
 
   // ===========================================================================
-  // Reads owed first on R
+  // Lines owed on R
   // ===========================================================================
-  // A miss that finds every allowed way of its set pending or kept is sent as
-  // RdCurr when it is its port's oldest request owed on R. The pins give the
-  // port's AR order only, so the read is taken as oldest when no read of its
-  // port with an earlier AR is still open. This accepts too much only when the
-  // port returns R in another order than AR across IDs, for every line of the
-  // oldest burst, and beside an older data-returning atomic of the port,
-  // because an atomic is entered before its AW and has no begin cycle here.
+  // The agent enters every burst that R answers and each beat it takes. A
+  // burst that needs no return slot, such as an unsupported one, never holds
+  // up another.
+  function r_burst r_open(int port, bit is_atomic, int beats, bit formed, bit no_slot);
+    r_burst b = new();
+    b.port      = port;
+    b.is_atomic = is_atomic;
+    b.no_slot   = no_slot;
+    b.beats     = beats;
+    b.t_addr    = now;
+    b.t_formed  = formed ? now : Never;
+    b.t_left    = Never;
+    for (int i = r_owed[port].size() - 1; i >= 0; i--)
+    if (r_owed[port][i].t_left < now) r_owed[port].delete(i);
+    r_owed[port].push_back(b);
+    return b;
+  endfunction
+
+  function void r_formed(r_burst b);
+    if (b != null && b.t_formed == Never) b.t_formed = now;
+  endfunction
+
+  function void r_beat(r_burst b);
+    if (b == null) return;
+    b.beat_time.push_back(now);
+    if (b.beat_time.size() >= b.beats) b.t_left = now;
+  endfunction
+
+  function int beats_taken(r_burst b);
+    int taken = 0;
+    foreach (b.beat_time[i]) if (b.beat_time[i] < now) taken++;
+    return taken;
+  endfunction
+
+  // Burst b is older than burst c for certain. Reads are ordered by AR and
+  // atomics by AW. An atomic is formed with both its AW and its W in, so it
+  // and a read whose AR lies between its AW and its forming may be in either
+  // order, and either is accepted.
+  function bit surely_older(r_burst b, r_burst c);
+    if (b.is_atomic && !c.is_atomic) return b.t_formed < c.t_addr;
+    return b.t_addr < c.t_addr;
+  endfunction
+
+  // An access is its port's oldest line owed on R while no older burst of
+  // the port still owes R, and every beat of its own burst ahead of its line
+  // has been taken. A line that left R is released a cycle later, so a beat
+  // taken in this cycle still counts as owed.
   function bit owed_first(eng_access a);
-    foreach (inflight[line])
-    foreach (inflight[line][i]) begin
-      eng_access b = inflight[line][i];
-      if (b.port != a.port || b.is_write || b.is_atomic || b.t_begin < 0) continue;
-      if (b.t_begin < a.t_begin) return 0;
+    r_burst own = a.burst;
+    if (own == null || own.t_formed > now || own.t_left < now) return 0;
+    if (beats_taken(own) < a.r_first) return 0;
+    foreach (r_owed[a.port][i]) begin
+      r_burst b = r_owed[a.port][i];
+      if (b == own || b.no_slot || b.t_left < now || b.t_formed > now) continue;
+      if (surely_older(b, own)) return 0;
     end
     return 1;
   endfunction
 
-  function bit owed_first_read(line_addr_t line);
+  // RdCurr of an allocating read is sent only for its port's oldest line
+  // owed on R
+  function bit curr_owed_first(line_addr_t line);
     if (!inflight.exists(line)) return 0;
     foreach (inflight[line][i]) begin
       eng_access a = inflight[line][i];
@@ -1118,22 +1212,120 @@ class dh_ref_model;
     return 0;
   endfunction
 
+  // Only an atomic that returns data and is its port's oldest line owed on
+  // R may take a kept way
+  function bit atomic_owed_first(line_addr_t line);
+    if (!inflight.exists(line)) return 0;
+    foreach (inflight[line][i]) begin
+      eng_access a = inflight[line][i];
+      if (a.is_atomic && owed_first(a)) return 1;
+    end
+    return 0;
+  endfunction
+
   function bit same_set(line_addr_t a, line_addr_t b);
     line_addr_t span = line_addr_t'(NumBanks) * line_addr_t'(cfg.bank_sets);
     return a % span == b % span;
   endfunction
 
-  // An atomic that is its port's oldest owed request may take the way of a
-  // line kept for a read, which then misses and is requested again without a
-  // snoop or flush. Its RdOwn for another line of the set shows it.
-  function bit set_taken_by_atomic(line_addr_t line, longint from);
-    for (int i = req_history.size() - 1; i >= 0 && req_history[i].time_sent >= from; i--)
-    if (req_history[i].req.opcode == D2hRdOwn && req_history[i].atomic_primary &&
-          req_history[i].req.addr != line && same_set(
-            req_history[i].req.addr, line
-        ))
-      return 1;
+  // ===========================================================================
+  // Held R
+  // ===========================================================================
+  // RVALID high and RREADY low, sampled once a cycle. Runs of at least
+  // RHeldCyclesTb cycles are kept.
+  function void r_sample(int port, bit held);
+    if (held) begin
+      if (r_held_from[port] < 0) r_held_from[port] = now;
+      return;
+    end
+    if (r_held_from[port] >= 0 && now - r_held_from[port] >= longint'(RHeldCyclesTb)) begin
+      r_runs_from[port].push_back(r_held_from[port]);
+      r_runs_to[port].push_back(now - 1);
+    end
+    r_held_from[port] = -1;
+  endfunction
+
+  // The port's R was held, by the port's count, at some cycle after the
+  // fill and before the request
+  function bit r_held_between(int port, longint fill, longint request);
+    longint first_held;
+    foreach (r_runs_from[port][i]) begin
+      first_held = r_runs_from[port][i] + longint'(RHeldCyclesTb);
+      if (first_held < request && r_runs_to[port][i] >= fill - longint'(RHeldSlack)) return 1;
+    end
+    if (r_held_from[port] < 0) return 0;
+    first_held = r_held_from[port] + longint'(RHeldCyclesTb);
+    return first_held < request && now >= fill - longint'(RHeldSlack);
+  endfunction
+
+  // ===========================================================================
+  // Second requests of a filled line
+  // ===========================================================================
+  // Flushes are logged from the command to the end the test saw, and every
+  // snoop by the cycle it was sent
+  function void flush_begin(int kind, int part, line_addr_t line);
+    flush_log_kind.push_back(kind);
+    flush_log_part.push_back(part);
+    flush_log_line.push_back(line);
+    flush_log_from.push_back(now);
+    flush_log_to.push_back(Never);
+  endfunction
+
+  function void flush_end();
+    if (flush_log_to.size() > 0) flush_log_to[flush_log_to.size()-1] = now;
+  endfunction
+
+  function bit snooped_between(line_addr_t line, longint from, longint to);
+    if (!snoop_sent.exists(line)) return 0;
+    foreach (snoop_sent[line][i])
+    if (snoop_sent[line][i] >= from && snoop_sent[line][i] <= to) return 1;
     return 0;
+  endfunction
+
+  // A flush of the line, of the partition that owns it or of everything,
+  // open at some time between from and to
+  function bit flushed_between(line_addr_t line, int part, longint from, longint to);
+    foreach (flush_log_kind[k]) begin
+      if (flush_log_from[k] > to || flush_log_to[k] < from) continue;
+      if (flush_log_kind[k] == int'(FlushAll)) return 1;
+      if (flush_log_kind[k] == int'(FlushPartition) && flush_log_part[k] == part) return 1;
+      if (flush_log_kind[k] == int'(FlushAddr) && flush_log_line[k] == line) return 1;
+    end
+    return 0;
+  endfunction
+
+  // An RdOwn of another line of the set, sent after the fill for an atomic
+  // that was its port's oldest line owed on R
+  function bit taken_by_atomic(line_addr_t line, longint fill, longint request);
+    for (int i = req_history.size() - 1; i >= 0 && req_history[i].time_sent > fill; i--) begin
+      pin_req r = req_history[i];
+      if (r.time_sent >= request || r.req.opcode != D2hRdOwn || !r.owed_first) continue;
+      if (r.req.addr != line && same_set(r.req.addr, line)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit uncached(pin_req r);
+    if (r.req.opcode == D2hRdCurr || !r.go_seen) return 1;
+    if (r.req.opcode == D2hRdShared) return r.go_state != GoS;
+    return !(r.go_state inside {GoS, GoE, GoM});
+  endfunction
+
+  // A read whose line was filled for it is requested again only after a
+  // non-cacheable answer, a snoop or flush of the line, an atomic that took
+  // a kept way of the set, or a held R of the read's port (Interface
+  // Specification, section GO outcomes). A read filled after a snoop that
+  // waited for it may find its line gone, so the snoop counts from the first
+  // request on.
+  function refetch_e refetch_cause(pin_req earlier, pin_req later, int port, int part);
+    line_addr_t line = later.req.addr;
+    longint     fill = earlier.time_done >= 0 ? earlier.time_done : earlier.time_go;
+    if (uncached(earlier)) return RefetchUncached;
+    if (snooped_between(line, earlier.time_sent, later.time_sent)) return RefetchSnoop;
+    if (flushed_between(line, part, earlier.time_sent, later.time_sent)) return RefetchFlush;
+    if (taken_by_atomic(line, fill, later.time_sent)) return RefetchAtomic;
+    if (port >= 0 && r_held_between(port, fill, later.time_sent)) return RefetchHeld;
+    return RefetchNone;
   endfunction
 
   // A non-allocating write that hits an E line makes it M as well
@@ -1180,7 +1372,8 @@ class dh_ref_model;
       else cached = read_kind && g.go_state inside {GoS, GoE, GoM};
       if (!cached) continue;
       if (line_taken.exists(req.addr) && line_taken[req.addr] >= g.time_go) continue;
-      if (set_taken_by_atomic(req.addr, g.time_go)) continue;
+      if (taken_by_atomic(req.addr, g.time_go, now)) continue;
+      if (r_held_between(a.port, g.time_go, now)) continue;
       error($sformatf(
             "%s: second request for a merged group; port %0d joined the %s at %0d (GO-%s)",
             what,
@@ -1348,13 +1541,18 @@ class dh_ref_model;
         if (!has_access(req.addr, 0, 1, -1)) error({what, ": no allocating engine read in flight"});
         d.state = MesiI;
       end
+      // A port's oldest read may leave as RdCurr while every allowed way of
+      // its set is pending or kept
       D2hRdCurr: begin
         bit explained = has_access(req.addr, 0, 0, -1) || read_in_noalloc(req.addr);
-        bit alloc_read = has_access(req.addr, 0, 1, -1);
         if (!(d.state inside {MesiI, MesiS}) && !racing)
           error($sformatf("%s: RdCurr on a line held %s", what, mesi_name(d.state)));
-        if (!explained && !owed_first_read(req.addr)) begin
-          if (alloc_read) error({what, ": RdCurr of a read not owed first on R by its port"});
+        r.owed_first = curr_owed_first(req.addr);
+        if (!explained && !r.owed_first) begin
+          if (has_access(req.addr, 0, 1, -1))
+            error(
+                {what, ": RdCurr of an allocating read that an older line of its port precedes on R"
+                });
           else error({what, ": no non-allocating engine read in flight"});
         end
         d.state = MesiI;
@@ -1372,6 +1570,7 @@ class dh_ref_model;
           error({what, ": no allocating engine write or atomic in flight"});
         r.was_upgrade    = (d.state == MesiS);
         r.atomic_primary = has_access(req.addr, 2, 1, -1) || has_access(req.addr, 2, 0, -1);
+        r.owed_first     = r.atomic_primary && atomic_owed_first(req.addr);
       end
       D2hRdOwnNoData: begin
         if (!(d.state inside {MesiI, MesiS}) && !racing)
@@ -1440,6 +1639,8 @@ class dh_ref_model;
 
   function bit carries_write(pin_req r, line_t pulled, mask_t byte_en);
     line_t data = ecc_unflip(r.req.addr, pulled);
+    // a full line leaves as ItoMWr or WrCur
+    if (r.req.opcode == D2hWrInv && byte_en == '1) return 0;
     foreach (r.write_mask[i])
     if (r.write_mask[i] == byte_en && bytes_equal(data, r.write_data[i], byte_en)) return 1;
     return 0;
@@ -1571,6 +1772,7 @@ class dh_ref_model;
     s.met_tracker = d.req_live > 0;
     s.write_pending = writes_pending(req.addr);
     snoops[req.uqid] = s;
+    snoop_sent[req.addr].push_back(now);
   endfunction
 
   function void snoop_final(h2d_snp_opcode_e op, mesi_e prior, output mesi_e final_state);

@@ -103,7 +103,6 @@ class tb_cfg;
   // reference model
   bit          allow_rdany    = 0;
   bit          allow_wrcur    = 0;
-  bit          allow_alloc_curr = 0;
   int unsigned max_errors     = 1;
 
   function void derive();

@@ -36,8 +36,9 @@
   localparam int StormCauseFlush = 3;
   localparam int StormCauseShared = 4;
   localparam int StormCauseAtomic = 5;
-  localparam int StormCauseNone = 6;
-  localparam int StormCauses = 7;
+  localparam int StormCauseHeld = 6;
+  localparam int StormCauseNone = 7;
+  localparam int StormCauses = 8;
 
   // ===========================================================================
   // Run state
@@ -483,18 +484,6 @@
     return 0;
   endfunction
 
-  // An atomic's RdOwn of another line of the set, which may take a kept way
-  static function automatic bit storm_atomic_miss(tb_env env, line_addr_t line, longint from,
-                                                  longint to);
-    line_addr_t stride = line_addr_t'(env.cfg.bank_sets * NumBanks);
-    foreach (env.model.req_history[i]) begin
-      pin_req r = env.model.req_history[i];
-      if (r.time_sent < from || r.time_sent > to || !r.atomic_primary) continue;
-      if (r.req.addr != line && r.req.addr % stride == line % stride) return 1;
-    end
-    return 0;
-  endfunction
-
   // Reads of the line open at a cycle, allocating or not
   static function automatic void storm_readers(line_addr_t line, longint at, bit alloc,
                                                ref eng_op found[$]);
@@ -515,8 +504,8 @@
   // round needs a cause: the one before was not cached, the line left or was
   // taken for a write, a snoop or a flush came between, or other reads of
   // the line may have been served from that fill and freed it. Without any
-  // of these or an atomic miss in the set that may take a kept way, one read
-  // open through both requests was fetched twice.
+  // of these, an atomic that took a kept way of the set or a held R of the
+  // read's port, one read open through both requests was fetched twice.
   static function automatic void storm_count_fetches(tb_env env, longint start);
     int shown = 0;
     storm_first = 0;
@@ -552,13 +541,17 @@
         else if (between) cause = StormCauseLeft;
         else if (storm_snooped(line, earlier.time_sent, r.time_sent)) cause = StormCauseSnoop;
         else if (storm_flushed(line, earlier.time_sent, r.time_sent)) cause = StormCauseFlush;
-        else if (storm_atomic_miss(env, line, earlier.time_sent, r.time_sent))
+        else if (env.model.taken_by_atomic(line, earlier.time_done, r.time_sent))
           cause = StormCauseAtomic;
         else begin
           storm_readers(line, earlier.time_sent, 1, readers_then);
           storm_readers(line, r.time_sent, 1, readers_now);
           cause = (readers_then.size() == 1 && readers_now.size() == 1 && readers_then[0] == readers_now[0]) ?
               StormCauseNone : StormCauseShared;
+          if (cause == StormCauseNone && env.model.r_held_between(
+                  readers_then[0].port, earlier.time_done, r.time_sent
+              ))
+            cause = StormCauseHeld;
           if (cause == StormCauseNone) begin
             if (shown < StormShown)
               $display(
@@ -823,12 +816,12 @@
         storm_after_go, storm_flush_line.size(), storm_mask_changes, storm_mask_skips, answered_i,
         answered_err);
     $display(
-        "%s: RdShared %0d RdCurr %0d RdOwn %0d; first fetches of a line %0d, again after a non-cacheable answer %0d, after the line left or was taken for a write %0d, after a snoop %0d, after a flush %0d, with other reads open %0d, after an atomic miss in the set %0d, for one read with no cause %0d",
+        "%s: RdShared %0d RdCurr %0d RdOwn %0d; first fetches of a line %0d, again after a non-cacheable answer %0d, after the line left or was taken for a write %0d, after a snoop %0d, after a flush %0d, with other reads open %0d, after an atomic of the set %0d, after a held R %0d, for one read with no cause %0d",
         env.test_name, count_of(env, D2hRdShared), count_of(env, D2hRdCurr), count_of(env, D2hRdOwn
         ), storm_first, storm_causes[StormCauseUncached], storm_causes[StormCauseLeft],
         storm_causes[StormCauseSnoop], storm_causes[StormCauseFlush],
         storm_causes[StormCauseShared], storm_causes[StormCauseAtomic],
-        storm_causes[StormCauseNone]);
+        storm_causes[StormCauseHeld], storm_causes[StormCauseNone]);
     $display("%s: worst snoop answer %0d cycles after its reference", env.test_name,
              storm_worst_snoop);
     $display("%s: longest access of another port begun while port %0d held R: %0d cycles (%s)",

@@ -547,69 +547,71 @@
   // ===========================================================================
   // Checks
   // ===========================================================================
-  // Without a snoop or flush of its line, a read that is not a hit sends
-  // exactly one RdShared, and each snoop or flush in its window may take the
-  // line once more. The window is the read's own, because no other access
-  // uses its line meanwhile.
-  static function automatic bit vfill_fetches_over(tb_env env, eng_op op, longint last_cycle,
-                                                   bit report, output int fetches);
+  // A read that is not a hit sends one read request, and each further one
+  // needs a cause of the reference model's list since the one before. The
+  // window is the read's own, because no other access uses its line meanwhile.
+  static function automatic void vfill_fetches(tb_env env, eng_op op, longint last_cycle,
+                                               ref pin_req fetches[$]);
     line_addr_t line = vfill_line(op);
-    int         takers = 0;
-    string      times = "";
-    fetches = 0;
-    if (vfill_sent.exists(line))
-      foreach (vfill_sent[line][k])
-      if (vfill_sent[line][k] >= op.t_addr && vfill_sent[line][k] <= last_cycle) begin
-        fetches++;
-        times = {times, $sformatf(" %0d", vfill_sent[line][k])};
-      end
-    foreach (vfill_snoops[k])
-    if (vfill_snoops[k].addr == line && vfill_snoops[k].t_snoop >= op.t_addr &&
-        vfill_snoops[k].t_snoop <= last_cycle && vfill_snoops[k].t_snoop > 0)
-      takers++;
-    foreach (vfill_flush_line[k])
-    if (vfill_flush_line[k] == line && vfill_flush_from[k] <= last_cycle &&
-        vfill_flush_to[k] >= op.t_addr)
-      takers++;
-    if (fetches <= 1 + takers) return 0;
-    if (!report) return 1;
-    vfill_over++;
-    env.model.error($sformatf(
-                    "%s line 0x%0h, AR at %0d: %0d RdShared by %0d (at%s), at most %0d with %0d snoops and flushes of the line",
-                    op.name(),
-                    line,
-                    op.t_addr,
-                    fetches,
-                    last_cycle,
-                    times,
-                    1 + takers,
-                    takers
-                    ));
-    return 1;
+    fetches.delete();
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.req.addr != line || !(r.req.opcode inside {D2hRdShared, D2hRdAny, D2hRdCurr})) continue;
+      if (r.time_sent >= op.t_addr && r.time_sent <= last_cycle) fetches.push_back(r);
+    end
   endfunction
 
-  // Each new RdShared is held at once against the open reads of its line
+  static function automatic void vfill_check_fetch(tb_env env, eng_op op, pin_req r);
+    pin_req   fetches[$];
+    pin_req   earlier;
+    refetch_e cause;
+    vfill_fetches(env, op, r.time_sent, fetches);
+    if (fetches.size() < 2) return;
+    earlier = fetches[fetches.size()-2];
+    cause   = env.model.refetch_cause(earlier, r, op.port, 0);
+    if (cause != RefetchNone) return;
+    vfill_over++;
+    env.model.error($sformatf(
+                    "%s line 0x%0h, AR at %0d: %s %0d at %0d follows %s at %0d (GO %s at %0d) with no cause between, expected 1 request",
+                    op.name(),
+                    r.req.addr,
+                    op.t_addr,
+                    r.req.opcode.name(),
+                    fetches.size(),
+                    r.time_sent,
+                    earlier.req.opcode.name(),
+                    earlier.time_sent,
+                    earlier.go_state.name(),
+                    earlier.time_go
+                    ));
+  endfunction
+
+  // Each new read request is held at once against the open reads of its line
   static function automatic void vfill_scan_requests(tb_env env);
-    int fetches;
     while (vfill_history_seen < env.model.req_history.size()) begin
       pin_req r = env.model.req_history[vfill_history_seen];
       vfill_history_seen++;
-      if (r.req.opcode != D2hRdShared) continue;
-      vfill_sent[r.req.addr].push_back(r.time_sent);
+      if (!(r.req.opcode inside {D2hRdShared, D2hRdAny, D2hRdCurr})) continue;
+      if (r.req.opcode == D2hRdShared) vfill_sent[r.req.addr].push_back(r.time_sent);
       if (vfill_shared) continue;
       foreach (vfill_open[i])
       if (vfill_open_main[i] && !vfill_open[i].is_write && vfill_open[i].t_addr > 0 && vfill_line(
               vfill_open[i]
           ) == r.req.addr)
-        void'(vfill_fetches_over(env, vfill_open[i], r.time_sent, 1, fetches));
+        vfill_check_fetch(env, vfill_open[i], r);
     end
   endfunction
 
+  // Most RdShared sent for one read of the set
   static function automatic int vfill_most_fetches(tb_env env);
     int worst = 0;
     foreach (vfill_done_reads[i]) begin
-      int fetches;
-      void'(vfill_fetches_over(env, vfill_done_reads[i], vfill_done_reads[i].t_end, 0, fetches));
+      eng_op      op = vfill_done_reads[i];
+      line_addr_t line = vfill_line(op);
+      int         fetches = 0;
+      if (vfill_sent.exists(line))
+        foreach (vfill_sent[line][k])
+        if (vfill_sent[line][k] >= op.t_addr && vfill_sent[line][k] <= op.t_end) fetches++;
       if (fetches > worst) worst = fetches;
     end
     return worst;
@@ -639,9 +641,10 @@
   // snoop's pending write as done at its B. +CYCLES sets the traffic cycles.
   //
   // fill_set_stall reads only, each line used by one access at a time, and
-  // holds every read to one RdShared. fill_set_flush adds writes, atomics
-  // and flushes by address, and a read may then send one more RdShared for
-  // each flush of its line. fill_set_snoop lets the ports meet on lines, so
+  // holds every read to one read request unless a cause of the reference
+  // model lies between two of them, a held R in these runs. fill_set_flush
+  // adds writes, atomics and flushes by address, which may be such causes
+  // too. fill_set_snoop lets the ports meet on lines, so
   // that requests merge, and snoops them at random and after GOs.
   // fill_set_mixed is fill_set_snoop with the flushes.
   static task automatic vfill_run(tb_env env, int kind);
@@ -765,9 +768,9 @@
                       worst_snoop
                       ));
     if (vfill_over > 0)
-      env.model.error($sformatf(
-                      "%0d reads sent more RdShared than their snoops and flushes allow", vfill_over
-                      ));
+      env.model.error(
+          $sformatf("%0d read requests of the set without a cause since the one before", vfill_over
+          ));
     if (vfill_done_reads.size() < VfillReadsMin)
       env.model.error($sformatf(
                       "only %0d reads of the set done, at least %0d expected",

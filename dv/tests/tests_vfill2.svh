@@ -34,12 +34,6 @@
   localparam int PsetOpFull = 3;
   localparam int PsetOpWriteUncached = 4;
 
-  // Causes of a further read request
-  localparam int PsetUncached = 0;
-  localparam int PsetSnooped = 1;
-  localparam int PsetSlotBack = 2;
-  localparam int PsetUnexplained = 3;
-
   // ===========================================================================
   // Run state
   // ===========================================================================
@@ -57,7 +51,8 @@
   static eng_op      pset_done[$];
   static host_txn    pset_snoops[$];
   static int         pset_holds;
-  static int         pset_cause[4];
+  static int         pset_cause[RefetchCauses];
+  static int         pset_curr;
   static int         pset_first;
 
   // ===========================================================================
@@ -245,38 +240,6 @@
     end
   endfunction
 
-  static function automatic bit pset_snoop_between(line_addr_t line, longint from, longint to);
-    foreach (pset_snoops[k])
-    if (pset_snoops[k].addr == line && pset_snoops[k].t_snoop > 0 &&
-        pset_snoops[k].t_snoop >= from && pset_snoops[k].t_snoop <= to)
-      return 1;
-    return 0;
-  endfunction
-
-  // A woken read goes back to its port without a slot only while a younger
-  // line of its port waits in one
-  static function automatic bit pset_younger_open(eng_op op, longint from, longint to);
-    foreach (pset_done[k]) begin
-      eng_op other = pset_done[k];
-      if (other.port != op.port || other.is_write || other.t_addr <= op.t_addr) continue;
-      if (other.t_addr <= to && other.t_end >= from) return 1;
-    end
-    return 0;
-  endfunction
-
-  // Why a read sent request index after the one before it: the earlier answer
-  // was not cacheable, a snoop came between them, or the read may have gone
-  // back for want of a return slot
-  static function automatic int pset_cause_of(eng_op op, pin_req earlier, pin_req later);
-    if (pset_noncacheable(earlier)) return PsetUncached;
-    if (pset_snoop_between(pset_line(op), earlier.time_sent, later.time_sent)) return PsetSnooped;
-    if (pset_younger_open(
-            op, earlier.time_done < 0 ? earlier.time_sent : earlier.time_done, later.time_sent
-        ))
-      return PsetSlotBack;
-    return PsetUnexplained;
-  endfunction
-
   static function automatic void pset_check_read(tb_env env, eng_op op, ref int shown);
     pin_req     fetches[$];
     line_addr_t line = pset_line(op);
@@ -312,8 +275,11 @@
                       fetches.size()
                       ));
 
+    // an allocating read leaves as RdCurr only as its port's oldest line owed on R
     foreach (fetches[k]) begin
-      if (alloc != (fetches[k].req.opcode != D2hRdCurr))
+      bit curr = fetches[k].req.opcode == D2hRdCurr;
+      if (alloc && curr) pset_curr++;
+      if (alloc ? curr && !fetches[k].owed_first : !curr)
         env.model.error($sformatf(
                         "%s, AR at %0d: sent %s at %0d",
                         op.name(),
@@ -326,15 +292,16 @@
 
     pset_first++;
     for (int k = 1; k < fetches.size(); k++) begin
-      causes.push_back(pset_cause_of(op, fetches[k-1], fetches[k]));
+      causes.push_back(env.model.refetch_cause(fetches[k-1], fetches[k], op.port, pset_part[op.port]
+                       ));
       pset_cause[causes[k-1]]++;
-      if (causes[k-1] == PsetUnexplained) unexplained++;
+      if (causes[k-1] == RefetchNone) unexplained++;
     end
     for (int k = 1; k < fetches.size(); k++) begin
-      if (causes[k-1] != PsetUnexplained) continue;
+      if (causes[k-1] != RefetchNone) continue;
       if (shown < PsetShown)
         env.model.error($sformatf(
-                        "%s, AR at %0d: %s %0d of %0d at %0d follows %s at %0d with no snoop of the line (%s), expected %0d requests, seen %0d",
+                        "%s, AR at %0d: %s %0d of %0d at %0d follows %s at %0d with no cause between (%s), expected %0d requests, seen %0d",
                         op.name(),
                         op.t_addr,
                         fetches[k].req.opcode.name(),
@@ -414,10 +381,10 @@
   // times with the D2H Data credits, for stretches. +CYCLES sets the traffic
   // cycles.
   //
-  // A read that is not a hit sends one request. Each further request needs
-  // a cause: the answer before it was not cacheable, a snoop of the line came
-  // between them, or the read may have gone back to its port for want of a
-  // return slot, which needs a younger read of its port open meanwhile.
+  // A read that is not a hit sends one request, RdCurr only as its port's
+  // oldest line owed on R. Each further request needs one of the causes of
+  // the reference model, of which these runs give a non-cacheable answer and
+  // a snoop of the line, since R is never held for 1,024 cycles here.
   static task automatic pset_run(tb_env env, int kind);
     int         seed = test_seed();
     int         variant = (seed - 1) % 4;
@@ -512,6 +479,7 @@
     pset_holds = 0;
     pset_first = 0;
     foreach (pset_cause[c]) pset_cause[c] = 0;
+    pset_curr = 0;
     start   = env.cycle;
     pset_on = 1;
     fork
@@ -572,16 +540,15 @@
         env.test_name, what, reads, current_reads, writes, pset_snoops.size(), pset_holds,
         answered_i, answered_err);
     $display(
-        "%s: RdShared %0d RdAny %0d RdCurr %0d; first requests %0d, after GO-I or GO-Err %0d, after a snoop %0d, after a possible slot back %0d, without a cause %0d; expected at most %0d",
-        env.test_name, rdshared, rdany, count_of(env, D2hRdCurr), pset_first,
-        pset_cause[PsetUncached], pset_cause[PsetSnooped], pset_cause[PsetSlotBack],
-        pset_cause[PsetUnexplained], rdshared + rdany - pset_cause[PsetUnexplained]);
-    if (pset_cause[PsetUnexplained] > 0)
-      env.model.error($sformatf(
-                      "%0d read requests of the set without a snoop, a non-cacheable answer or a slot back",
-                      pset_cause[PsetUnexplained]
-                      ));
-    counted = pset_first;
+        "%s: RdShared %0d RdAny %0d RdCurr %0d (%0d of allocating reads); first requests %0d, after a non-cacheable answer %0d, after a snoop %0d, after a held R %0d, without a cause %0d; expected at most %0d",
+        env.test_name, rdshared, rdany, count_of(env, D2hRdCurr), pset_curr, pset_first,
+        pset_cause[RefetchUncached], pset_cause[RefetchSnoop], pset_cause[RefetchHeld],
+        pset_cause[RefetchNone], rdshared + rdany - pset_cause[RefetchNone]);
+    if (pset_cause[RefetchNone] > 0)
+      env.model.error(
+          $sformatf("%0d read requests of the set without a cause between", pset_cause[RefetchNone]
+          ));
+    counted = pset_first - pset_curr;
     foreach (pset_cause[c]) counted += pset_cause[c];
     if (unowned == 0 && rdshared + rdany != counted)
       env.model.error($sformatf(
@@ -612,7 +579,7 @@
     if (kind == PsetCredits && pset_holds == 0) env.model.error("no credit hold ended");
 
     env.measure({env.test_name, "_rdshared"}, real'(rdshared + rdany));
-    env.measure({env.test_name, "_unexplained"}, real'(pset_cause[PsetUnexplained]));
+    env.measure({env.test_name, "_unexplained"}, real'(pset_cause[RefetchNone]));
     for (int part = 0; part < pset_parts; part++) env.set_way_mask(part, 8'hff);
     env.finish();
   endtask

@@ -64,18 +64,12 @@
   static bit [MaxPorts-1:0] vkeep_win_held[$];
   static int         vkeep_rounds;
   static int         vkeep_first;
-  static int         vkeep_causes[5];
+  static int         vkeep_causes[RefetchCauses];
   static int         vkeep_unexplained;
   static int         vkeep_after_go[VkeepAfterGoMax+1];
   static longint     vkeep_worst_snoop;
   static string      vkeep_late[$];
 
-  // Causes of a further read request of one line
-  localparam int VkeepCauseUncached = 0;
-  localparam int VkeepCauseSnoop = 1;
-  localparam int VkeepCauseFlush = 2;
-  localparam int VkeepCauseNone = 3;
-  localparam int VkeepCauseAtomic = 4;
 
   // ===========================================================================
   // Helpers
@@ -450,26 +444,6 @@
   // ===========================================================================
   // Checks
   // ===========================================================================
-  static function automatic bit vkeep_snooped(line_addr_t line, longint from, longint to);
-    foreach (vkeep_snoops[k])
-    if (vkeep_snoops[k].addr == line && vkeep_snoops[k].t_snoop > 0 &&
-        vkeep_snoops[k].t_snoop >= from && vkeep_snoops[k].t_snoop <= to)
-      return 1;
-    return 0;
-  endfunction
-
-  // A flush by address of the line, or a flush of the partition that may
-  // own it or of everything, open at some time between from and to
-  static function automatic bit vkeep_flushed(line_addr_t line, int part, longint from, longint to);
-    foreach (vkeep_flush_line[k]) begin
-      if (vkeep_flush_from[k] > to || vkeep_flush_to[k] < from) continue;
-      if (vkeep_flush_kind[k] == int'(FlushAll)) return 1;
-      if (vkeep_flush_kind[k] == int'(FlushPartition) && vkeep_flush_part[k] == part) return 1;
-      if (vkeep_flush_kind[k] == int'(FlushAddr) && vkeep_flush_line[k] == line) return 1;
-    end
-    return 0;
-  endfunction
-
   static function automatic bit vkeep_alloc_read(d2h_req_opcode_e op);
     return op inside {D2hRdShared, D2hRdAny};
   endfunction
@@ -486,58 +460,13 @@
     end
   endfunction
 
-  // A read that finds every allowed way pending or kept is sent as RdCurr
-  // only while it is its port's oldest request owed on R, taken in AR order.
-  // An older read is owed until its last beat, an older atomic until its R.
-  static function automatic bit vkeep_owed_first(eng_op op, longint sent);
-    eng_op ops[$] = vkeep_done;
-    foreach (vkeep_live[i]) ops.push_back(vkeep_live[i]);
-    foreach (ops[i]) begin
-      eng_op  older = ops[i];
-      longint owed_to;
-      if (older == op || older.port != op.port || older.t_addr <= 0) continue;
-      if (older.t_addr >= op.t_addr) continue;
-      if (older.is_atomic) begin
-        if (!older.need_r) continue;
-        owed_to = older.got_r ? older.t_first : Never;
-      end else if (older.is_write) begin
-        continue;
-      end else begin
-        owed_to = older.done ? older.t_end : Never;
-      end
-      if (owed_to >= sent) return 0;
-    end
-    return 1;
-  endfunction
-
-  // An atomic that is its port's oldest owed request may take the way kept
-  // for a read, and the read then misses again. Its RdOwn of another line of
-  // the set after the kept line's GO and before the new request shows it.
-  static function automatic bit vkeep_atomic_took(tb_env env, line_addr_t line, longint from,
-                                                  longint to);
-    eng_op ops[$] = vkeep_done;
-    foreach (vkeep_live[i]) ops.push_back(vkeep_live[i]);
-    foreach (env.model.req_history[i]) begin
-      pin_req r = env.model.req_history[i];
-      if (r.req.opcode != D2hRdOwn || !r.atomic_primary || r.req.addr == line) continue;
-      if (r.time_sent < from || r.time_sent > to || !vkeep_in_set(r.req.addr)) continue;
-      foreach (ops[k]) begin
-        eng_op atomic = ops[k];
-        if (!atomic.is_atomic || !atomic.need_r || line_of(atomic.aw.addr) != r.req.addr) continue;
-        if (atomic.t_addr <= 0 || atomic.t_addr > r.time_sent) continue;
-        if (atomic.done && atomic.t_end < r.time_sent) continue;
-        if (vkeep_owed_first(atomic, r.time_sent)) return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // Every RdShared after the first of a read's line needs a cause: the one
-  // before was not cacheable, a snoop or a flush of the line came between, or
-  // an atomic of the set took the kept way
+  // Every RdShared after the first of a read's line needs a cause of the
+  // model's list, and a RdCurr of the read needs a flush or the model's
+  // finding that the read was its port's oldest line owed on R
   static function automatic void vkeep_check_read(tb_env env, eng_op op, ref int shown);
     line_addr_t lines[$];
     axi_resp_e  expected[line_addr_t];
+    int         part = vkeep_part[op.port];
     vkeep_lines(op, lines);
     foreach (lines[j]) begin
       pin_req fetches[$];
@@ -554,16 +483,12 @@
       end
       if (!op.alloc()) continue;
       foreach (fetches[k]) begin
-        pin_req r = fetches[k];
-        int     cause;
+        pin_req   r = fetches[k];
+        refetch_e cause;
         if (!vkeep_alloc_read(r.req.opcode)) begin
-          if (!vkeep_flushed(
-                  lines[j], vkeep_part[op.port], op.t_addr, r.time_sent
-              ) && !vkeep_owed_first(
-                  op, r.time_sent
-              ))
+          if (!env.model.flushed_between(lines[j], part, op.t_addr, r.time_sent) && !r.owed_first)
             env.model.error($sformatf(
-                            "%s, AR at %0d: RdCurr for line 0x%0h at %0d without a flush while an older access of the port was owed on R",
+                            "%s, AR at %0d: RdCurr for line 0x%0h at %0d without a flush while an older line of the port was owed on R",
                             op.name(),
                             op.t_addr,
                             lines[j],
@@ -578,22 +503,13 @@
           earlier = r;
           continue;
         end
-        if (!vkeep_alloc_read(
-                earlier.req.opcode
-            ) || (earlier.go_seen && earlier.go_state inside {GoI, GoErr}))
-          cause = VkeepCauseUncached;
-        else if (vkeep_snooped(lines[j], earlier.time_sent, r.time_sent)) cause = VkeepCauseSnoop;
-        else if (vkeep_flushed(lines[j], vkeep_part[op.port], earlier.time_sent, r.time_sent))
-          cause = VkeepCauseFlush;
-        else if (vkeep_atomic_took(env, lines[j], earlier.time_go, r.time_sent))
-          cause = VkeepCauseAtomic;
-        else cause = VkeepCauseNone;
+        cause = env.model.refetch_cause(earlier, r, op.port, part);
         vkeep_causes[cause]++;
-        if (cause == VkeepCauseNone) begin
+        if (cause == RefetchNone) begin
           vkeep_unexplained++;
           if (shown < VkeepShown)
             env.model.error($sformatf(
-                            "%s, AR at %0d: line 0x%0h %s %0d at %0d follows %s at %0d (GO %s at %0d) with no snoop or flush of the line between, expected 1 request, seen %0d",
+                            "%s, AR at %0d: line 0x%0h %s %0d at %0d follows %s at %0d (GO %s at %0d) with no cause between, expected 1 request, seen %0d",
                             op.name(),
                             op.t_addr,
                             lines[j],
@@ -676,7 +592,9 @@
   // flushes by address, of a partition and of everything.
   //
   // A line filled for a read is requested again for it only after a
-  // non-cacheable answer, or with a snoop or flush of the line between
+  // non-cacheable answer, a snoop or flush of the line, an atomic that took
+  // a kept way of the set, or a held R of the read's port, and a RdCurr of an
+  // allocating read is sent only for its port's oldest line owed on R
   // (Interface Specification, section GO outcomes). Snoops are answered
   // within 40 cycles (section Limits). A port whose partition keeps a way
   // that no held port's line can take must finish while R stays held. No
@@ -913,11 +831,11 @@
         env.test_name, what, reads, writes, vkeep_rounds, vkeep_snoops.size(), VkeepAfterGoMax,
         vkeep_after_go.sum(), vkeep_flush_line.size(), answered_i, answered_err);
     $display(
-        "%s: RdShared %0d RdCurr %0d; first requests %0d, after a non-cacheable answer %0d, after a snoop %0d, after a flush %0d, after an atomic of the set %0d, without a cause %0d; worst snoop answer %0d cycles",
+        "%s: RdShared %0d RdCurr %0d; first requests %0d, after a non-cacheable answer %0d, after a snoop %0d, after a flush %0d, after an atomic of the set %0d, after a held R %0d, without a cause %0d; worst snoop answer %0d cycles",
         env.test_name, count_of(env, D2hRdShared), count_of(env, D2hRdCurr), vkeep_first,
-        vkeep_causes[VkeepCauseUncached], vkeep_causes[VkeepCauseSnoop],
-        vkeep_causes[VkeepCauseFlush], vkeep_causes[VkeepCauseAtomic],
-        vkeep_causes[VkeepCauseNone], vkeep_worst_snoop);
+        vkeep_causes[RefetchUncached], vkeep_causes[RefetchSnoop], vkeep_causes[RefetchFlush],
+        vkeep_causes[RefetchAtomic], vkeep_causes[RefetchHeld], vkeep_causes[RefetchNone],
+        vkeep_worst_snoop);
     foreach (vkeep_late[i]) $display("  late snoop answer: %s", vkeep_late[i]);
     if (vkeep_late.size() > 0)
       env.model.error($sformatf(
@@ -928,7 +846,7 @@
                       ));
     if (vkeep_unexplained > 0)
       env.model.error($sformatf(
-                      "%0d read requests of a line filled for the same read without a snoop, flush or non-cacheable answer between",
+                      "%0d read requests of a line filled for the same read without a cause between",
                       vkeep_unexplained
                       ));
 

@@ -80,14 +80,16 @@
   endfunction
 
   // A read of the line answered with exactly the requests given, RdCurr
-  // counted only when the port's oldest read may take it (contract of the
-  // kept line, rule 3)
+  // counted only where the test allows it and the reference model found the
+  // read its port's oldest line owed on R
   static function automatic void vkeep2_expect(tb_env env, line_addr_t line, longint from,
                                                int shared, bit curr_ok, string why);
-    int rdshared = vkeep2_count(env, line, from, D2hRdShared);
-    int rdcurr = vkeep2_count(env, line, from, D2hRdCurr);
-    int rdany = vkeep2_count(env, line, from, D2hRdAny);
-    bit good = (rdshared + rdcurr + rdany == shared) && (curr_ok || rdcurr == 0);
+    pin_req fetches[$];
+    bit     good;
+    vkeep2_fetches(env, line, from, fetches);
+    good = fetches.size() == shared;
+    foreach (fetches[k])
+    if (fetches[k].req.opcode == D2hRdCurr && !(curr_ok && fetches[k].owed_first)) good = 0;
     if (!good)
       env.model.error($sformatf(
                       "%s: line 0x%0h read requests%s, expected %0d RdShared%s",
@@ -144,6 +146,29 @@
         vkeep2_id(
             env, port)
     );
+  endfunction
+
+  // A line kept for port 0 is requested once, and again only with a cause
+  // of the reference model since the request before
+  static function automatic void vkeep2_check_kept(tb_env env, line_addr_t line, longint from,
+                                                   string why);
+    pin_req fetches[$];
+    vkeep2_fetches(env, line, from, fetches);
+    if (fetches.size() == 0)
+      env.model.error($sformatf("%s: line 0x%0h never requested", why, line));
+    for (int k = 1; k < fetches.size(); k++) begin
+      refetch_e cause = env.model.refetch_cause(fetches[k-1], fetches[k], 0, 0);
+      if (cause != RefetchNone) continue;
+      env.model.error($sformatf(
+                      "%s: line 0x%0h read requests%s, request %0d with no cause since the one before",
+                      why,
+                      line,
+                      vkeep2_list(
+                          env, line, from
+                      ),
+                      k + 1
+                      ));
+    end
   endfunction
 
   static task automatic vkeep2_host(tb_env env, int latency);
@@ -213,7 +238,6 @@
     vkeep2_tag = Vkeep2TagBase;
     start_up(env);
     vkeep2_host(env, Vkeep2Latency);
-    env.cfg.allow_alloc_curr = 1;
     env.set_way_mask(0, 8'h01);
 
     for (int round = 0; round < 2; round++) begin
@@ -297,7 +321,6 @@
                         "round 1: Y answered at %0d, before X at %0d", y_op.t_end, x_op.t_end));
     end
     env.set_way_mask(0, 8'hff);
-    env.cfg.allow_alloc_curr = 0;
     env.finish();
   endtask
 
@@ -318,7 +341,6 @@
     vkeep2_tag = Vkeep2TagBase + 100 * seed;
     start_up(env);
     vkeep2_host(env, latency);
-    env.cfg.allow_alloc_curr = 1;
     $display("%s: host at %0d cycles, %0d reads per round", env.test_name, latency, reads);
     for (int round = 0; round < Vkeep2SetRounds; round++) begin
       int         bank = (seed + round) % int'(NumBanks);
@@ -349,7 +371,6 @@
       env.model.error($sformatf("%0d snoops sent, none expected", env.host.snoops_sent));
     env.measure({env.test_name, "_rdshared"}, real'(shared));
     env.measure({env.test_name, "_rdcurr"}, real'(curr));
-    env.cfg.allow_alloc_curr = 0;
     env.finish();
   endtask
 
@@ -619,33 +640,21 @@
     end
   endtask
 
-  // Cycles at which atomics of the other ports sent RdOwn for their lines
-  static function automatic void vkeep2_atomic_owns(tb_env env, longint from, ref longint owns[$]);
-    owns.delete();
-    foreach (vkeep2_other_ops[i]) begin
-      eng_op op = vkeep2_other_ops[i];
-      if (!op.is_atomic) continue;
-      foreach (env.model.req_history[k]) begin
-        pin_req r = env.model.req_history[k];
-        if (r.req.addr == line_of(op.aw.addr) && r.req.opcode == D2hRdOwn && r.time_sent >= from)
-          owns.push_back(r.time_sent);
-      end
-    end
-  endfunction
-
   // Every allowed way of the set (two) is kept for port 0, whose R stays low
   // until the checks of the kind have run. In each kind the other ports also
-  // read new lines of the set, and a kept line must not be their victim.
+  // read new lines of the set. A kept line is requested again only with a
+  // cause of the reference model between, which once port 0 has held R for
+  // 1,024 cycles includes the other ports' misses taking it as a victim
+  // (Interface Specification, section GO outcomes).
   //
   // keep_held_writes: writes (full and partial) and atomics of the kept lines
   // from the other ports complete, the partial write hits within their bound.
   // keep_held_flush: a flush of the partition, and then one of everything,
   // each beside kept lines of its own, ends, and each kept read is answered
-  // after R is raised, with a new request allowed where a flush took its line.
+  // after R is raised.
   // keep_held_misses: reads, writes and atomics that miss in the set
   // complete. A port's oldest read may leave as RdCurr, a write without
-  // allocation, and a port's oldest atomic may take a kept way, whose read
-  // then sends a new request (Interface Specification, section GO outcomes).
+  // allocation, and a port's oldest atomic may take a kept way.
   // keep_held_snoop: SnpInv and SnpData of kept lines are answered within 40
   // cycles, and the read of the invalidated line sends a new request.
   static task automatic vkeep2_held(tb_env env, int kind);
@@ -653,9 +662,6 @@
     longint from;
     longint snooped = 0;
     longint worst_snoop = 0;
-    int     first_kept;
-    int     taken = 0;
-    longint owns[$];
     vkeep2_tag  = Vkeep2TagBase + 1000 + 100 * seed;
     vkeep2_bank = seed % int'(NumBanks);
     vkeep2_set  = (9 + 7 * seed) % int'(env.cfg.bank_sets);
@@ -665,7 +671,6 @@
     env.hang_limit = 100000;
     start_up(env);
     vkeep2_host(env, Vkeep2Latency);
-    env.cfg.allow_alloc_curr = 1;
     env.set_way_mask(0, 8'h03);
     $display("%s: bank %0d set %0d, ways 0x03, host at %0d cycles", env.test_name, vkeep2_bank,
              vkeep2_set, Vkeep2Latency);
@@ -706,48 +711,18 @@
               env, vkeep2_kept[k], from
           )
       );
-    first_kept = kind == Vkeep2Flush ? vkeep2_kept.size() - 2 : 0;
-    vkeep2_atomic_owns(env, from, owns);
-    for (int k = 0; k < vkeep2_kept.size(); k++) begin
+    foreach (vkeep2_kept[k]) begin
       string why = $sformatf("kept line %0d", k);
-      if (k < first_kept) begin
-        int count = vkeep2_count(
-            env, vkeep2_kept[k], from, D2hRdShared
-        ) + vkeep2_count(
-            env, vkeep2_kept[k], from, D2hRdCurr
-        );
-        if (count < 1 || count > 2)
-          env.model.error($sformatf(
-                          "%s, taken by a flush: line 0x%0h read requests%s, expected 1 or 2",
-                          why,
-                          vkeep2_kept[k],
-                          vkeep2_list(
-                              env, vkeep2_kept[k], from
-                          )
-                          ));
-      end else if (kind == Vkeep2Misses) begin
-        pin_req fetches[$];
-        int     owned;
-        owned = 0;
-        vkeep2_fetches(env, vkeep2_kept[k], from, fetches);
-        if (fetches.size() == 2) foreach (owns[i]) if (owns[i] < fetches[1].time_sent) owned++;
-        if (fetches.size() == 2 && owned > taken) taken++;
-        else vkeep2_expect(env, vkeep2_kept[k], from, 1, 0, {why, ", no atomic took its way"});
-      end else if (kind == Vkeep2Snoop && k == 0) begin
-        vkeep2_expect(env, vkeep2_kept[k], from, 2, 1, {why, ", invalidated by SnpInv"});
-        if (vkeep2_count(
-                env, vkeep2_kept[k], snooped, D2hRdShared
-            ) + vkeep2_count(
-                env, vkeep2_kept[k], snooped, D2hRdCurr
-            ) != 1)
-          env.model.error($sformatf("%s: no new request after the SnpInv at %0d", why, snooped));
-      end else begin
-        vkeep2_expect(env, vkeep2_kept[k], from, 1, 0, why);
-      end
+      vkeep2_check_kept(env, vkeep2_kept[k], from, why);
+      if (kind == Vkeep2Snoop && k == 0 && vkeep2_count(
+              env, vkeep2_kept[k], snooped, D2hRdShared
+          ) + vkeep2_count(
+              env, vkeep2_kept[k], snooped, D2hRdCurr
+          ) == 0)
+        env.model.error($sformatf("%s: no new request after the SnpInv at %0d", why, snooped));
     end
     if (kind == Vkeep2Snoop) env.measure({env.test_name, "_snoop"}, real'(worst_snoop));
     env.set_way_mask(0, 8'hff);
-    env.cfg.allow_alloc_curr = 0;
     env.finish();
   endtask
 
