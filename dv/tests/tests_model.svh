@@ -21,6 +21,10 @@
   localparam int ModelDecideByte = 4;
   localparam int ModelDecideSize = 2;
   localparam int ModelSettleCycles = 60;
+  localparam int ModelSlowCycles = 800;
+  localparam int ModelFillCycles = 150;
+  localparam int ModelQuietHold = 500;
+  localparam int ModelLongHold = RHeldCyclesTb + 100;
 
   // ===========================================================================
   // Shared steps
@@ -515,6 +519,181 @@
   endtask
 
   // ===========================================================================
+  // Oldest line owed on R
+  // ===========================================================================
+  static function automatic void model_owed(tb_env env, line_addr_t line, bit expected, string why);
+    bit seen = env.model.curr_owed_first(line);
+    if (seen != expected)
+      env.model.error(
+          $sformatf(
+          "%s: the model %s a RdCurr of line 0x%0h", why, seen ? "accepts" : "refuses", line));
+  endfunction
+
+  static task automatic model_wait_addr(tb_env env, eng_op op);
+    while (op.t_addr == 0) env.wait_cycles(1);
+  endtask
+
+  // Port 0 holds R over reads A, D (two lines, the first held at the host
+  // behind a slow snoop) and B, in AR order. Only A may leave as RdCurr, and
+  // once A is done the first line of D, but neither its second line nor B.
+  // Port 1's atomic load E, held at the host, comes before its read F, so F
+  // may not leave as RdCurr while E waits, and E may take a kept way.
+  static task automatic t_model_owed_first(tb_env env);
+    line_addr_t a = line_at(env, 0, 20, 3600);
+    line_addr_t b = line_at(env, 1, 21, 3601);
+    line_addr_t c = line_at(env, 2, 22, 3602);
+    line_addr_t e = line_at(env, 3, 23, 3603);
+    line_addr_t f = line_at(env, 0, 24, 3604);
+    eng_agent   first = env.port_agent(0);
+    eng_agent   second = env.port_agent(1);
+    host_txn    slow;
+    eng_op      op_a;
+    eng_op      op_b;
+    eng_op      op_d;
+    eng_op      op_e;
+    eng_op      op_f;
+    start_up(env);
+
+    // Three reads under a held R
+    slow = env.host.snoop(c, SnpInv);
+    slow.snoop_delay = ModelSlowCycles;
+    first.hold_r = 1;
+    op_a = first.read_line(a, 1, axi_id_t'(ModelHeldId));
+    op_d = first.make(0, paddr_of(c), 3, 5, AxiBurstIncr, 4'b1111, axi_id_t'(ModelLaterId));
+    op_b = first.read_line(b, 1, axi_id_t'(ModelWholeId));
+    first.push(op_a);
+    model_wait_addr(env, op_a);
+    first.push(op_d);
+    model_wait_addr(env, op_d);
+    first.push(op_b);
+    model_wait_addr(env, op_b);
+    env.wait_cycles(ModelFillCycles);
+    model_owed(env, a, 1, "A, the oldest read of port 0");
+    model_owed(env, c, 0, "first line of D, behind A");
+    model_owed(env, c + 1, 0, "second line of D, behind A");
+    model_owed(env, b, 0, "B, behind A and D");
+
+    // A done, D waiting for its first line
+    first.hold_r = 0;
+    env.wait_op(op_a);
+    env.wait_cycles(2);
+    if (op_d.rdata.size() != 0) begin
+      env.model.error("D answered before the snoop that holds its first line");
+    end else begin
+      model_owed(env, c, 1, "first line of D, after A");
+      model_owed(env, c + 1, 0, "second line of D, before the first has left R");
+    end
+    env.wait_op(op_d, 4 * ModelSlowCycles);
+    env.wait_op(op_b);
+
+    // An atomic that returns data ahead of a read
+    slow = env.host.snoop(e, SnpInv);
+    slow.snoop_delay = ModelSlowCycles;
+    op_e = second.atomic(paddr_of(e), 6'b100000, 2, 128'd1, '0, axi_id_t'(ModelAtomicId));
+    second.push(op_e);
+    while (op_e.t_addr == 0 || op_e.beats_sent == 0) env.wait_cycles(1);
+    env.wait_cycles(1);
+    op_f = second.read_line(f, 1, axi_id_t'(ModelEarlyId));
+    second.push(op_f);
+    model_wait_addr(env, op_f);
+    env.wait_cycles(ModelFillCycles);
+    if (op_e.done) begin
+      env.model.error("E answered before the snoop that holds its line");
+    end else begin
+      model_owed(env, f, 0, "F, behind the atomic E");
+      if (!env.model.atomic_owed_first(e))
+        env.model.error("E, the oldest line of port 1: the model refuses it a kept way");
+    end
+    env.wait_op(op_e, 4 * ModelSlowCycles);
+    env.wait_op(op_f);
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Second requests of a filled line
+  // ===========================================================================
+  static function automatic void model_cause(tb_env env, pin_req earlier, int port,
+                                             refetch_e expected, string why);
+    pin_req   again = new();
+    refetch_e seen;
+    again.req       = earlier.req;
+    again.time_sent = env.model.now;
+    seen            = env.model.refetch_cause(earlier, again, port, 0);
+    if (seen != expected)
+      env.model.error($sformatf(
+                      "%s: the model gives a second request of line 0x%0h the cause %s, expected %s",
+                      why,
+                      earlier.req.addr,
+                      seen.name(),
+                      expected.name()
+                      ));
+  endfunction
+
+  static function automatic void model_bytes(tb_env env, d2h_req_opcode_e opcode, line_t data,
+                                             mask_t mask, line_t pulled, mask_t byte_en, bit legal,
+                                             string why);
+    pin_req w = new();
+    bit     seen;
+    w.req.addr   = '0;
+    w.req.opcode = opcode;
+    w.for_alloc  = 1;
+    w.write_mask.push_back(mask);
+    w.write_data.push_back(data);
+    seen = env.model.carries_write(w, pulled, byte_en);
+    if (seen != legal)
+      env.model.error($sformatf("%s: the model %s it", why, seen ? "accepts" : "refuses"));
+  endfunction
+
+  // Port 0 holds R over read H after its fill. A second request of H's line
+  // has no cause 500 cycles after the fill, a held R of port 0 once R has
+  // been valid without a handshake for 1,024 cycles, but none for port 1,
+  // whose R is ready, until a snoop of the line. A write sent without
+  // allocation must carry exactly the bytes of an engine write of its line,
+  // and a full line leaves as ItoMWr, not WrInv.
+  static task automatic t_model_refetch(tb_env env);
+    line_addr_t h = line_at(env, 1, 30, 3610);
+    eng_agent   first = env.port_agent(0);
+    line_t      data = tb_rand::line();
+    line_t      changed = data ^ (line_t'(1) << (8 * 5));
+    host_txn    snoop;
+    pin_req     fill;
+    eng_op      op;
+    start_up(env);
+
+    // Held R over a filled read
+    first.hold_r = 1;
+    op = first.read_line(h, 1, axi_id_t'(ModelHeldId));
+    first.push(op);
+    wait_go(env, h, D2hRdShared, env.cycle, fill);
+    while (!fill.data_seen) env.wait_cycles(1);
+    if (fill.go_state != GoS)
+      env.model.tb_error($sformatf("RdShared of line 0x%0h answered GO-%s", h, fill.go_state.name()
+                         ));
+    while (env.cycle < fill.time_done + longint'(ModelQuietHold)) env.wait_cycles(1);
+    if (!first.vif.rvalid) env.model.tb_error("R of port 0 not valid under the hold");
+    model_cause(env, fill, 0, RefetchNone, "R of port 0 held for less than 1,024 cycles");
+    while (env.cycle < fill.time_done + longint'(ModelLongHold)) env.wait_cycles(1);
+    model_cause(env, fill, 0, RefetchHeld, "R of port 0 held for 1,024 cycles");
+    model_cause(env, fill, 1, RefetchNone, "R of port 1 ready");
+    snoop = env.host.snoop(h, SnpData);
+    env.wait_txn(snoop);
+    model_cause(env, fill, 1, RefetchSnoop, "snoop of the line");
+    first.hold_r = 0;
+    env.wait_op(op);
+
+    // Bytes of a write sent without allocation
+    model_bytes(env, D2hWrInv, data, ModelPartialMask, data, ModelPartialMask, 1,
+                "WrInv with the bytes of the write");
+    model_bytes(env, D2hWrInv, data, ModelPartialMask, changed, ModelPartialMask, 0,
+                "WrInv with one byte changed");
+    model_bytes(env, D2hWrInv, data, ModelPartialMask, data, ModelPartialMask | 64'h1, 0,
+                "WrInv with one byte more");
+    model_bytes(env, D2hWrInv, data, '1, data, '1, 0, "WrInv of a full line");
+    model_bytes(env, D2hItoMWr, data, '1, data, '1, 1, "ItoMWr of a full line");
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
   static task automatic run_model_test(string name, tb_env env, output bit found);
@@ -526,6 +705,8 @@
       "model_whole_write":             t_model_whole_write(env);
       "model_atomic_early":            t_model_atomic_early(env);
       "model_open_write_decided":      t_model_open_write_decided(env);
+      "model_owed_first":              t_model_owed_first(env);
+      "model_refetch":                 t_model_refetch(env);
       default:                         found = 0;
     endcase
   endtask
