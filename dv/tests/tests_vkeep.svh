@@ -64,17 +64,12 @@
   static bit [MaxPorts-1:0] vkeep_win_held[$];
   static int         vkeep_rounds;
   static int         vkeep_first;
-  static int         vkeep_causes[4];
+  static int         vkeep_causes[RefetchCauses];
   static int         vkeep_unexplained;
   static int         vkeep_after_go[VkeepAfterGoMax+1];
   static longint     vkeep_worst_snoop;
   static string      vkeep_late[$];
 
-  // Causes of a further read request of one line
-  localparam int VkeepCauseUncached = 0;
-  localparam int VkeepCauseSnoop = 1;
-  localparam int VkeepCauseFlush = 2;
-  localparam int VkeepCauseNone = 3;
 
   // ===========================================================================
   // Helpers
@@ -449,26 +444,6 @@
   // ===========================================================================
   // Checks
   // ===========================================================================
-  static function automatic bit vkeep_snooped(line_addr_t line, longint from, longint to);
-    foreach (vkeep_snoops[k])
-    if (vkeep_snoops[k].addr == line && vkeep_snoops[k].t_snoop > 0 &&
-        vkeep_snoops[k].t_snoop >= from && vkeep_snoops[k].t_snoop <= to)
-      return 1;
-    return 0;
-  endfunction
-
-  // A flush by address of the line, or a flush of the partition that may
-  // own it or of everything, open at some time between from and to
-  static function automatic bit vkeep_flushed(line_addr_t line, int part, longint from, longint to);
-    foreach (vkeep_flush_line[k]) begin
-      if (vkeep_flush_from[k] > to || vkeep_flush_to[k] < from) continue;
-      if (vkeep_flush_kind[k] == int'(FlushAll)) return 1;
-      if (vkeep_flush_kind[k] == int'(FlushPartition) && vkeep_flush_part[k] == part) return 1;
-      if (vkeep_flush_kind[k] == int'(FlushAddr) && vkeep_flush_line[k] == line) return 1;
-    end
-    return 0;
-  endfunction
-
   static function automatic bit vkeep_alloc_read(d2h_req_opcode_e op);
     return op inside {D2hRdShared, D2hRdAny};
   endfunction
@@ -485,11 +460,13 @@
     end
   endfunction
 
-  // Every RdShared after the first of a read's line needs a cause: the one
-  // before was not cacheable, or a snoop or a flush of the line came between
+  // Every RdShared after the first of a read's line needs a cause of the
+  // model's list, and a RdCurr of the read needs a flush or the model's
+  // finding that the read was its port's oldest line owed on R
   static function automatic void vkeep_check_read(tb_env env, eng_op op, ref int shown);
     line_addr_t lines[$];
     axi_resp_e  expected[line_addr_t];
+    int         part = vkeep_part[op.port];
     vkeep_lines(op, lines);
     foreach (lines[j]) begin
       pin_req fetches[$];
@@ -506,12 +483,12 @@
       end
       if (!op.alloc()) continue;
       foreach (fetches[k]) begin
-        pin_req r = fetches[k];
-        int     cause;
+        pin_req   r = fetches[k];
+        refetch_e cause;
         if (!vkeep_alloc_read(r.req.opcode)) begin
-          if (!vkeep_flushed(lines[j], vkeep_part[op.port], op.t_addr, r.time_sent))
+          if (!env.model.flushed_between(lines[j], part, op.t_addr, r.time_sent) && !r.owed_first)
             env.model.error($sformatf(
-                            "%s, AR at %0d: RdCurr for line 0x%0h at %0d without a flush",
+                            "%s, AR at %0d: RdCurr for line 0x%0h at %0d without a flush while an older line of the port was owed on R",
                             op.name(),
                             op.t_addr,
                             lines[j],
@@ -526,20 +503,13 @@
           earlier = r;
           continue;
         end
-        if (!vkeep_alloc_read(
-                earlier.req.opcode
-            ) || (earlier.go_seen && earlier.go_state inside {GoI, GoErr}))
-          cause = VkeepCauseUncached;
-        else if (vkeep_snooped(lines[j], earlier.time_sent, r.time_sent)) cause = VkeepCauseSnoop;
-        else if (vkeep_flushed(lines[j], vkeep_part[op.port], earlier.time_sent, r.time_sent))
-          cause = VkeepCauseFlush;
-        else cause = VkeepCauseNone;
+        cause = env.model.refetch_cause(earlier, r, op.port, part);
         vkeep_causes[cause]++;
-        if (cause == VkeepCauseNone) begin
+        if (cause == RefetchNone) begin
           vkeep_unexplained++;
           if (shown < VkeepShown)
             env.model.error($sformatf(
-                            "%s, AR at %0d: line 0x%0h %s %0d at %0d follows %s at %0d (GO %s at %0d) with no snoop or flush of the line between, expected 1 request, seen %0d",
+                            "%s, AR at %0d: line 0x%0h %s %0d at %0d follows %s at %0d (GO %s at %0d) with no cause between, expected 1 request, seen %0d",
                             op.name(),
                             op.t_addr,
                             lines[j],
@@ -622,7 +592,9 @@
   // flushes by address, of a partition and of everything.
   //
   // A line filled for a read is requested again for it only after a
-  // non-cacheable answer, or with a snoop or flush of the line between
+  // non-cacheable answer, a snoop or flush of the line, an atomic that took
+  // a kept way of the set, or a held R of the read's port, and a RdCurr of an
+  // allocating read is sent only for its port's oldest line owed on R
   // (Interface Specification, section GO outcomes). Snoops are answered
   // within 40 cycles (section Limits). A port whose partition keeps a way
   // that no held port's line can take must finish while R stays held. No
@@ -859,10 +831,11 @@
         env.test_name, what, reads, writes, vkeep_rounds, vkeep_snoops.size(), VkeepAfterGoMax,
         vkeep_after_go.sum(), vkeep_flush_line.size(), answered_i, answered_err);
     $display(
-        "%s: RdShared %0d RdCurr %0d; first requests %0d, after a non-cacheable answer %0d, after a snoop %0d, after a flush %0d, without a cause %0d; worst snoop answer %0d cycles",
+        "%s: RdShared %0d RdCurr %0d; first requests %0d, after a non-cacheable answer %0d, after a snoop %0d, after a flush %0d, after an atomic of the set %0d, after a held R %0d, without a cause %0d; worst snoop answer %0d cycles",
         env.test_name, count_of(env, D2hRdShared), count_of(env, D2hRdCurr), vkeep_first,
-        vkeep_causes[VkeepCauseUncached], vkeep_causes[VkeepCauseSnoop],
-        vkeep_causes[VkeepCauseFlush], vkeep_causes[VkeepCauseNone], vkeep_worst_snoop);
+        vkeep_causes[RefetchUncached], vkeep_causes[RefetchSnoop], vkeep_causes[RefetchFlush],
+        vkeep_causes[RefetchAtomic], vkeep_causes[RefetchHeld], vkeep_causes[RefetchNone],
+        vkeep_worst_snoop);
     foreach (vkeep_late[i]) $display("  late snoop answer: %s", vkeep_late[i]);
     if (vkeep_late.size() > 0)
       env.model.error($sformatf(
@@ -873,7 +846,7 @@
                       ));
     if (vkeep_unexplained > 0)
       env.model.error($sformatf(
-                      "%0d read requests of a line filled for the same read without a snoop, flush or non-cacheable answer between",
+                      "%0d read requests of a line filled for the same read without a cause between",
                       vkeep_unexplained
                       ));
 
