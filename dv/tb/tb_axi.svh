@@ -452,6 +452,7 @@ class eng_agent;
     pair_ar  = ar_cur;
     sample_pair();
     model.r_sample(port, vif.rvalid && !vif.rready);
+    model.r_show(port, vif.rvalid ? shown_burst() : null);
     if (aw_shake && ar_shake) pair_held = entries_held();
     if (vif.wvalid && w_q.size() > 0 && w_q[0].t_addr == 0 && !(aw_shake && aw_cur == w_q[0])) begin
       if (w_shake) w_q[0].w_ahead_taken++;
@@ -570,6 +571,15 @@ class eng_agent;
           line, port, op.is_write && !op.is_atomic, op.is_atomic, op.alloc(), mask[line] == '1));
     end
     functional_cover.eng_open(op);
+  endfunction
+
+  // Burst whose beat R shows: the oldest read or atomic of the beat's ID
+  // still owed on R
+  function r_burst shown_burst();
+    int    index;
+    eng_op op = oldest(rd_out, vif.r.id, 1, index);
+    if (op == null) op = oldest(wr_out, vif.r.id, 1, index);
+    return op == null ? null : op.r_owed;
   endfunction
 
   // Burst owed on R, and the first beat of each line's share of it

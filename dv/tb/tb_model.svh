@@ -79,9 +79,8 @@ typedef enum int {
 
 localparam int RefetchCauses = 6;
 
-// Held R of the Interface Specification, and the cycles that the port's
-// count and the tag lookup may lag the pins, so a hold that ended that
-// shortly before a fill still counts for it
+// Held R of the Interface Specification, and the cycles by which the
+// port's report to the tag lookup may lag the pins
 localparam int RHeldCyclesTb = 1024;
 localparam int RHeldSlack = 4;
 
@@ -253,7 +252,10 @@ class dh_ref_model;
   longint    r_held_from[MaxPorts];
   longint    r_runs_from[MaxPorts][$];
   longint    r_runs_to[MaxPorts][$];
-  longint    snoop_sent[line_addr_t][$];
+  longint    head_shown_from[MaxPorts];
+  longint    head_runs_from[MaxPorts][$];
+  longint    head_runs_to[MaxPorts][$];
+  pin_snoop  snoop_log[line_addr_t][$];
   int        flush_log_kind[$];
   int        flush_log_part[$];
   line_addr_t flush_log_line[$];
@@ -267,6 +269,7 @@ class dh_ref_model;
     noalloc_seen  = -1;
     flush_refetch = -1;
     foreach (r_held_from[p]) r_held_from[p] = -1;
+    foreach (head_shown_from[p]) head_shown_from[p] = -1;
   endfunction
 
   // ===========================================================================
@@ -1245,6 +1248,37 @@ class dh_ref_model;
     r_held_from[port] = -1;
   endfunction
 
+  // The burst whose beat R shows, each cycle. Its line is the port's oldest
+  // owed on R, and has its data, when every other burst of the port still
+  // owed is younger for certain.
+  function void r_show(int port, r_burst shown);
+    bit head = shown != null;
+    if (head)
+      foreach (r_owed[port][i]) begin
+        r_burst b = r_owed[port][i];
+        if (b == shown || b.no_slot || b.t_left < now) continue;
+        if (!surely_older(shown, b)) head = 0;
+      end
+    if (head) begin
+      if (head_shown_from[port] < 0) head_shown_from[port] = now;
+      return;
+    end
+    if (head_shown_from[port] >= 0) begin
+      head_runs_from[port].push_back(head_shown_from[port]);
+      head_runs_to[port].push_back(now - 1);
+    end
+    head_shown_from[port] = -1;
+  endfunction
+
+  // The port's oldest line owed on R showed its data on R from before from
+  // until to, so it waited for no data meanwhile
+  function bit head_ready_through(int port, longint from, longint to);
+    longint early = from - longint'(RHeldSlack);
+    foreach (head_runs_from[port][i])
+    if (head_runs_from[port][i] <= early && head_runs_to[port][i] >= to) return 1;
+    return head_shown_from[port] >= 0 && head_shown_from[port] <= early;
+  endfunction
+
   // The port's R was held, by the port's count, at some cycle after the
   // fill and before the request
   function bit r_held_between(int port, longint fill, longint request);
@@ -1262,7 +1296,7 @@ class dh_ref_model;
   // Second requests of a filled line
   // ===========================================================================
   // Flushes are logged from the command to the end the test saw, and every
-  // snoop by the cycle it was sent
+  // snoop with its answer
   function void flush_begin(int kind, int part, line_addr_t line);
     flush_log_kind.push_back(kind);
     flush_log_part.push_back(part);
@@ -1275,10 +1309,15 @@ class dh_ref_model;
     if (flush_log_to.size() > 0) flush_log_to[flush_log_to.size()-1] = now;
   endfunction
 
+  // A snoop takes the line when it finds it valid and leaves it I. One not
+  // yet answered may have taken it already.
   function bit snooped_between(line_addr_t line, longint from, longint to);
-    if (!snoop_sent.exists(line)) return 0;
-    foreach (snoop_sent[line][i])
-    if (snoop_sent[line][i] >= from && snoop_sent[line][i] <= to) return 1;
+    if (!snoop_log.exists(line)) return 0;
+    foreach (snoop_log[line][i]) begin
+      pin_snoop t = snoop_log[line][i];
+      if (t.time_sent < from || t.time_sent > to) continue;
+      if (!t.rsp_seen || t.rsp.prior_state != MesiI && t.rsp.final_state == MesiI) return 1;
+    end
     return 0;
   endfunction
 
@@ -1295,12 +1334,15 @@ class dh_ref_model;
   endfunction
 
   // An RdOwn of another line of the set, sent after the fill for an atomic
-  // that was its port's oldest line owed on R
-  function bit taken_by_atomic(line_addr_t line, longint fill, longint request);
+  // that was its port's oldest line owed on R. It takes only a line kept for
+  // a port whose oldest line waits for its data, so not one of port, given
+  // or -1, while that port's oldest line showed its data on R throughout.
+  function bit taken_by_atomic(line_addr_t line, longint fill, longint request, int port);
     for (int i = req_history.size() - 1; i >= 0 && req_history[i].time_sent > fill; i--) begin
       pin_req r = req_history[i];
       if (r.time_sent >= request || r.req.opcode != D2hRdOwn || !r.owed_first) continue;
-      if (r.req.addr != line && same_set(r.req.addr, line)) return 1;
+      if (r.req.addr == line || !same_set(r.req.addr, line)) continue;
+      if (port < 0 || !head_ready_through(port, fill, r.time_sent)) return 1;
     end
     return 0;
   endfunction
@@ -1312,18 +1354,18 @@ class dh_ref_model;
   endfunction
 
   // A read whose line was filled for it is requested again only after a
-  // non-cacheable answer, a snoop or flush of the line, an atomic that took
-  // a kept way of the set, or a held R of the read's port (Interface
-  // Specification, section GO outcomes). A read filled after a snoop that
-  // waited for it may find its line gone, so the snoop counts from the first
-  // request on.
+  // non-cacheable answer, a snoop that took the line or a flush of it, an
+  // atomic that took a kept way of the set, or a held R of the read's port
+  // (Interface Specification, section GO outcomes). A read filled after a
+  // snoop that waited for it may find its line gone, so the snoop counts from
+  // the first request on.
   function refetch_e refetch_cause(pin_req earlier, pin_req later, int port, int part);
     line_addr_t line = later.req.addr;
     longint     fill = earlier.time_done >= 0 ? earlier.time_done : earlier.time_go;
     if (uncached(earlier)) return RefetchUncached;
     if (snooped_between(line, earlier.time_sent, later.time_sent)) return RefetchSnoop;
     if (flushed_between(line, part, earlier.time_sent, later.time_sent)) return RefetchFlush;
-    if (taken_by_atomic(line, fill, later.time_sent)) return RefetchAtomic;
+    if (taken_by_atomic(line, fill, later.time_sent, port)) return RefetchAtomic;
     if (port >= 0 && r_held_between(port, fill, later.time_sent)) return RefetchHeld;
     return RefetchNone;
   endfunction
@@ -1372,7 +1414,7 @@ class dh_ref_model;
       else cached = read_kind && g.go_state inside {GoS, GoE, GoM};
       if (!cached) continue;
       if (line_taken.exists(req.addr) && line_taken[req.addr] >= g.time_go) continue;
-      if (taken_by_atomic(req.addr, g.time_go, now)) continue;
+      if (taken_by_atomic(req.addr, g.time_go, now, a.port)) continue;
       if (r_held_between(a.port, g.time_go, now)) continue;
       error($sformatf(
             "%s: second request for a merged group; port %0d joined the %s at %0d (GO-%s)",
@@ -1772,7 +1814,7 @@ class dh_ref_model;
     s.met_tracker = d.req_live > 0;
     s.write_pending = writes_pending(req.addr);
     snoops[req.uqid] = s;
-    snoop_sent[req.addr].push_back(now);
+    snoop_log[req.addr].push_back(s);
   endfunction
 
   function void snoop_final(h2d_snp_opcode_e op, mesi_e prior, output mesi_e final_state);

@@ -644,41 +644,69 @@
       env.model.error($sformatf("%s: the model %s it", why, seen ? "accepts" : "refuses"));
   endfunction
 
-  // Port 0 holds R over read H after its fill. A second request of H's line
-  // has no cause 500 cycles after the fill, a held R of port 0 once R has
-  // been valid without a handshake for 1,024 cycles, but none for port 1,
-  // whose R is ready, until a snoop of the line. A write sent without
+  // Port 0 holds R over read H, whose data R shows, and then over read K. A
+  // second request of K's line has no cause 500 cycles after K's fill, a held
+  // R of port 0 once R has been valid without a handshake for 1,024 cycles,
+  // but none for port 1, whose R is ready, until a snoop takes the line
+  // (SnpInv, not SnpData). An atomic of port 1 in the set may then take a
+  // line kept for port 1, whose oldest line is the atomic itself, but not one
+  // kept for port 0, whose oldest line H shows its data. A write sent without
   // allocation must carry exactly the bytes of an engine write of its line,
   // and a full line leaves as ItoMWr, not WrInv.
   static task automatic t_model_refetch(tb_env env);
-    line_addr_t h = line_at(env, 1, 30, 3610);
+    line_addr_t g = line_at(env, 2, 31, 3612);
+    line_addr_t k = line_at(env, 1, 30, 3610);
+    line_addr_t e = line_at(env, 1, 30, 3611);
     eng_agent   first = env.port_agent(0);
     line_t      data = tb_rand::line();
     line_t      changed = data ^ (line_t'(1) << (8 * 5));
     host_txn    snoop;
     pin_req     fill;
+    pin_req     own;
+    eng_op      head;
     eng_op      op;
+    eng_op      atomic;
     start_up(env);
 
-    // Held R over a filled read
+    // Held R over the data of H, then K filled
     first.hold_r = 1;
-    op = first.read_line(h, 1, axi_id_t'(ModelHeldId));
+    head = first.read_line(g, 1, axi_id_t'(ModelHeldId));
+    first.push(head);
+    while (!first.vif.rvalid) env.wait_cycles(1);
+    op = first.read_line(k, 1, axi_id_t'(ModelLaterId));
     first.push(op);
-    wait_go(env, h, D2hRdShared, env.cycle, fill);
+    wait_go(env, k, D2hRdShared, env.cycle, fill);
     while (!fill.data_seen) env.wait_cycles(1);
     if (fill.go_state != GoS)
-      env.model.tb_error($sformatf("RdShared of line 0x%0h answered GO-%s", h, fill.go_state.name()
+      env.model.tb_error($sformatf("RdShared of line 0x%0h answered GO-%s", k, fill.go_state.name()
                          ));
     while (env.cycle < fill.time_done + longint'(ModelQuietHold)) env.wait_cycles(1);
-    if (!first.vif.rvalid) env.model.tb_error("R of port 0 not valid under the hold");
     model_cause(env, fill, 0, RefetchNone, "R of port 0 held for less than 1,024 cycles");
     while (env.cycle < fill.time_done + longint'(ModelLongHold)) env.wait_cycles(1);
     model_cause(env, fill, 0, RefetchHeld, "R of port 0 held for 1,024 cycles");
     model_cause(env, fill, 1, RefetchNone, "R of port 1 ready");
-    snoop = env.host.snoop(h, SnpData);
+    snoop = env.host.snoop(k, SnpData);
     env.wait_txn(snoop);
-    model_cause(env, fill, 1, RefetchSnoop, "snoop of the line");
+    model_cause(env, fill, 1, RefetchNone, "SnpData that left the line S");
+    snoop = env.host.snoop(k, SnpInv);
+    env.wait_txn(snoop);
+    model_cause(env, fill, 1, RefetchSnoop, "SnpInv that took the line");
+
+    // An atomic of port 1 in the set, its port's oldest line
+    atomic =
+        env.port_agent(1).atomic(paddr_of(e), 6'b100000, 2, 128'd1, '0, axi_id_t'(ModelAtomicId));
+    env.port_agent(1).push(atomic);
+    wait_request(env, e, D2hRdOwn, own);
+    if (!own.owed_first)
+      env.model.error("RdOwn of port 1's only atomic not taken as its oldest line");
+    if (env.model.taken_by_atomic(k, fill.time_done, env.model.now + 1, 0))
+      env.model.error(
+          "the atomic may take a line kept for port 0, whose oldest line shows its data");
+    if (!env.model.taken_by_atomic(k, fill.time_done, env.model.now + 1, 1))
+      env.model.error("the atomic may not take a line kept for port 1, whose oldest line waits");
+    env.wait_op(atomic);
     first.hold_r = 0;
+    env.wait_op(head);
     env.wait_op(op);
 
     // Bytes of a write sent without allocation

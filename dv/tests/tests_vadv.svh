@@ -541,7 +541,7 @@
         else if (between) cause = StormCauseLeft;
         else if (storm_snooped(line, earlier.time_sent, r.time_sent)) cause = StormCauseSnoop;
         else if (storm_flushed(line, earlier.time_sent, r.time_sent)) cause = StormCauseFlush;
-        else if (env.model.taken_by_atomic(line, earlier.time_done, r.time_sent))
+        else if (env.model.taken_by_atomic(line, earlier.time_done, r.time_sent, -1))
           cause = StormCauseAtomic;
         else begin
           storm_readers(line, earlier.time_sent, 1, readers_then);

@@ -384,7 +384,7 @@
   // A read that is not a hit sends one request, RdCurr only as its port's
   // oldest line owed on R. Each further request needs one of the causes of
   // the reference model, of which these runs give a non-cacheable answer and
-  // a snoop of the line, since R is never held for 1,024 cycles here.
+  // a snoop that took the line, since R is never held for 1,024 cycles here.
   static task automatic pset_run(tb_env env, int kind);
     int         seed = test_seed();
     int         variant = (seed - 1) % 4;

@@ -592,13 +592,13 @@
   // flushes by address, of a partition and of everything.
   //
   // A line filled for a read is requested again for it only after a
-  // non-cacheable answer, a snoop or flush of the line, an atomic that took
-  // a kept way of the set, or a held R of the read's port, and a RdCurr of an
-  // allocating read is sent only for its port's oldest line owed on R
-  // (Interface Specification, section GO outcomes). Snoops are answered
-  // within 40 cycles (section Limits). A port whose partition keeps a way
-  // that no held port's line can take must finish while R stays held. No
-  // bound is given for its wait, so each hold's waits are printed.
+  // non-cacheable answer, a snoop that took the line or a flush of it, an
+  // atomic that took a kept way of the set, or a held R of the read's port,
+  // and a RdCurr of an allocating read is sent only for its port's oldest
+  // line owed on R (Interface Specification, section GO outcomes). Snoops
+  // are answered within 40 cycles (section Limits). A port whose partition
+  // keeps a way that no held port's line can take must finish while R stays
+  // held. No bound is given for its wait, so each hold's waits are printed.
   static task automatic vkeep_run(tb_env env, int kind);
     int     seed = test_seed();
     int     variant = (seed - 1) % 4;
