@@ -175,8 +175,8 @@ The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/pa
 so their reduced-build figures were read from its simulator, built by
 `scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
-`make test` runs 428 simulations: the 21 unit tests of `dv/unit/`, the 311 top-level runs
-of `dv/tests/list.txt` in the default build (170 tests, some of them with several seeds),
+`make test` runs 430 simulations: the 21 unit tests of `dv/unit/`, the 313 top-level runs
+of `dv/tests/list.txt` in the default build (172 tests, some of them with several seeds),
 75 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
 wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro models of
 `dv/unit/ram/asap7`, and 21 in a wide build (5 ports, 96 trackers, 256 KiB, 3
