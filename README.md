@@ -59,6 +59,13 @@ gives the review findings with the tests of each. The three documents are in `do
   SLVERR.
 - 128 trackers (32 to 128) for host requests, with GO and data paired by index in either
   order. Non-cacheable results (RdCurr, GO-I, GO-Err) are delivered once and never cached.
+- A cacheable read filled while its port holds no return-slot credit for it keeps its
+  line until it is presented again and served, so no other miss takes the line first.
+  Each tag row holds a kept bit per way, and each tag entry the allocating port. A line
+  kept for a port whose R channel has been held for 1,024 cycles is an ordinary victim.
+  When every allowed way of a set is pending or kept, an allocating write goes out
+  without allocation, and a port's oldest read (as RdCurr) or oldest atomic passes the
+  set if a kept line's port still waits for its own oldest data.
 - Secondary misses merge into a live tracker, at most one request per port. Reads merge
   into RdShared, RdAny, RdOwn and RdOwnNoData trackers, and writes and atomics into RdOwn
   and RdOwnNoData trackers.
@@ -561,37 +568,23 @@ compiler cache stays within the 100-minute budget on two cores was not measured.
 The items below are open. Every test named as failing is listed in
 `dv/tests/known_fail.txt`.
 
-- A cacheable read whose port holds no usable return-slot credit at its fill is woken
-  to be presented again, and its line is not kept for it, so another miss of the set can
-  take the line first. The read then misses and sends a new RdShared. Every read is
-  still answered, because the oldest line that a port owes on R holds the port's reserve
-  credit and is answered from its fill. The specification (section GO outcomes) allows
-  only a snoop to take the line. These runs fail on it: `fill_reserve_ways` (28 RdShared
-  for 16 reads of one set), `fill_set_stall` and `fill_set_flush` (every seed, also in
-  the reduced build), `fill_part_reads` (seeds 1, 2 and 4, and the wide build's seed 2),
-  `fill_part_credits` (seed 4), `keep_own_set`, `keep_cross_set`, `keep_snoop_set` and
-  `keep_mixed_set` (seeds 1 to 4), `keep_slotless_read` (a read filled while its port's
-  four return slots are full loses its only allowed way to another port's read),
-  `keep_set_reads` (22 to 29 RdShared for each round of 16 reads of one set with R
-  ready) and the four `keep_held` tests (one engine holds R for good over two kept ways
-  while other ports write the kept lines, miss in the set, flush or snoop), the last
-  three also in the reduced build, and `fill_part_go` (the reduced build's seed 3 and
-  the wide build's seed 4) and `fill_part_mixed` (the reduced build's seed 2), which
-  passed before the registered snoop compares of `dh_arb` and `dh_port` moved their
-  timing. `keep_storm` reports such second fetches (5 in seed
-  2) without failing on them. A design that keeps the line with a kept bit per way and
-  the allocating port in the tag entry, serves every hit from a kept line, sends a port's
-  oldest read as RdCurr (its oldest atomic takes a kept way, a write goes without
-  allocation) when every allowed way is kept for a port whose oldest request has no data
-  yet, and presents a set-parked request again at once when it becomes its port's oldest
-  passes the other runs named here, `a1_stream` (0.805) and the snoop bounds, but it is
-  not part of the block. In it `keep_held_writes`, `keep_held_flush` and
-  `keep_held_misses` still fail, because a miss of another port waits without bound
-  while the engine of every kept read of its set holds R, `fill_part_reads` seeds 2 and 4
-  reject its RdCurr, a RdCurr whose data finds no return slot is sent
-  again many times, a kept read served as a member of a live tracker leaves its way kept,
-  `keep_storm` seeds 13, 17 and 19 choose a pending way as victim, and `dh_mshr` and
-  `dh_tag` have not been timed with it.
+- A read or atomic that is not its port's oldest line owed on R, and finds every allowed
+  way of its set pending or kept, waits for a way for as long as the engines of the kept
+  reads take R slowly without holding it for 1,024 cycles. No bound is given for it.
+- The escape of a port's oldest read as RdCurr takes the oldest line as the port's
+  return-slot reserve defines it, which passes a line once its last beat is presented on
+  R. The reference model counts a line as owed until the R handshake, so it rejects the
+  RdCurr of a read whose older line waits on R with RREADY low: `keep_mixed_set` seed 4,
+  `keep_storm` seed 14 (not in the list) and the reduced build's `keep_storm` seed 1. The
+  two readings of "oldest line owed on R" in the architecture (section Kept lines) have
+  not been settled.
+- `keep_held_misses` seed 1 fails on its own count of one RdShared per read of the other
+  ports. A port's oldest atomic took the kept way of such a read, as section Kept lines
+  allows, and the read fetched its line again.
+- A non-allocating read whose data finds no return-slot credit is dropped at its fill and
+  sent again, as the specification states. A read that is not its port's oldest line gets
+  a general credit only while the port has slots to spare, so such a read can be sent
+  many times (548 of 778 RdCurr in `keep_mixed_set` seed 1 were dropped).
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
   (on the pick order before the kept writes went ahead of the other ports,
