@@ -15,3 +15,12 @@ export VERILOG_TOP_PARAMS = $(DH_PARAMS)
 ifeq ($(DH_UNIT),dh_h2drx)
 export CORE_UTILIZATION   = 10
 endif
+
+# =============================================================================
+# Hold repair margin
+# =============================================================================
+# dh_amo misses hold and removal at the fast corner by 2.8 ps after detailed route
+# when clock tree synthesis repairs hold to 0 ps, so its repair aims 10 ps higher.
+ifeq ($(DH_UNIT),dh_amo)
+export HOLD_SLACK_MARGIN  = 10
+endif

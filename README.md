@@ -456,17 +456,16 @@ Setup and recovery are at the slow corner, hold and removal at the fast corner.
 | `dh_h2drx` | 834.2 um² | 6,506.7 um² | 13.5% | +244.6 ps | +1.8 ps | +963.8 ps | +1.8 ps | 0 | about 48 min, 5.1 GB |
 | `dh_snp` | 2,701.8 um² | 7,807.1 um² | 36.4% | -27.1 ps (20 endpoints) | +0.5 ps | +739.6 ps | +0.5 ps | 0 | about 77 min, 7.7 GB |
 | `dh_csr` | 3,877.9 um² | 10,495.2 um² | 38.6% | +60.7 ps | +0.7 ps | +620.5 ps | +10.7 ps | 0 | about 93 min, 9.6 GB |
-| `dh_amo` | 1,195.5 um² | 3,493.6 um² | 36.8% | +65.5 ps | -2.8 ps | +1066.2 ps | -2.8 ps | 0 | about 71 min, 4.4 GB |
+| `dh_amo` | 1,195.6 um² | 3,493.6 um² | 36.8% | +61.1 ps | +8.9 ps | +1039.2 ps | +8.9 ps | 0 | about 71 min, 4.6 GB |
 
 `dh_h2drx` is placed at low utilization because its pins do not fit the edge of a
 denser core. `dh_snp` closes setup at floorplan (+301.0 ps) but misses it by 27.1 ps after
-detailed route. `dh_amo` (`make pnr UNIT=dh_amo NETLIST=1 SYNTH_UNITS=dh_amo`, one run)
-misses hold and removal at the fast corner by 2.8 ps after detailed route, so its
-layout is not signed off. A second run with a hold repair margin of 10 ps
-(`HOLD_SLACK_MARGIN=10`) was stopped in detailed route, unfinished, to free the machine
-for unit timing runs. `dh_evict` could not be routed in two attempts on its earlier
-logic (hold repair at its register-file macros hit its buffer limit, then global routing
-overflowed).
+detailed route. `dh_amo` repairs hold at clock tree synthesis with a margin of 10 ps,
+which `syn/unit.mk` sets, because its run with the default margin missed hold and
+removal at the fast corner by 2.8 ps after detailed route. Its figures are from `make
+pnr UNIT=dh_amo NETLIST=1 SYNTH_UNITS=dh_amo HOLD_SLACK_MARGIN=10`. `dh_evict` could
+not be routed in two attempts on its earlier logic (hold repair at its register-file
+macros hit its buffer limit, then global routing overflowed).
 
 ### Synthesis
 
@@ -713,8 +712,7 @@ The items below are open. Every test named as failing is listed in
 - The block does not meet 575 MHz. `dh_evict` misses it by 621.5 ps, `dh_mshr` by
   282.6 ps, `dh_port` by 225.7 ps, `dh_arb` by 186.8 ps, `dh_data` by 89.8 ps and
   `dh_tag` by 84.0 ps under the present constraints (see Timing). `dh_snp`
-  closes at floorplan but misses by 27.1 ps after
-detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
+  closes at floorplan but misses by 27.1 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` have
   been routed with the present constraints, so the sign-off of the reset release, the zero input minimum and
