@@ -14,6 +14,9 @@
   localparam int PickFlushes = 6;
   localparam int PickFlushWatchdog = 5000;
   localparam int PickAtomicWait = 2000;
+  localparam int PickTargets = 20;
+  localparam int PickTargetSet = 40;
+  localparam int PickTargetOpen = 2;
 
   // ===========================================================================
   // Partial-write streams in both way groups of bank 0
@@ -162,6 +165,106 @@
     if (rate < PickStreamRate)
       env.model.error($sformatf("only %0.3f partial writes per cycle beside the snoops", rate));
     env.measure("starve_snoop_partial", real'(env.model.max_snoop_latency()));
+    env.finish(env.model.max_snoop_latency() <= longint'(PickSnoopBound), $sformatf(
+               "a snoop took %0d cycles beside the partial writes", env.model.max_snoop_latency()));
+  endtask
+
+  // ===========================================================================
+  // Snoop of a line written beside the streams
+  // ===========================================================================
+  // Port 0 leaves its stream and writes parts of one held line after another,
+  // each write waiting on the interlock of the one before. A snoop of that
+  // line sent at a random time can reach the bank while a write is in flight
+  // and become clear of the interlock some cycles later, when the streams of
+  // both way groups have kept the data ports reserved all along. The snoop
+  // must then hold the partial writes back and take its lookup.
+  static bit         pick_target_on;
+  static line_addr_t pick_target;
+
+  static task automatic target_stream_start(tb_env env);
+    pick_streaming = 1;
+    fork
+      begin
+        int next[MaxPorts];
+        while (pick_streaming) begin
+          foreach (env.ports[p]) begin
+            mask_t mask = mask_t'(tb_rand::next()) & 64'h0000_ffff_0000_ffff;
+            if (mask == '0) mask = 64'h1;
+            if (p == 0) begin
+              if (pick_target_on && env.ports[p].writes_open() < PickTargetOpen)
+                env.ports[p].push(env.ports[p].write_bytes(
+                                  pick_target, tb_rand::line(), mask, 1, axi_id_t'(next[p] % 4)));
+              next[p]++;
+            end else if (env.ports[p].writes_open() < int'(env.cfg.max_writes)) begin
+              env.ports[p].push(env.ports[p].write_bytes(
+                                stream_line(
+                                    env, p, next[p]
+                                ),
+                                tb_rand::line(),
+                                mask,
+                                1,
+                                axi_id_t'(p * 16 + next[p] % 4)
+                                ));
+              next[p] = (next[p] + 1) % PickStreamLines;
+            end
+          end
+          env.wait_cycles(1);
+        end
+      end
+    join_none
+  endtask
+
+  static task automatic t_starve_snoop_written(tb_env env);
+    h2d_snp_opcode_e ops[3] = '{SnpInv, SnpData, SnpCur};
+    int              answered = 0;
+    if (!stream_ports(env, "starve_snoop_written")) env.finish(0, "build too small");
+    env.cfg.d2h_init_credits = 64;
+    env.cfg.valid_gap_max    = 0;
+    env.cfg.ready_pct        = 100;
+    env.cfg.max_writes       = 16;
+    env.cfg.lat_min          = 20;
+    env.cfg.lat_max          = 60;
+    start_up(env);
+    stream_setup(env);
+
+    // snoop targets, held M in partition 0
+    for (int i = 0; i < PickTargets; i++) begin
+      eng_op op;
+      env.write_bytes(0, line_at(env, 0, PickTargetSet + i, PickStreamTag), tb_rand::line(), '1, 1,
+                      op);
+    end
+
+    target_stream_start(env);
+    env.wait_cycles(200);
+    for (int i = 0; i < PickTargets && pick_streaming; i++) begin
+      host_txn t;
+      longint  start;
+      pick_target    = line_at(env, 0, PickTargetSet + i, PickStreamTag);
+      pick_target_on = 1;
+      env.wait_cycles(int'(tb_rand::range(20, 60)));
+      t     = env.host.snoop(pick_target, ops[i%3]);
+      start = env.cycle;
+      while (!t.got_rsp && env.cycle - start < longint'(PickSnoopWait)) env.wait_cycles(1);
+      if (!t.got_rsp) begin
+        $display("[%0d] %s: %s to line 0x%0h sent at %0d unanswered, writes stopped", env.cycle,
+                 env.test_name, ops[i%3].name(), pick_target, t.t_snoop);
+        stream_stop(env);
+        env.wait_txn(t);
+      end
+      $display("[%0d] %s: %s to line 0x%0h answered in %0d cycles", env.cycle, env.test_name,
+               ops[i%3].name(), pick_target, t.t_rsp - t.t_snoop);
+      answered++;
+
+      // the next line once port 0 has no write of this one left
+      pick_target_on = 0;
+      while (env.ports[0].writes_open() > 0) env.wait_cycles(1);
+    end
+    if (pick_streaming) stream_stop(env);
+    env.wait_quiet();
+
+    $display("STARVE SNOOP WRITTEN: %0d snoops, worst answer %0d cycles", answered,
+             env.model.max_snoop_latency());
+    env.measure("starve_snoop_written", real'(env.model.max_snoop_latency()));
     env.finish(env.model.max_snoop_latency() <= longint'(PickSnoopBound), $sformatf(
                "a snoop took %0d cycles beside the partial writes", env.model.max_snoop_latency()));
   endtask
@@ -506,6 +609,7 @@
     found = 1;
     case (name)
       "starve_snoop_partial": t_starve_snoop_partial(env);
+      "starve_snoop_written": t_starve_snoop_written(env);
       "starve_flush_partial": t_starve_flush_partial(env);
       "access_no_ways":       t_access_no_ways(env);
       "atomic_no_ways":       t_atomic_no_ways(env);

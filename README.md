@@ -274,7 +274,9 @@ its quota while snoops arrive among them) and one for each review finding.
 `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test bugs, one-line
 faults on copies of the tree, most drawn by `scripts/mutants.sh`) and runs its test. The
 table holds 132 rows. In the `.ci/run` of the present design (see CI time) 126 rows were
-killed, and rows 103 and 122 survived and are listed as known survivors (see Known
+killed, and rows 103 and 122 survived the tests they then ran against. Row 103 now runs
+against a new test that kills it when the row is run alone with `MUTANT_IDS`, and no
+joined run has been made since. Row 122 is listed as a known survivor (see Known
 issues). Rows 2 and 30 are waived, each with a reason in
 `dv/mutants/waived.txt` that holds for every input, and rows 58 and 61 were proved
 equivalent by eqy (`dv/mutants/m58.eqy` and `m61.eqy`, run in the same stage). A copy
@@ -299,10 +301,19 @@ survived one `.ci/run`. It now runs against `snoop_data_parked`, which fills all
 trackers and is stopped under the fault by the `a_spill_progress` assertion of the free
 list checker in cycle 10705.
 
+Row 103 survived `starve_snoop_partial` and the `arb_snoop_line` unit test, whose snoops
+reach the bank clear of the interlock. In its first cycle a snoop is picked or the bank
+picks nothing, and that idle cycle lets the data-port reservations lapse. Its test
+`starve_snoop_written` snoops a line that port 0 writes back to back beside the streams
+of both way groups, so a snoop can reach the bank while a write to its line is in flight
+and become clear of the interlock while the reservations are still renewed in every
+cycle. Under the fault the `a_snoop_within` assertion of `dh_arb_bank_chk` stops seed 1
+at its tenth snoop in cycle 7888, and seeds 2 and 3 at their first and second snoops.
+
 | Rows | Unit | Logic | Test |
 | --- | --- | --- | --- |
 | 102 | `dh_arb` | opening of the request stage's third entry | `unit:arb_permit` |
-| 103, 104 | `dh_arb` | lookup hold for a waiting snoop and flush op | `starve_snoop_partial`, `starve_flush_partial` |
+| 103, 104 | `dh_arb` | lookup hold for a waiting snoop and flush op | `starve_snoop_written`, `starve_flush_partial` |
 | 105 | `dh_csr` | start of the line hold of a flush by address | `unit:csr` |
 | 106 | `dh_tag` | compare of an access with the held line | `flush_addr_refetch` |
 | 107 | `dh_tag` | refusal of a CLFlush while its line is valid | `unit:pipe` |
@@ -669,15 +680,11 @@ The items below are open. Every test named as failing is listed in
   recalled credit frees its slot two cycles after the recall is decided. A non-cacheable
   read whose completion finds no usable credit has its data discarded and is sent again,
   as it was when a slot was refused.
-- Mutant rows 103 (the snoop hold of the data-port reservations) and 122 (the spill of a
-  starved bank's free index) survive their tests and are listed as known survivors. The
-  `dh_arb_bank` proof fails its `a_snoop_within` property under row 103, but no test in
-  simulation holds off a snoop that is clear of the interlock by reservations since the
-  first cycle of a presented snoop picks nothing else, including the second phase of
-  `arb_snoop_line`, which snoops an unwritten line beside back-to-back partial writes.
-  Row 122 was killed by `snoop_data_parked`, which no longer reaches a starved bank
-  after the registered snoop compares moved its timing, and no other test tried
-  (`free_*`, `merge_writes` 1 to 3, `credit_full`, `tracker_loop`, `random_mixed`) kills it.
+- Mutant row 122 (the spill of a starved bank's free index) survives its test and is
+  listed as a known survivor. It was killed by `snoop_data_parked`, which no longer
+  reaches a starved bank after the registered snoop compares moved its timing, and no
+  other test tried (`free_*`, `merge_writes` 1 to 3, `credit_full`, `tracker_loop`,
+  `random_mixed`) kills it.
 - The last `.ci/run` without a warm compiler cache used 19,501 s of processor time, about
   163 min over two cores by estimate, against the 100-minute budget (see CI time).
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
