@@ -34,6 +34,11 @@
   localparam int VfreeBurstLatMax = 400;
   localparam int VfreeOtherOpCycles = 3;
 
+  localparam int VfreeStarveFrees = 16;
+  localparam int VfreeStarveGap = 400;
+  localparam int VfreeStarveLead = 600;
+  localparam int VfreeStarveWaiting = 4;
+
   // ===========================================================================
   // Run state
   // ===========================================================================
@@ -471,6 +476,101 @@
   endtask
 
   // ===========================================================================
+  // Trackers freed one at a time to reads waiting in every bank
+  // ===========================================================================
+  // Every tracker is taken and held, and each port has more reads of all four
+  // banks waiting. The host then answers one held read every VfreeStarveGap
+  // cycles and holds every later request to the end, so each free is the only
+  // free index of the block. Credited requests of several banks meet that one
+  // index and banks starve in turn. A starved bank keeps its refill until its
+  // own request returns, so the free list checker sees no index handed back
+  // and forth without an allocation. The wait from each free to the request
+  // that takes it is measured but not bounded, because no figure is stated.
+  static bit vfree_starve_live;
+
+  static task automatic vfree_starve_schedule(tb_env env, int first, longint base, longint last);
+    vfree_starve_live = 1;
+    fork
+      while (vfree_starve_live) begin
+        int     sent = env.model.req_history.size() - first;
+        longint due = (sent < VfreeStarveFrees) ? base + longint'(sent * VfreeStarveGap) : last;
+        env.host.hold_shared_cycles = (due > env.cycle) ? int'(due - env.cycle) : 0;
+        env.wait_cycles(1);
+      end
+    join_none
+  endtask
+
+  static task automatic t_free_starved_keep(tb_env env);
+    int     trackers = int'(env.cfg.num_trackers);
+    int     ports[$];
+    int     first;
+    int     shift = int'(tb_rand::below(NumBanks));
+    longint base;
+    longint last;
+    longint full_before;
+    longint full_after;
+    longint worst = 0;
+    int     late = 0;
+    eng_op  ops[$];
+    bit     lines[line_addr_t];
+    start_up(env);
+    env.cfg.max_reads     = 32;
+    env.cfg.ready_pct     = 100;
+    env.cfg.valid_gap_max = 0;
+    env.cfg.fixed_latency = 1;
+    env.cfg.fixed_lat     = 0;
+    env.read_counter(0, CountFull, full_before);
+    vfree_all_ports(env, ports);
+
+    // held reads and the reads behind them, each port over every bank
+    first = env.model.req_history.size();
+    base  = env.cycle + longint'(VfreeStarveLead);
+    last  = base + longint'(VfreeStarveFrees * VfreeStarveGap);
+    vfree_starve_schedule(env, first, base, last);
+    for (int k = 0; k < trackers / ports.size() + VfreeStarveWaiting; k++)
+      foreach (ports[i]) begin
+        int         port = ports[i];
+        line_addr_t line = vfree_line(env, (k + port + shift) % int'(NumBanks));
+        eng_op      op = env.ports[port].read_line(line, 1, axi_id_t'(port * 16 + k % 4));
+        env.ports[port].push(op);
+        ops.push_back(op);
+        lines[line] = 1;
+      end
+    while (env.cycle < base) env.wait_cycles(1);
+    if (env.model.req_history.size() - first != trackers)
+      env.model.error($sformatf(
+                      "%0d requests before the first free, expected one per tracker (%0d)",
+                      env.model.req_history.size() - first,
+                      trackers
+                      ));
+
+    // each free taken by a waiting read, timed up to the next free
+    for (int k = 0; k < VfreeStarveFrees; k++) begin
+      longint freed = base + longint'(k * VfreeStarveGap);
+      longint next = freed + longint'(VfreeStarveGap);
+      int     sent = env.model.req_history.size();
+      while (env.cycle < next && env.model.req_history.size() == sent) env.wait_cycles(1);
+      if (env.model.req_history.size() == sent) late++;
+      else if (env.model.req_history[sent].time_sent - freed > worst)
+        worst = env.model.req_history[sent].time_sent - freed;
+      while (env.cycle < next) env.wait_cycles(1);
+    end
+    vfree_starve_live = 0;
+    env.host.hold_shared_cycles = 0;
+    env.cfg.fixed_latency = 0;
+
+    foreach (ops[i]) env.wait_op(ops[i]);
+    env.read_counter(0, CountFull, full_after);
+    if (full_after == full_before) env.model.error("no tracker-full cycle while the reads waited");
+    $display(
+        "[%0d] %s: %0d reads, %0d frees, %0d not taken before the next free, worst %0d cycles from a free to a request otherwise",
+        env.cycle, env.test_name, ops.size(), VfreeStarveFrees, late, worst);
+    env.measure({env.test_name, "_reuse"}, real'(worst));
+    env.measure({env.test_name, "_late"}, real'(late));
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
   static task automatic run_vfree_test(string name, tb_env env, output bit found);
@@ -480,6 +580,7 @@
       "free_refill_race":  t_free_refill_race(env);
       "free_storm":        t_free_storm(env);
       "free_part_bursts":  t_free_part_bursts(env);
+      "free_starved_keep": t_free_starved_keep(env);
       default:             found = 0;
     endcase
   endtask

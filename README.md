@@ -274,10 +274,9 @@ its quota while snoops arrive among them) and one for each review finding.
 `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test bugs, one-line
 faults on copies of the tree, most drawn by `scripts/mutants.sh`) and runs its test. The
 table holds 132 rows. In the `.ci/run` of the present design (see CI time) 126 rows were
-killed, and rows 103 and 122 survived the tests they then ran against. Row 103 now runs
-against a new test that kills it when the row is run alone with `MUTANT_IDS`, and no
-joined run has been made since. Row 122 is listed as a known survivor (see Known
-issues). Rows 2 and 30 are waived, each with a reason in
+killed, and rows 103 and 122 survived the tests they then ran against. Both now run
+against new tests that kill them when each row is run alone with `MUTANT_IDS`, and no
+joined run has been made since. Rows 2 and 30 are waived, each with a reason in
 `dv/mutants/waived.txt` that holds for every input, and rows 58 and 61 were proved
 equivalent by eqy (`dv/mutants/m58.eqy` and `m61.eqy`, run in the same stage). A copy
 that does not build is built again alone after the others, because copies built side
@@ -297,9 +296,10 @@ against `random_mixed`, whose first seed takes the reserve slot under the fault 
 stopped by the `a_slot_reserve` assertion in cycle 1015. Row 122 ran against
 `merge_writes` until the fill answer and the early tracker release changed when banks
 starve, after which none of that test's seeds 1 to 12 reached the case and the row
-survived one `.ci/run`. It now runs against `snoop_data_parked`, which fills all 128
-trackers and is stopped under the fault by the `a_spill_progress` assertion of the free
-list checker in cycle 10705.
+survived one `.ci/run`. `snoop_data_parked` then killed it with the `a_spill_progress`
+assertion of the free list checker until the registered snoop compares moved its
+timing. It now runs against `free_starved_keep`, whose seed 1 is stopped under the fault
+by `a_spill_progress` in cycle 892, 236 cycles after the first freed tracker.
 
 Row 103 survived `starve_snoop_partial` and the `arb_snoop_line` unit test, whose snoops
 reach the bank clear of the interlock. In its first cycle a snoop is picked or the bank
@@ -327,7 +327,7 @@ at its tenth snoop in cycle 7888, and seeds 2 and 3 at their first and second sn
 | 118 | `dh_port` | park wait counter | `unit:port` |
 | 119, 120 | `dh_port` | line count released at B, last R beat flag | `unit:port_review` |
 | 121 | `dh_port` | count mask of the held line requests | `unit:port` |
-| 122 | `dh_mshr` | offers kept at a starved bank | `snoop_data_parked` |
+| 122 | `dh_mshr` | offers kept at a starved bank | `free_starved_keep` |
 | 123, 124 | `dh_tag` | offer candidate choice, eviction bypass of the op one ahead | `unit:pipe` |
 | 125 to 127 | `dh_evict` | GO patch of the T1 search, candidate take, hold of an entry named by a T3 snoop record | `unit:evict` |
 | 128, 129, 131 to 133 | `dh_mshr` | allocation compare at T1, release gate at T2, request queue head, merged flag with the T3 merge, GO patch | `unit:mshr` |
@@ -680,11 +680,13 @@ The items below are open. Every test named as failing is listed in
   recalled credit frees its slot two cycles after the recall is decided. A non-cacheable
   read whose completion finds no usable credit has its data discarded and is sent again,
   as it was when a slot was refused.
-- Mutant row 122 (the spill of a starved bank's free index) survives its test and is
-  listed as a known survivor. It was killed by `snoop_data_parked`, which no longer
-  reaches a starved bank after the registered snoop compares moved its timing, and no
-  other test tried (`free_*`, `merge_writes` 1 to 3, `credit_full`, `tracker_loop`,
-  `random_mixed`) kills it.
+- `free_starved_keep` holds all 128 trackers and frees one every 400 cycles to reads
+  that wait in all four banks. In seeds 1 to 6, 3 or 4 of the 16 frees are taken only
+  after the next free. In the case that was traced (seed 1, the free in cycle 4656) the
+  index refills bank 3, which is starved and keeps it. Credited requests of the other
+  three banks then reach T1 about every 7 cycles and are refused, and no credited request
+  of bank 3 reaches T1 in the 400 cycles up to the next free. No figure is stated for
+  this wait, so the test reports it (`free_starved_keep_late`) and does not fail on it.
 - The last `.ci/run` without a warm compiler cache used 19,501 s of processor time, about
   163 min over two cores by estimate, against the 100-minute budget (see CI time).
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
