@@ -630,6 +630,15 @@ The items below are open. Every test named as failing is listed in
   refused request has been presented again. The architecture states neither the retry
   loop of a port nor the credit grants near a partition's last credit in cycles, so it is
   not settled whether the block or the derived bound is off.
+- `free_starved_keep` holds all 128 trackers and frees one every 400 cycles to reads that
+  wait in all four banks, and in seeds 1 to 6, 3 or 4 of its 16 frees are taken only after
+  the next free. In the case traced in seed 1 the freed index refills a starved bank, and
+  the partition's one credit keeps going to the lowest-numbered port with credit deficit
+  left, whose requests are for other banks and whose refunded takes restore that
+  deficit, so the two ports with requests for the starved bank never get it. With the
+  next free held back for 12,000 cycles in a changed copy of the test, the index stayed
+  held for all of them. No figure is stated for the wait, so the test reports it
+  (`free_starved_keep_late`) without failing on it.
 - Settings whose reserves leave a partition with misses no tracker, eviction entry or
   write-pull slot are not allowed by the specification, but the block does not refuse
   them. Such a partition's requests that need one wait without end.
@@ -680,13 +689,6 @@ The items below are open. Every test named as failing is listed in
   recalled credit frees its slot two cycles after the recall is decided. A non-cacheable
   read whose completion finds no usable credit has its data discarded and is sent again,
   as it was when a slot was refused.
-- `free_starved_keep` holds all 128 trackers and frees one every 400 cycles to reads
-  that wait in all four banks. In seeds 1 to 6, 3 or 4 of the 16 frees are taken only
-  after the next free. In the case that was traced (seed 1, the free in cycle 4656) the
-  index refills bank 3, which is starved and keeps it. Credited requests of the other
-  three banks then reach T1 about every 7 cycles and are refused, and no credited request
-  of bank 3 reaches T1 in the 400 cycles up to the next free. No figure is stated for
-  this wait, so the test reports it (`free_starved_keep_late`) and does not fail on it.
 - The last `.ci/run` without a warm compiler cache used 19,501 s of processor time, about
   163 min over two cores by estimate, against the 100-minute budget (see CI time).
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
