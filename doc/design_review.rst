@@ -290,8 +290,8 @@ design before the change and pass on the present design.
        keeps partial writes and atomics of the bank from the pick until the snoop is
        picked, at most 6 cycles after it reaches the bank; asserted by
        ``dh_arb_bank_chk``.
-     - top-level ``starve_snoop_partial`` seeds 1 and 2, ``a2_snoop_latency``,
-       ``quota_snoops``, ``snoop_burst_random``
+     - top-level ``starve_snoop_partial`` and ``starve_snoop_written`` seeds 1 and 2,
+       ``a2_snoop_latency``, ``quota_snoops``, ``snoop_burst_random``
    * - DR-26
      - The same partial writes keep a flush operation of the bank from the pick, and a
        flush by address makes no progress while they continue.
@@ -661,8 +661,9 @@ without a fix is in the known issues of the README with its figure.
        with no allocation until the first GO frees a tracker.
      - a starved bank keeps its offers until its next credited operation reaches T1;
        hand-back runs with no allocation asserted by ``dh_mshr_freelist_chk``
-     - ``merge_reads`` seed 108, ``merge_writes`` seed 103, ``merge_snoop``,
-       ``merge_go_i`` and ``merge_go_err`` seed 106 (reduced and wide builds as well)
+     - ``free_starved_keep`` seeds 1 and 2, ``merge_reads`` seed 108, ``merge_writes``
+       seed 103, ``merge_snoop``, ``merge_go_i`` and ``merge_go_err`` seed 106 (reduced
+       and wide builds as well)
 
 Cover points
 ============
