@@ -281,8 +281,9 @@ its quota while snoops arrive among them) and one for each review finding.
 `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test bugs, one-line
 faults on copies of the tree, most drawn by `scripts/mutants.sh`) and runs its test. The
 table holds 132 rows. In the `.ci/run` of the present design (see CI time) 126 rows were
-killed, and rows 103 and 122 survived and are listed as known survivors (see Known
-issues). Rows 2 and 30 are waived, each with a reason in
+killed, and rows 103 and 122 survived the tests they then ran against. Both now run
+against new tests that kill them when each row is run alone with `MUTANT_IDS`, and no
+joined run has been made since. Rows 2 and 30 are waived, each with a reason in
 `dv/mutants/waived.txt` that holds for every input, and rows 58 and 61 were proved
 equivalent by eqy (`dv/mutants/m58.eqy` and `m61.eqy`, run in the same stage). A copy
 that does not build is built again alone after the others, because copies built side
@@ -302,14 +303,24 @@ against `random_mixed`, whose first seed takes the reserve slot under the fault 
 stopped by the `a_slot_reserve` assertion in cycle 1015. Row 122 ran against
 `merge_writes` until the fill answer and the early tracker release changed when banks
 starve, after which none of that test's seeds 1 to 12 reached the case and the row
-survived one `.ci/run`. It now runs against `snoop_data_parked`, which fills all 128
-trackers and is stopped under the fault by the `a_spill_progress` assertion of the free
-list checker in cycle 10705.
+survived one `.ci/run`. `snoop_data_parked` then killed it with the `a_spill_progress`
+assertion of the free list checker until the registered snoop compares moved its
+timing. It now runs against `free_starved_keep`, whose seed 1 is stopped under the fault
+by `a_spill_progress` in cycle 892, 236 cycles after the first freed tracker.
+
+Row 103 survived `starve_snoop_partial` and the `arb_snoop_line` unit test, whose snoops
+reach the bank clear of the interlock. In its first cycle a snoop is picked or the bank
+picks nothing, and that idle cycle lets the data-port reservations lapse. Its test
+`starve_snoop_written` snoops a line that port 0 writes back to back beside the streams
+of both way groups, so a snoop can reach the bank while a write to its line is in flight
+and become clear of the interlock while the reservations are still renewed in every
+cycle. Under the fault the `a_snoop_within` assertion of `dh_arb_bank_chk` stops seed 1
+at its tenth snoop in cycle 7888, and seeds 2 and 3 at their first and second snoops.
 
 | Rows | Unit | Logic | Test |
 | --- | --- | --- | --- |
 | 102 | `dh_arb` | opening of the request stage's third entry | `unit:arb_permit` |
-| 103, 104 | `dh_arb` | lookup hold for a waiting snoop and flush op | `starve_snoop_partial`, `starve_flush_partial` |
+| 103, 104 | `dh_arb` | lookup hold for a waiting snoop and flush op | `starve_snoop_written`, `starve_flush_partial` |
 | 105 | `dh_csr` | start of the line hold of a flush by address | `unit:csr` |
 | 106 | `dh_tag` | compare of an access with the held line | `flush_addr_refetch` |
 | 107 | `dh_tag` | refusal of a CLFlush while its line is valid | `unit:pipe` |
@@ -323,7 +334,7 @@ list checker in cycle 10705.
 | 118 | `dh_port` | park wait counter | `unit:port` |
 | 119, 120 | `dh_port` | line count released at B, last R beat flag | `unit:port_review` |
 | 121 | `dh_port` | count mask of the held line requests | `unit:port` |
-| 122 | `dh_mshr` | offers kept at a starved bank | `snoop_data_parked` |
+| 122 | `dh_mshr` | offers kept at a starved bank | `free_starved_keep` |
 | 123, 124 | `dh_tag` | offer candidate choice, eviction bypass of the op one ahead | `unit:pipe` |
 | 125 to 127 | `dh_evict` | GO patch of the T1 search, candidate take, hold of an entry named by a T3 snoop record | `unit:evict` |
 | 128, 129, 131 to 133 | `dh_mshr` | allocation compare at T1, release gate at T2, request queue head, merged flag with the T3 merge, GO patch | `unit:mshr` |
@@ -463,17 +474,16 @@ Setup and recovery are at the slow corner, hold and removal at the fast corner.
 | `dh_h2drx` | 834.2 um² | 6,506.7 um² | 13.5% | +244.6 ps | +1.8 ps | +963.8 ps | +1.8 ps | 0 | about 48 min, 5.1 GB |
 | `dh_snp` | 2,701.8 um² | 7,807.1 um² | 36.4% | -27.1 ps (20 endpoints) | +0.5 ps | +739.6 ps | +0.5 ps | 0 | about 77 min, 7.7 GB |
 | `dh_csr` | 3,877.9 um² | 10,495.2 um² | 38.6% | +60.7 ps | +0.7 ps | +620.5 ps | +10.7 ps | 0 | about 93 min, 9.6 GB |
-| `dh_amo` | 1,195.5 um² | 3,493.6 um² | 36.8% | +65.5 ps | -2.8 ps | +1066.2 ps | -2.8 ps | 0 | about 71 min, 4.4 GB |
+| `dh_amo` | 1,195.6 um² | 3,493.6 um² | 36.8% | +61.1 ps | +8.9 ps | +1039.2 ps | +8.9 ps | 0 | about 71 min, 4.6 GB |
 
 `dh_h2drx` is placed at low utilization because its pins do not fit the edge of a
 denser core. `dh_snp` closes setup at floorplan (+301.0 ps) but misses it by 27.1 ps after
-detailed route. `dh_amo` (`make pnr UNIT=dh_amo NETLIST=1 SYNTH_UNITS=dh_amo`, one run)
-misses hold and removal at the fast corner by 2.8 ps after detailed route, so its
-layout is not signed off. A second run with a hold repair margin of 10 ps
-(`HOLD_SLACK_MARGIN=10`) was stopped in detailed route, unfinished, to free the machine
-for unit timing runs. `dh_evict` could not be routed in two attempts on its earlier
-logic (hold repair at its register-file macros hit its buffer limit, then global routing
-overflowed).
+detailed route. `dh_amo` repairs hold at clock tree synthesis with a margin of 10 ps,
+which `syn/unit.mk` sets, because its run with the default margin missed hold and
+removal at the fast corner by 2.8 ps after detailed route. Its figures are from `make
+pnr UNIT=dh_amo NETLIST=1 SYNTH_UNITS=dh_amo HOLD_SLACK_MARGIN=10`. `dh_evict` could
+not be routed in two attempts on its earlier logic (hold repair at its register-file
+macros hit its buffer limit, then global routing overflowed).
 
 ### Synthesis
 
@@ -612,6 +622,15 @@ The items below are open. Every test named as failing is listed in
   refused request has been presented again. The architecture states neither the retry
   loop of a port nor the credit grants near a partition's last credit in cycles, so it is
   not settled whether the block or the derived bound is off.
+- `free_starved_keep` holds all 128 trackers and frees one every 400 cycles to reads that
+  wait in all four banks, and in seeds 1 to 6, 3 or 4 of its 16 frees are taken only after
+  the next free. In the case traced in seed 1 the freed index refills a starved bank, and
+  the partition's one credit keeps going to the lowest-numbered port with credit deficit
+  left, whose requests are for other banks and whose refunded takes restore that
+  deficit, so the two ports with requests for the starved bank never get it. With the
+  next free held back for 12,000 cycles in a changed copy of the test, the index stayed
+  held for all of them. No figure is stated for the wait, so the test reports it
+  (`free_starved_keep_late`) without failing on it.
 - Settings whose reserves leave a partition with misses no tracker, eviction entry or
   write-pull slot are not allowed by the specification, but the block does not refuse
   them. Such a partition's requests that need one wait without end.
@@ -662,15 +681,6 @@ The items below are open. Every test named as failing is listed in
   recalled credit frees its slot two cycles after the recall is decided. A non-cacheable
   read whose completion finds no usable credit has its data discarded and is sent again,
   as it was when a slot was refused.
-- Mutant rows 103 (the snoop hold of the data-port reservations) and 122 (the spill of a
-  starved bank's free index) survive their tests and are listed as known survivors. The
-  `dh_arb_bank` proof fails its `a_snoop_within` property under row 103, but no test in
-  simulation holds off a snoop that is clear of the interlock by reservations since the
-  first cycle of a presented snoop picks nothing else, including the second phase of
-  `arb_snoop_line`, which snoops an unwritten line beside back-to-back partial writes.
-  Row 122 was killed by `snoop_data_parked`, which no longer reaches a starved bank
-  after the registered snoop compares moved its timing, and no other test tried
-  (`free_*`, `merge_writes` 1 to 3, `credit_full`, `tracker_loop`, `random_mixed`) kills it.
 - The last `.ci/run` without a warm compiler cache used 19,501 s of processor time, about
   163 min over two cores by estimate, against the 100-minute budget (see CI time).
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
@@ -706,8 +716,7 @@ The items below are open. Every test named as failing is listed in
 - The block does not meet 575 MHz. `dh_evict` misses it by 621.5 ps, `dh_mshr` by
   282.6 ps, `dh_port` by 225.7 ps, `dh_arb` by 186.8 ps, `dh_data` by 89.8 ps and
   `dh_tag` by 84.0 ps under the present constraints (see Timing). `dh_snp`
-  closes at floorplan but misses by 27.1 ps after
-detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
+  closes at floorplan but misses by 27.1 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` have
   been routed with the present constraints, so the sign-off of the reset release, the zero input minimum and
