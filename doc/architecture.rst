@@ -428,11 +428,16 @@ or T3 returns one held index per cycle to the free list, and the starved bank is
 first. The T3 stage is included because the T3 record of an op can still name either
 held index. A bank is starved when its credited request reaches T1 with no offer and
 the free list does not refill it in that cycle, so the request is refused at T2. A
-starved bank hands back nothing until its next credited request reaches T1, because its
-retried requests leave the pipeline between attempts and the index would otherwise go
-back before they return. A request refilled in its T1 cycle finds its offer at T2 and
-leaves the bank unstarved. An idle tracker is therefore never held back by a bank
-without requests.
+starved bank hands back nothing until its next credited request reaches T1, or until it
+has held an index for 32 cycles without one. Its retried requests leave the pipeline
+between attempts, and the index would otherwise go back before they return. A refused
+request is presented again about 6 cycles after its outcome, so 32 cycles leave room for
+the retry, while a bank whose ports no longer win a credit permit cannot keep the index
+as other banks are refused. After the 32 cycles the bank hands back like any idle bank.
+A request refilled in its T1 cycle finds its offer at T2 and leaves the bank unstarved.
+An idle tracker is therefore never held back by a bank without requests, nor by a
+starved bank for more than 32 cycles while a credited request of another bank finds no
+offer.
 
 GO and data are recorded by index as they arrive. A tracker with a cacheable GO and its
 data (GO alone for RdOwnNoData) joins the bank's fill queue. At F2 the line is written

@@ -6,6 +6,7 @@ module dh_mshr_freelist
 #(
     parameter int unsigned NumTrackers = DefaultTrackers,
     parameter int unsigned NumFree     = NumBanks + 1,
+    parameter int unsigned KeepCycles  = 32,
     parameter int unsigned CountWidth  = unsigned'($clog2(NumTrackers + 1))
 ) (
     input  logic                      clk,
@@ -82,14 +83,46 @@ module dh_mshr_freelist
   logic [NumBanks-1:0] starved_q;
   logic [NumBanks-1:0] spill;
 
+  localparam int unsigned KeepWidth = unsigned'($clog2(KeepCycles));
+  localparam logic [KeepWidth-1:0] KeepLast = KeepWidth'(KeepCycles - 1);
+
+  logic [KeepWidth-1:0] keep_age_q[NumBanks];
+  logic [NumBanks-1:0] keep_lapse;
+
   // A starved bank keeps what it is given until its next credited operation
   // reaches T1. Its retried requests are out of the pipe between attempts, so
   // it would otherwise hand the index straight back and the banks would trade
-  // the last free indices with no allocation.
+  // the last free indices with no allocation. The keep lapses after KeepCycles
+  // cycles with an index and no credited operation of its own at T1, because
+  // its requests may never again win a credit while other banks are refused.
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       spill[b] = ring_count_q == '0 && (|hungry_q) && !starved_q[b] &&
                  slot_count_q[b] != 2'd0 && !busy_t1_q[b] && !busy_t2_q[b] && !busy_t3_q[b];
+    end
+  end
+
+  // Keep age of a starved bank
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      keep_lapse[b] = starved_q[b] && !demand_t1_q[b] && slot_count_q[b] != 2'd0 &&
+                      keep_age_q[b] == KeepLast;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        keep_age_q[b] <= '0;
+      end
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (!starved_q[b] || demand_t1_q[b] || slot_count_q[b] == 2'd0 || keep_lapse[b]) begin
+          keep_age_q[b] <= '0;
+        end else begin
+          keep_age_q[b] <= keep_age_q[b] + 1'b1;
+        end
+      end
     end
   end
 
@@ -110,6 +143,8 @@ module dh_mshr_freelist
         // An operation refilled in its own T1 cycle finds an offer at T2
         if (demand_t1_q[b]) begin
           starved_q[b] <= slot_count_q[b] == 2'd0 && !refill_grant[b];
+        end else if (keep_lapse[b]) begin
+          starved_q[b] <= 1'b0;
         end
       end
     end

@@ -6,6 +6,7 @@ module dh_mshr_freelist_chk
 #(
     parameter int unsigned NumTrackers = DefaultTrackers,
     parameter int unsigned NumFree     = NumBanks + 1,
+    parameter int unsigned KeepCycles  = 32,
     parameter int unsigned CountWidth  = unsigned'($clog2(NumTrackers + 1)),
     parameter int unsigned PtrWidth    = unsigned'($clog2(NumTrackers))
 ) (
@@ -16,6 +17,7 @@ module dh_mshr_freelist_chk
     input logic       [NumBanks-1:0] op_valid_i,
     input logic       [NumBanks-1:0] demand_t1_q,
     input logic       [NumBanks-1:0] starved_q,
+    input logic       [NumBanks-1:0] hungry_q,
     input logic       [NumBanks-1:0] spill,
     input logic       [ NumFree-1:0] free_valid,
     input trk_idx_t                  free_trk      [   NumFree],
@@ -237,6 +239,41 @@ module dh_mshr_freelist_chk
                    spill_run_q <= SpillRunWidth'(SpillRunLimit))
   else $error("dh_mshr_freelist: offers handed back in %0d cycles with no allocation", spill_run_q);
 
+  // An idle bank holding an index while another bank's credited request has
+  // been refused hands it back once the keep of a starved bank lapses. The
+  // hand-back takes one cycle per held index.
+  localparam int unsigned KeepLimit = KeepCycles + 2;
+  localparam int unsigned KeepWaitWidth = unsigned'($clog2(KeepLimit + 2));
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_keep
+    logic                     idle_held;
+    logic [KeepWaitWidth-1:0] keep_wait_q;
+
+    assign idle_held = slot_count_q[b] != 2'd0 && ring_count_q == '0 &&
+                       (hungry_q & ~(NumBanks'(1) << b)) != '0 &&
+                       !op_t1_q[b] && !op_t2_q[b] && !op_t3_q[b];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        keep_wait_q <= '0;
+      end else if (!idle_held) begin
+        keep_wait_q <= '0;
+      end else if (keep_wait_q <= KeepWaitWidth'(KeepLimit)) begin
+        keep_wait_q <= keep_wait_q + 1'b1;
+      end
+    end
+
+    a_keep_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !check_q)
+                     keep_wait_q <= KeepWaitWidth'(KeepLimit))
+    else
+      $error(
+          "dh_mshr_freelist: bank %0d held an index %0d cycles while another bank starved",
+          b,
+          keep_wait_q
+      );
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     // A bank is starved only while the credited op that set the flag finds no
     // offer, so the flag cannot outlive an allocation of that op
@@ -277,7 +314,8 @@ endmodule
 
 bind dh_mshr_freelist dh_mshr_freelist_chk #(
     .NumTrackers(NumTrackers),
-    .NumFree    (NumFree)
+    .NumFree    (NumFree),
+    .KeepCycles (KeepCycles)
 ) u_freelist_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -286,6 +324,7 @@ bind dh_mshr_freelist dh_mshr_freelist_chk #(
     .op_valid_i    (op_valid_i),
     .demand_t1_q   (demand_t1_q),
     .starved_q     (starved_q),
+    .hungry_q      (hungry_q),
     .spill         (spill),
     .free_valid    (free_valid),
     .free_trk      (free_trk),

@@ -5,7 +5,8 @@ module dh_mshr_freelist_formal
   import dh_pkg::*;
 #(
     parameter int unsigned NumTrackers = 8,
-    parameter int unsigned NumFree     = NumBanks + 1
+    parameter int unsigned NumFree     = NumBanks + 1,
+    parameter int unsigned KeepCycles  = 32
 ) (
     input logic                     clk,
     input logic     [NumBanks-1:0] take_valid,
@@ -51,7 +52,8 @@ module dh_mshr_freelist_formal
 
   dh_mshr_freelist #(
       .NumTrackers(NumTrackers),
-      .NumFree    (NumFree)
+      .NumFree    (NumFree),
+      .KeepCycles (KeepCycles)
   ) u_freelist (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -286,6 +288,38 @@ module dh_mshr_freelist_formal
         end
         if (credit_t3_q[b] && taken[b] && !credit_t2_q[b]) begin
           a_starved_served : assert (!u_freelist.starved_q[b]);
+        end
+      end
+    end
+
+    // Cycles an idle bank holds an index while the ring is empty and another
+    // bank is refused. A starved bank counts them in its keep age, and once
+    // unstarved it hands back one index per cycle with no refill.
+    localparam int unsigned KeepWaitWidth = unsigned'($clog2(KeepCycles + 4));
+
+    logic                     idle_held;
+    logic [KeepWaitWidth-1:0] keep_wait_q;
+
+    assign idle_held = u_freelist.slot_count_q[b] != 2'd0 && ring_count == '0 &&
+                       (u_freelist.hungry_q & ~(NumBanks'(1) << b)) != '0 &&
+                       !op_t1_q[b] && !op_t2_q[b] && !op_t3_q[b];
+
+    always_ff @(posedge clk) begin
+      if (reset_q || !idle_held) begin
+        keep_wait_q <= '0;
+      end else if (keep_wait_q <= KeepWaitWidth'(KeepCycles + 2)) begin
+        keep_wait_q <= keep_wait_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (!reset_q) begin
+        a_keep_bound : assert (keep_wait_q <= KeepWaitWidth'(KeepCycles + 2));
+        a_keep_slots :
+        assert ((KeepWaitWidth + 1)'(keep_wait_q) + (KeepWaitWidth + 1)'(u_freelist.slot_count_q[b])
+                <= (KeepWaitWidth + 1)'(KeepCycles + 2));
+        if (u_freelist.starved_q[b]) begin
+          a_keep_age : assert (KeepWaitWidth'(u_freelist.keep_age_q[b]) >= keep_wait_q);
         end
       end
     end

@@ -38,6 +38,7 @@
   localparam int VfreeStarveGap = 400;
   localparam int VfreeStarveLead = 600;
   localparam int VfreeStarveWaiting = 4;
+  localparam int VfreeStarveBound = 100;
 
   // ===========================================================================
   // Run state
@@ -482,10 +483,10 @@
   // banks waiting. The host then answers one held read every VfreeStarveGap
   // cycles and holds every later request to the end, so each free is the only
   // free index of the block. Credited requests of several banks meet that one
-  // index and banks starve in turn. A starved bank keeps its refill until its
-  // own request returns, so the free list checker sees no index handed back
-  // and forth without an allocation. The wait from each free to the request
-  // that takes it is measured but not bounded, because no figure is stated.
+  // index and banks starve in turn. Each free must be taken by a waiting read
+  // within VfreeStarveBound cycles of its GO, the limit of a request waiting
+  // for its partition's only tracker credit. A starved bank may keep the index
+  // for 32 cycles before it goes to a refused bank, and the bound covers that.
   static bit vfree_starve_live;
 
   static task automatic vfree_starve_schedule(tb_env env, int first, longint base, longint last);
@@ -549,10 +550,23 @@
       longint freed = base + longint'(k * VfreeStarveGap);
       longint next = freed + longint'(VfreeStarveGap);
       int     sent = env.model.req_history.size();
+      longint wait_taken;
       while (env.cycle < next && env.model.req_history.size() == sent) env.wait_cycles(1);
-      if (env.model.req_history.size() == sent) late++;
-      else if (env.model.req_history[sent].time_sent - freed > worst)
-        worst = env.model.req_history[sent].time_sent - freed;
+      wait_taken = (env.model.req_history.size() == sent) ? Never :
+          env.model.req_history[sent].time_sent - freed;
+      if (wait_taken > longint'(VfreeStarveBound)) begin
+        late++;
+        env.model.error($sformatf(
+                        "free %0d at cycle %0d: %s, against a bound of %0d cycles",
+                        k,
+                        freed,
+                        (wait_taken == Never) ? "not taken before the next free" : $sformatf(
+                            "taken after %0d cycles", wait_taken
+                        ),
+                        VfreeStarveBound
+                        ));
+      end
+      if (wait_taken != Never && wait_taken > worst) worst = wait_taken;
       while (env.cycle < next) env.wait_cycles(1);
     end
     vfree_starve_live = 0;
@@ -563,8 +577,8 @@
     env.read_counter(0, CountFull, full_after);
     if (full_after == full_before) env.model.error("no tracker-full cycle while the reads waited");
     $display(
-        "[%0d] %s: %0d reads, %0d frees, %0d not taken before the next free, worst %0d cycles from a free to a request otherwise",
-        env.cycle, env.test_name, ops.size(), VfreeStarveFrees, late, worst);
+        "[%0d] %s: %0d reads, %0d frees, %0d not taken within %0d cycles, worst %0d cycles from a free to a request",
+        env.cycle, env.test_name, ops.size(), VfreeStarveFrees, late, VfreeStarveBound, worst);
     env.measure({env.test_name, "_reuse"}, real'(worst));
     env.measure({env.test_name, "_late"}, real'(late));
     env.finish();

@@ -201,7 +201,7 @@ run.
 | Proof | Sizes | Properties | Result |
 | --- | --- | --- | --- |
 | `dh_fifo` | depth 3 and 4, width 3 | no write when full, no read when empty, order kept, count in range | proved (PDR) |
-| `dh_mshr_freelist` | 4 trackers | no index handed out twice, every freed index returns, free count matches the free vector, partition reserve and pool cap held, a bank starved only while the request that starved it finds no offer | proved (k-induction, depth 1) |
+| `dh_mshr_freelist` | 4 trackers | no index handed out twice, every freed index returns, free count matches the free vector, partition reserve and pool cap held, a bank starved only while the request that starved it finds no offer, an idle bank holding an index while the ring is empty and another bank is refused hands it back within 34 cycles | proved (k-induction, depth 1) |
 | `dh_d2hreq` | 4 banks and the eviction buffer, 64 credits | no send without a credit, counters never above their maximum or wrapping, a waiting source granted before 5 sends to others | proved (PDR) |
 | `dh_arb_req` | 3-bit entry | no request lost or duplicated in the three-entry stage, a replay refused only behind an entry that needs no credit | proved (PDR) |
 | `dh_arb_bank` with `dh_arb_wrr` | 3 ports | a grant only to a requester, at most one grant per bank per cycle, an owed kept write ahead of every port pick but an urgent replay, a ready port with deficit picked within NumPorts cycles without a snoop, urgent replay or owed kept write pick or a snoop in its first cycle, nothing but the snoop picked in a snoop's first cycle, a snoop clear of the interlock picked within 6 cycles, a flush op within 6 cycles without a snoop, fill or owed port, deficit within -256 to 255 | proved (PDR) |
@@ -623,21 +623,12 @@ The items below are open. Every test named as failing is listed in
   reads of one bank after a quiet period and require every D2H request within a bound
   that the test derives from the free-list rules of the architecture (section Trackers),
   taking each refused request's retry as 6 cycles and the partition's last four credits
-  as 8. The last tracker comes 3 cycles late in nine of the fifteen default runs (186
+  as 8. The last tracker comes 3 cycles late in seven of the fifteen default runs (186
   against 183 cycles, `free_storm` seed 2 among them since the registered snoop compares), and the reduced and wide builds are 2 to 11 cycles late. The last
   six trackers held by the other banks come back at gaps of 5 to 17 cycles, each after the
   refused request has been presented again. The architecture states neither the retry
   loop of a port nor the credit grants near a partition's last credit in cycles, so it is
   not settled whether the block or the derived bound is off.
-- `free_starved_keep` holds all 128 trackers and frees one every 400 cycles to reads that
-  wait in all four banks, and in seeds 1 to 6, 3 or 4 of its 16 frees are taken only after
-  the next free. In the case traced in seed 1 the freed index refills a starved bank, and
-  the partition's one credit keeps going to the lowest-numbered port with credit deficit
-  left, whose requests are for other banks and whose refunded takes restore that
-  deficit, so the two ports with requests for the starved bank never get it. With the
-  next free held back for 12,000 cycles in a changed copy of the test, the index stayed
-  held for all of them. No figure is stated for the wait, so the test reports it
-  (`free_starved_keep_late`) without failing on it.
 - Settings whose reserves leave a partition with misses no tracker, eviction entry or
   write-pull slot are not allowed by the specification, but the block does not refuse
   them. Such a partition's requests that need one wait without end.
