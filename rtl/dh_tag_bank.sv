@@ -283,6 +283,12 @@ module dh_tag_bank
   tag_t       t2_tag_q            [NumWays];
   part_idx_t  t2_owner_q          [NumWays];
   logic       t2_head_q;
+  way_mask_t  t2_allowed_q;
+  way_mask_t  t2_kept_taken_q;
+  way_mask_t  t2_kept_read_q;
+  logic       t2_take_kept_q;
+  logic       t2_curr_read_q;
+  logic       t2_bypass_write_q;
   way_mask_t  t2_own_q;
   way_mask_t  t2_stuck_q;
   way_mask_t  t2_held_q;
@@ -453,10 +459,12 @@ module dh_tag_bank
       .way_state   (state_fwd),
       .way_pend    (row_fwd.pend),
       .way_kept    (row_fwd.kept),
-      .way_own     (t2_own_q),
-      .way_stuck   (t2_stuck_q),
-      .way_held    (t2_held_q),
-      .op_head     (t2_head_q),
+      .victim_allowed(t2_allowed_q),
+      .kept_taken  (t2_kept_taken_q),
+      .kept_read_vec(t2_kept_read_q),
+      .take_kept   (t2_take_kept_q),
+      .curr_read   (t2_curr_read_q),
+      .bypass_write(t2_bypass_write_q),
       .way_match   (t2_match_q),
       .way_busy    (t2_busy_q),
       .way_owner   (owner_fwd),
@@ -521,6 +529,40 @@ module dh_tag_bank
     end
   end
 
+  // Victim ways and kept-line escapes of the op, from the row as T2 will see
+  // it with the fill of this cycle applied. They are registered so that the
+  // kept and held terms stay off the T2 decision. A way kept for a port
+  // whose R channel is held counts as not kept.
+  row_t      t1_row_next;
+  way_mask_t t1_allowed;
+  way_mask_t t1_kept_taken;
+  way_mask_t t1_kept_read;
+  logic      t1_take_kept;
+  logic      t1_curr_read;
+  logic      t1_bypass_write;
+
+  always_comb begin
+    way_mask_t kept_vec;
+    way_mask_t stuck_vec;
+    logic      set_full;
+    t1_row_next = t1_row_fwd;
+    if (t1_fill_next) begin
+      t1_row_next = fill_apply(t1_row_next, mshr_tag_fill_f2);
+    end
+    kept_vec        = t1_cfg.way_mask & t1_row_next.kept & ~t1_held;
+    stuck_vec       = kept_vec & t1_stuck;
+    set_full        = (t1_cfg.way_mask & ~t1_row_next.pend & ~kept_vec) == '0;
+    t1_allowed      = t1_cfg.way_mask & ~t1_row_next.pend & ~t1_busy_fwd & ~kept_vec;
+    // a kept line may also be pending for an upgrade, which it must keep
+    t1_kept_taken   = stuck_vec & ~t1_busy_fwd & ~t1_row_next.pend;
+    // A port has one request per line in flight, so a read of the keeper's
+    // port that finds its kept line is the kept read itself
+    t1_kept_read    = (t1_op_q.kind == OpRead) ? (t1_match_fwd & t1_row_next.kept & t1_own) : '0;
+    t1_take_kept    = set_full && (t1_op_q.kind == OpAtomic) && t1_head && (t1_kept_taken != '0);
+    t1_curr_read    = set_full && (t1_op_q.kind == OpRead) && t1_head && (stuck_vec != '0);
+    t1_bypass_write = set_full && (t1_op_q.kind == OpWrite) && (kept_vec != '0);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t2_valid_q <= 1'b0;
@@ -537,6 +579,12 @@ module dh_tag_bank
       t2_tag_q            <= t1_tag;
       t2_owner_q          <= t1_owner;
       t2_head_q           <= t1_head;
+      t2_allowed_q        <= t1_allowed;
+      t2_kept_taken_q     <= t1_kept_taken;
+      t2_kept_read_q      <= t1_kept_read;
+      t2_take_kept_q      <= t1_take_kept;
+      t2_curr_read_q      <= t1_curr_read;
+      t2_bypass_write_q   <= t1_bypass_write;
       t2_own_q            <= t1_own;
       t2_stuck_q          <= t1_stuck;
       t2_held_q           <= t1_held;

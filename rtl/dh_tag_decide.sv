@@ -13,10 +13,12 @@ module dh_tag_decide
     input  mesi_e               way_state   [NumWays],
     input  way_mask_t           way_pend,
     input  way_mask_t           way_kept,
-    input  way_mask_t           way_own,
-    input  way_mask_t           way_stuck,
-    input  way_mask_t           way_held,
-    input  logic                op_head,
+    input  way_mask_t           victim_allowed,
+    input  way_mask_t           kept_taken,
+    input  way_mask_t           kept_read_vec,
+    input  logic                take_kept,
+    input  logic                curr_read,
+    input  logic                bypass_write,
     input  way_mask_t           way_match,
     input  way_mask_t           way_busy,
     input  part_idx_t           way_owner   [NumWays],
@@ -99,16 +101,7 @@ module dh_tag_decide
   logic      victim_found;
   logic      plru_found;
   way_idx_t  plru_way;
-  way_mask_t kept_vec;
-  way_mask_t kept_read_vec;
   logic      kept_read;
-  logic      set_full;
-  logic      set_kept;
-  way_mask_t kept_stuck;
-  way_mask_t kept_taken;
-  logic      take_kept;
-  logic      curr_read;
-  logic      bypass_write;
   way_idx_t  victim_way;
   mesi_e     victim_state;
   logic      victim_dirty;
@@ -152,24 +145,11 @@ module dh_tag_decide
                      (trk_lookup.go_state == GoM));
     go_lost       = trk_lookup.hit && trk_lookup.go_seen &&
                     ((trk_lookup.go_state == GoI) || (trk_lookup.go_state == GoErr));
-    // A port has one request per line in flight, so a read of the keeper's
-    // port that finds its kept line is the kept read itself
-    kept_read_vec = way_match & way_kept & way_own;
-    kept_read     = (op.kind == OpRead) && (kept_read_vec != '0);
-    // A way kept for a port whose R channel is held counts as not kept
-    kept_vec      = cfg.way_mask & way_kept & ~way_held;
-    set_full      = (cfg.way_mask & ~way_pend & ~kept_vec) == '0;
-    set_kept      = kept_vec != '0;
-    kept_stuck    = kept_vec & way_stuck;
-    // a kept line may also be pending for an upgrade, which it must keep
-    kept_taken    = kept_stuck & ~way_busy & ~way_pend;
-    take_kept     = set_full && (op.kind == OpAtomic) && op_head && (kept_taken != '0);
-    curr_read     = set_full && (op.kind == OpRead) && op_head && (kept_stuck != '0);
-    bypass_write  = set_full && (op.kind == OpWrite) && set_kept;
+    kept_read     = kept_read_vec != '0;
   end
 
   dh_tag_plru u_plru (
-      .allowed     (cfg.way_mask & ~way_pend & ~way_busy & ~kept_vec),
+      .allowed     (victim_allowed),
       .way_valid   (way_valid),
       .plru        (plru),
       .victim_found(plru_found),
