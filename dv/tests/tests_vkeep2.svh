@@ -148,16 +148,16 @@
     );
   endfunction
 
-  // A line kept for port 0 is requested once, and again only with a cause
-  // of the reference model since the request before
-  static function automatic void vkeep2_check_kept(tb_env env, line_addr_t line, longint from,
-                                                   string why);
+  // A line read by one read of port is requested once, and again only with
+  // a cause of the reference model since the request before
+  static function automatic void vkeep2_check_causes(tb_env env, line_addr_t line, int port,
+                                                     longint from, string why);
     pin_req fetches[$];
     vkeep2_fetches(env, line, from, fetches);
     if (fetches.size() == 0)
       env.model.error($sformatf("%s: line 0x%0h never requested", why, line));
     for (int k = 1; k < fetches.size(); k++) begin
-      refetch_e cause = env.model.refetch_cause(fetches[k-1], fetches[k], 0, 0);
+      refetch_e cause = env.model.refetch_cause(fetches[k-1], fetches[k], port, 0);
       if (cause != RefetchNone) continue;
       env.model.error($sformatf(
                       "%s: line 0x%0h read requests%s, request %0d with no cause since the one before",
@@ -432,7 +432,7 @@
     vkeep2_okay(env, ops, why);
     env.wait_cycles(10);
     foreach (ops[i]) begin
-      vkeep2_expect(env, line_of(ops[i].aw.addr), from, 1, 1, why);
+      vkeep2_check_causes(env, line_of(ops[i].aw.addr), ops[i].port, from, why);
       vkeep2_other_ops.push_back(ops[i]);
     end
     $display("[%0d] %s: %s, %0d reads of the set answered in %0d cycles while port 0 holds R",
@@ -608,7 +608,7 @@
       end else begin
         kinds[0]++;
         expect_resp(env, op, AxiRespOkay, why);
-        vkeep2_expect(env, line, from, 1, 1, why);
+        vkeep2_check_causes(env, line, op.port, from, why);
       end
     end
     $display(
@@ -713,7 +713,7 @@
       );
     foreach (vkeep2_kept[k]) begin
       string why = $sformatf("kept line %0d", k);
-      vkeep2_check_kept(env, vkeep2_kept[k], from, why);
+      vkeep2_check_causes(env, vkeep2_kept[k], 0, from, why);
       if (kind == Vkeep2Snoop && k == 0 && vkeep2_count(
               env, vkeep2_kept[k], snooped, D2hRdShared
           ) + vkeep2_count(
