@@ -578,7 +578,8 @@ The items below are open. Every test named as failing is listed in
   three also in the reduced build, and `fill_part_go` (the reduced build's seed 3 and
   the wide build's seed 4) and `fill_part_mixed` (the reduced build's seed 2), which
   passed before the registered snoop compares of `dh_arb` and `dh_port` moved their
-  timing. `keep_storm` reports such second fetches (5 in seed
+  timing. `fill_part_mixed` seed 4 fails on it since the reference model takes a snoop
+  as the cause of a second request only when it left the line I. `keep_storm` reports such second fetches (5 in seed
   2) without failing on them. A design that keeps the line with a kept bit per way and
   the allocating port in the tag entry, serves every hit from a kept line, sends a port's
   oldest read as RdCurr (its oldest atomic takes a kept way, a write goes without
