@@ -452,7 +452,8 @@ class eng_agent;
     pair_ar  = ar_cur;
     sample_pair();
     model.r_sample(port, vif.rvalid && !vif.rready);
-    model.r_show(port, vif.rvalid ? shown_burst() : null);
+    if (vif.rvalid) show_beat();
+    else model.r_show(port, null, 0);
     if (aw_shake && ar_shake) pair_held = entries_held();
     if (vif.wvalid && w_q.size() > 0 && w_q[0].t_addr == 0 && !(aw_shake && aw_cur == w_q[0])) begin
       if (w_shake) w_q[0].w_ahead_taken++;
@@ -573,13 +574,25 @@ class eng_agent;
     functional_cover.eng_open(op);
   endfunction
 
-  // Burst whose beat R shows: the oldest read or atomic of the beat's ID
-  // still owed on R
-  function r_burst shown_burst();
+  // Burst whose beat R shows, the oldest read or atomic of the beat's ID
+  // still owed on R, and whether the beat is the last of its line
+  function void show_beat();
     int    index;
+    int    beat;
+    bit    line_end;
     eng_op op = oldest(rd_out, vif.r.id, 1, index);
     if (op == null) op = oldest(wr_out, vif.r.id, 1, index);
-    return op == null ? null : op.r_owed;
+    if (op == null) begin
+      model.r_show(port, null, 0);
+      return;
+    end
+    beat     = op.rdata.size();
+    line_end = op.is_atomic || beat + 1 >= int'(op.beats()) || line_of(
+        beat_addr(op.aw.addr, op.aw.len, op.aw.size, op.aw.burst, beat)
+    ) != line_of(
+        beat_addr(op.aw.addr, op.aw.len, op.aw.size, op.aw.burst, beat + 1)
+    );
+    model.r_show(port, op.r_owed, line_end);
   endfunction
 
   // Burst owed on R, and the first beat of each line's share of it

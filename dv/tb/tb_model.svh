@@ -56,6 +56,7 @@ typedef class pin_req;
 
 // Burst of one port owed on R: a read from its AR, or an atomic that
 // returns data from its AW. An atomic is formed once its AW and W are both in.
+// Each beat is logged when R first shows it and when it is taken.
 class r_burst;
   int     port;
   bit     is_atomic;
@@ -63,7 +64,9 @@ class r_burst;
   int     beats;
   longint t_addr;
   longint t_formed;
+  longint t_sent;
   longint t_left;
+  longint shown_time[$];
   longint beat_time[$];
 endclass
 
@@ -1155,6 +1158,7 @@ class dh_ref_model;
     b.beats     = beats;
     b.t_addr    = now;
     b.t_formed  = formed ? now : Never;
+    b.t_sent    = Never;
     b.t_left    = Never;
     for (int i = r_owed[port].size() - 1; i >= 0; i--)
     if (r_owed[port][i].t_left < now) r_owed[port].delete(i);
@@ -1172,10 +1176,10 @@ class dh_ref_model;
     if (b.beat_time.size() >= b.beats) b.t_left = now;
   endfunction
 
-  function int beats_taken(r_burst b);
-    int taken = 0;
-    foreach (b.beat_time[i]) if (b.beat_time[i] < now) taken++;
-    return taken;
+  function int beats_shown(r_burst b);
+    int shown = 0;
+    foreach (b.shown_time[i]) if (b.shown_time[i] < now) shown++;
+    return shown;
   endfunction
 
   // Burst b is older than burst c for certain. Reads are ordered by AR and
@@ -1187,17 +1191,18 @@ class dh_ref_model;
     return b.t_addr < c.t_addr;
   endfunction
 
-  // An access is its port's oldest line owed on R while no older burst of
-  // the port still owes R, and every beat of its own burst ahead of its line
-  // has been taken. A line that left R is released a cycle later, so a beat
-  // taken in this cycle still counts as owed.
+  // An access is its port's oldest line owed on R that needs a slot while
+  // every older burst of the port has shown its last beat on R, and every
+  // beat of its own burst ahead of its line has been shown. A line whose last
+  // beat R shows holds no slot, whether or not the engine has taken it. The
+  // head moves a cycle later, so a beat first shown in this cycle still counts.
   function bit owed_first(eng_access a);
     r_burst own = a.burst;
-    if (own == null || own.t_formed > now || own.t_left < now) return 0;
-    if (beats_taken(own) < a.r_first) return 0;
+    if (own == null || own.t_formed > now || own.t_sent < now) return 0;
+    if (beats_shown(own) < a.r_first) return 0;
     foreach (r_owed[a.port][i]) begin
       r_burst b = r_owed[a.port][i];
-      if (b == own || b.no_slot || b.t_left < now || b.t_formed > now) continue;
+      if (b == own || b.no_slot || b.t_sent < now || b.t_formed > now) continue;
       if (surely_older(b, own)) return 0;
     end
     return 1;
@@ -1248,15 +1253,20 @@ class dh_ref_model;
     r_held_from[port] = -1;
   endfunction
 
-  // The burst whose beat R shows, each cycle. Its line is the port's oldest
-  // owed on R, and has its data, when every other burst of the port still
-  // owed is younger for certain.
-  function void r_show(int port, r_burst shown);
-    bit head = shown != null;
+  // The burst whose beat R shows, each cycle, and whether that beat ends
+  // its line. The line is the port's oldest owed on R, and has its data, when
+  // the beat does not end it and every other burst of the port that may still
+  // need a slot is younger for certain.
+  function void r_show(int port, r_burst shown, bit line_end);
+    bit head = shown != null && !line_end;
+    if (shown != null && shown.shown_time.size() == shown.beat_time.size()) begin
+      shown.shown_time.push_back(now);
+      if (shown.shown_time.size() >= shown.beats) shown.t_sent = now;
+    end
     if (head)
       foreach (r_owed[port][i]) begin
         r_burst b = r_owed[port][i];
-        if (b == shown || b.no_slot || b.t_left < now) continue;
+        if (b == shown || b.no_slot || b.t_sent < now) continue;
         if (!surely_older(shown, b)) head = 0;
       end
     if (head) begin

@@ -534,8 +534,10 @@
   endtask
 
   // Port 0 holds R over reads A, D (two lines, the first held at the host
-  // behind a slow snoop) and B, in AR order. Only A may leave as RdCurr, and
-  // once A is done the first line of D, but neither its second line nor B.
+  // behind a slow snoop) and B, in AR order. Only A, whose first beat R
+  // shows, may leave as RdCurr, and once A is done the first line of D, but
+  // neither its second line nor B. Port 1 holds R over a one-beat read G,
+  // whose beat then needs no slot, so its next read J may leave as RdCurr.
   // Port 1's atomic load E, held at the host, comes before its read F, so F
   // may not leave as RdCurr while E waits, and E may take a kept way.
   static task automatic t_model_owed_first(tb_env env);
@@ -544,6 +546,8 @@
     line_addr_t c = line_at(env, 2, 22, 3602);
     line_addr_t e = line_at(env, 3, 23, 3603);
     line_addr_t f = line_at(env, 0, 24, 3604);
+    line_addr_t g = line_at(env, 1, 25, 3605);
+    line_addr_t j = line_at(env, 2, 26, 3606);
     eng_agent   first = env.port_agent(0);
     eng_agent   second = env.port_agent(1);
     host_txn    slow;
@@ -552,6 +556,8 @@
     eng_op      op_d;
     eng_op      op_e;
     eng_op      op_f;
+    eng_op      op_g;
+    eng_op      op_j;
     start_up(env);
 
     // Three reads under a held R
@@ -585,6 +591,22 @@
     end
     env.wait_op(op_d, 4 * ModelSlowCycles);
     env.wait_op(op_b);
+
+    // A one-beat read whose beat R shows holds no slot
+    slow = env.host.snoop(j, SnpInv);
+    slow.snoop_delay = ModelSlowCycles;
+    second.hold_r = 1;
+    op_g = second.make(0, paddr_of(g), 0, 4, AxiBurstIncr, 4'b1111, axi_id_t'(ModelHeldId));
+    second.push(op_g);
+    while (!second.vif.rvalid) env.wait_cycles(1);
+    op_j = second.read_line(j, 1, axi_id_t'(ModelLaterId));
+    second.push(op_j);
+    model_wait_addr(env, op_j);
+    env.wait_cycles(2);
+    model_owed(env, j, 1, "J, behind a one-beat read whose beat R shows");
+    second.hold_r = 0;
+    env.wait_op(op_g);
+    env.wait_op(op_j, 4 * ModelSlowCycles);
 
     // An atomic that returns data ahead of a read
     slow = env.host.snoop(e, SnpInv);
