@@ -515,7 +515,9 @@ A read that finds its line gone is a new request and sends a new D2H request. Wh
 way that a request may allocate is pending or kept, one of them kept, an allocating
 write is sent as a non-allocating write (WrInv, or ItoMWr or WrCur for a full line), and
 a port's oldest read that waits for its data is sent as RdCurr when a line of the set is
-kept for a port whose oldest line also waits. Other requests wait for a way.
+kept for a port whose oldest line also waits. Other requests wait for a way. In these
+rules a port's oldest line is its oldest read or data-returning atomic whose last R beat
+has not yet been presented, whether the engine has taken that beat or not.
 
 Secondary merges
 ----------------
