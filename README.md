@@ -581,16 +581,10 @@ The items below are open. Every test named as failing is listed in
 - A read or atomic that is not its port's oldest line owed on R, and finds every allowed
   way of its set pending or kept, waits for a way for as long as the engines of the kept
   reads take R slowly without holding it for 1,024 cycles. No bound is given for it.
-- The escape of a port's oldest read as RdCurr takes the oldest line as the port's
-  return-slot reserve defines it, which passes a line once its last beat is presented on
-  R. The reference model counts a line as owed until the R handshake, so it rejects the
-  RdCurr of a read whose older line waits on R with RREADY low: `keep_mixed_set` seed 4,
-  `keep_storm` seed 14 (not in the list) and the reduced build's `keep_storm` seed 1. The
-  two readings of "oldest line owed on R" in the architecture (section Kept lines) have
-  not been settled.
-- `keep_held_misses` seed 1 fails on its own count of one RdShared per read of the other
-  ports. A port's oldest atomic took the kept way of such a read, as section Kept lines
-  allows, and the read fetched its line again.
+- The reduced build's `keep_storm` seed 1 fails on the test's own check that some request
+  of the storm was answered GO-I or GO-Err. With the kept line, many requests of its one
+  crowded set leave as RdCurr or without allocation, which the check does not count, and
+  the host answered none of the others GO-I or GO-Err. It passed before the kept line.
 - A non-allocating read whose data finds no return-slot credit is dropped at its fill and
   sent again, as the specification states. A read that is not its port's oldest line gets
   a general credit only while the port has slots to spare, so such a read can be sent
