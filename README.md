@@ -432,14 +432,15 @@ builds.
 | `dh_snp` | +301.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_snp NETLIST=1` |
 | `dh_d2hreq` | +151.2 ps | +1233.1 ps | `make unit-timing UNIT=dh_d2hreq NETLIST=1` |
 | `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
-| `dh_mshr` (128 trackers) | -282.6 ps (181 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
+| `dh_mshr` (128 trackers) | -179.4 ps (1,085 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
 | `dh_tag` | -84.0 ps (166 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
 | `dh_port` (one port) | -225.7 ps (12 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
 | `dh_arb` | -186.8 ps (19,231 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
-The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input. Its run before the
-change of the free list's starved flag, which adds one term to a flag off that path,
-gave -190.4 ps on the same start point. The cause of the difference was not traced. The
+The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input and ends at a flop
+inside the unit. Its run before the kept line and the lapse of a starved bank's keep
+gave -282.6 ps on 181 endpoints from the same start point, and the one before that
+-190.4 ps. The causes of the differences were not traced. The
 worst path of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
 where the unit run gives 70%. The worst path of `dh_data` runs from flop to flop inside
