@@ -61,10 +61,33 @@ module dh_arb
   logic                      flush_take;
   pipe_op_t                  flush_op;
 
-  // A replay becomes urgent when a snoop parks on its tracker
+  // Snoop parks of T3 are compared with the request stages one cycle later
+  // from a register, to keep the outcome input off the bank pick. A replay
+  // then becomes urgent in the cycle after the park on its tracker.
+  logic     [NumBanks-1:0] snoop_park_q;
+  trk_idx_t                snoop_trk_q  [NumBanks];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_park_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        snoop_park_q[b] <= snoop_parks_on(tag_outcome_t3[b], tag_outcome_t3[b].trk);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (snoop_parks_on(tag_outcome_t3[b], tag_outcome_t3[b].trk)) begin
+        snoop_trk_q[b] <= tag_outcome_t3[b].trk;
+      end
+    end
+  end
+
   function automatic logic urged(logic replay, logic [BankWidth-1:0] bank, trk_idx_t trk,
-                                 outcome_t outcome[NumBanks]);
-    return replay && snoop_parks_on(outcome[bank], trk);
+                                 logic [NumBanks-1:0] park, trk_idx_t park_trk[NumBanks]);
+    return replay && park[bank] && (park_trk[bank] == trk);
   endfunction
 
   function automatic port_req_t with_urgent(port_req_t request, logic urgent);
@@ -99,16 +122,16 @@ module dh_arb
     assign port_credit = needs_credit(port_arb_req[p].kind, port_arb_req[p].replay);
     assign port_urgent = port_arb_req[p].urgent ||
                          urged(port_arb_req[p].replay, port_arb_req[p].addr[BankWidth-1:0],
-                               port_arb_req[p].trk, tag_outcome_t3);
+                               port_arb_req[p].trk, snoop_park_q, snoop_trk_q);
     assign head_urge   = req_valid[p] &&
                          urged(head_entry.req.replay, head_entry.req.addr[BankWidth-1:0],
-                               head_entry.req.trk, tag_outcome_t3);
+                               head_entry.req.trk, snoop_park_q, snoop_trk_q);
     assign spare_urge  = spare_valid &&
                          urged(spare_entry.req.replay, spare_entry.req.addr[BankWidth-1:0],
-                               spare_entry.req.trk, tag_outcome_t3);
+                               spare_entry.req.trk, snoop_park_q, snoop_trk_q);
     assign aside_urge  = aside_valid &&
                          urged(aside_entry.req.replay, aside_entry.req.addr[BankWidth-1:0],
-                               aside_entry.req.trk, tag_outcome_t3);
+                               aside_entry.req.trk, snoop_park_q, snoop_trk_q);
 
     dh_arb_req #(
         .entry_t(port_entry_t)

@@ -40,6 +40,29 @@ module dh_arb_chk
 );
 
   // ===========================================================================
+  // Snoop parks
+  // ===========================================================================
+  // Parks of the last cycle, from the T3 outcomes
+  logic     [NumBanks-1:0] park_q;
+  trk_idx_t                park_trk_q[NumBanks];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        park_q[b] <= snoop_parks_on(tag_outcome_t3[b], tag_outcome_t3[b].trk);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      park_trk_q[b] <= tag_outcome_t3[b].trk;
+    end
+  end
+
+  // ===========================================================================
   // Request stage
   // ===========================================================================
   // Each accepted request leaves the stage exactly once, by a pick that holds
@@ -121,6 +144,20 @@ module dh_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       port_credit_deficit >= CreditDeficitFloor && port_credit_deficit <= CreditDeficitCeiling)
     else $error("dh_arb: port %0d credit deficit %0d out of range", p, port_credit_deficit);
+
+    // A replay at the head is urgent from the cycle after a snoop parks on
+    // its tracker
+    logic head_parked;
+    logic head_urgent;
+
+    assign head_parked = req_valid[p] && req[p].replay && park_q[req[p].addr[BankWidth-1:0]] &&
+                         (park_trk_q[req[p].addr[BankWidth-1:0]] == req[p].trk);
+    assign head_urgent = req[p].urgent;
+
+    a_parked_replay_urgent :
+    assert property (@(posedge clk) disable iff (!rst_n) head_parked |-> head_urgent)
+    else
+      $error("dh_arb: port %0d replay of tracker %0d not urgent after a snoop park", p, req[p].trk);
   end
 
   a_flush_take_needs_op :
