@@ -34,11 +34,15 @@ module dh_arb_req
     input  logic   aside_urge
 );
 
+  localparam int unsigned NumSlots = 3;
+
   typedef struct packed {
     logic   credit;
     logic   urgent;
     entry_t entry;
   } slot_t;
+
+  typedef logic [NumSlots-1:0] slot_sel_t;
 
   // ===========================================================================
   // Entries
@@ -58,45 +62,70 @@ module dh_arb_req
   // head waits for a credit, so it never waits for the port's other requests
   // to be picked in their banks. An entry already held becomes urgent when a
   // snoop parks on its tracker.
-  logic  head_valid_q;
-  slot_t head_q;
-  slot_t head_cur;
-  logic  spare_valid_q;
-  slot_t spare_q;
-  slot_t spare_cur;
-  logic  aside_valid_q;
-  slot_t aside_q;
-  slot_t aside_cur;
-  slot_t incoming;
-  logic  head_waits;
-  logic  head_yields;
-  logic  aside_open;
-  logic  accept;
-  logic  accept_main;
-  logic  accept_aside;
-  logic  swap;
-  logic  aside_swap;
-  logic  head_load;
-  logic  spare_load;
-  logic  aside_load;
-  logic  spare_from_head;
+  //
+  // Entries stay in the slot they were accepted into, and the head, spare
+  // and aside are one-hot selects of those slots. A pick or swap then moves
+  // only the selects, so the wide payload loads only with an accept and
+  // stays off the bank pick.
+  slot_t     slot_q      [NumSlots];
+  slot_sel_t head_sel_q;
+  slot_sel_t spare_sel_q;
+  slot_sel_t aside_sel_q;
+  slot_sel_t slot_busy;
+  slot_sel_t slot_free;
+  slot_sel_t slot_urge;
+  logic      head_valid_q;
+  logic      spare_valid_q;
+  logic      aside_valid_q;
+  slot_t     head_slot;
+  slot_t     spare_slot;
+  slot_t     aside_slot;
+  logic      head_urgent_cur;
+  logic      spare_urgent_cur;
+  logic      aside_urgent_cur;
+  logic      head_waits;
+  logic      head_yields;
+  logic      aside_open;
+  logic      accept;
+  logic      accept_main;
+  logic      accept_aside;
+  logic      swap;
+  logic      aside_swap;
+  logic      head_load;
+  logic      spare_load;
+  logic      aside_load;
+  logic      spare_from_head;
 
+  // Held entries by their selects
   always_comb begin
-    head_cur         = head_q;
-    head_cur.urgent  = head_q.urgent || head_urge;
-    spare_cur        = spare_q;
-    spare_cur.urgent = spare_q.urgent || spare_urge;
-    aside_cur        = aside_q;
-    aside_cur.urgent = aside_q.urgent || aside_urge;
+    head_slot  = '0;
+    spare_slot = '0;
+    aside_slot = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      head_slot  = head_slot | (head_sel_q[s] ? slot_q[s] : '0);
+      spare_slot = spare_slot | (spare_sel_q[s] ? slot_q[s] : '0);
+      aside_slot = aside_slot | (aside_sel_q[s] ? slot_q[s] : '0);
+    end
+    slot_busy = (head_valid_q ? head_sel_q : '0) | (spare_valid_q ? spare_sel_q : '0) |
+                (aside_valid_q ? aside_sel_q : '0);
+    slot_free = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (!slot_busy[s]) begin
+        slot_free = slot_sel_t'(1) << s;
+      end
+    end
   end
 
-  assign incoming        = '{credit: in_credit, urgent: in_urgent, entry: in_entry};
-  assign head_waits      = head_valid_q && head_q.credit;
-  assign head_yields     = head_valid_q && !head_cur.urgent;
-  assign spare_from_head = spare_valid_q && !spare_q.credit && !aside_valid_q &&
-                           (head_waits || (spare_cur.urgent && head_yields));
+  assign head_urgent_cur  = head_slot.urgent || head_urge;
+  assign spare_urgent_cur = spare_slot.urgent || spare_urge;
+  assign aside_urgent_cur = aside_slot.urgent || aside_urge;
+
+  assign head_waits      = head_valid_q && head_slot.credit;
+  assign head_yields     = head_valid_q && !head_urgent_cur;
+  assign spare_from_head = spare_valid_q && !spare_slot.credit && !aside_valid_q &&
+                           (head_waits || (spare_urgent_cur && head_yields));
   assign aside_open      = !aside_valid_q && spare_valid_q &&
-                           ((spare_q.credit && head_waits) ||
+                           ((spare_slot.credit && head_waits) ||
                             (in_urgent && head_yields && !spare_from_head));
   assign in_ready        = spare_valid_q ? (aside_open && !in_credit) :
                                            !(head_waits && in_credit && !head_permit);
@@ -105,58 +134,70 @@ module dh_arb_req
   assign accept_aside    = accept && spare_valid_q;
 
   assign swap            = spare_from_head && !head_take;
-  assign aside_swap      = aside_valid_q && (head_waits || (aside_cur.urgent && head_yields)) &&
+  assign aside_swap      = aside_valid_q && (head_waits || (aside_urgent_cur && head_yields)) &&
                            !head_take;
   assign head_load       = head_take || swap || aside_swap || (!head_valid_q && accept_main);
   assign spare_load      = swap || (head_valid_q && !head_take && accept_main);
   assign aside_load      = aside_swap || (accept_aside && !head_take);
 
+  // Selects
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q  <= 1'b0;
       spare_valid_q <= 1'b0;
       aside_valid_q <= 1'b0;
+      head_sel_q    <= slot_sel_t'(1);
+      spare_sel_q   <= slot_sel_t'(2);
+      aside_sel_q   <= slot_sel_t'(4);
     end else begin
       if (head_load) begin
         head_valid_q <= spare_valid_q || accept;
+        head_sel_q   <= aside_valid_q ? aside_sel_q :
+                        (spare_valid_q && !accept_aside) ? spare_sel_q : slot_free;
       end
       if (head_take || spare_load) begin
         spare_valid_q <= spare_load || (spare_valid_q && (aside_valid_q || accept_aside));
       end
+      if (spare_load) begin
+        spare_sel_q <= spare_from_head ? head_sel_q : slot_free;
+      end
       if (head_take || aside_load) begin
         aside_valid_q <= aside_load;
+      end
+      if (aside_load) begin
+        aside_sel_q <= aside_valid_q ? head_sel_q : slot_free;
       end
     end
   end
 
-  // Payload flops load only with their valid set; valid above is reset
+  // An accept fills the free slot, and an urge marks the slot it names
+  always_comb begin
+    slot_urge = ((head_valid_q && head_urge) ? head_sel_q : '0) |
+                ((spare_valid_q && spare_urge) ? spare_sel_q : '0) |
+                ((aside_valid_q && aside_urge) ? aside_sel_q : '0);
+  end
+
+  // Payload flops load only with an accept; the selects above are reset
   always_ff @(posedge clk) begin
-    if (head_load) begin
-      head_q <= aside_valid_q ? aside_cur : (spare_valid_q && !accept_aside) ? spare_cur : incoming;
-    end else if (head_urge) begin
-      head_q.urgent <= 1'b1;
-    end
-    if (spare_load) begin
-      spare_q <= spare_from_head ? head_cur : incoming;
-    end else if (spare_urge) begin
-      spare_q.urgent <= 1'b1;
-    end
-    if (aside_load) begin
-      aside_q <= aside_valid_q ? head_cur : incoming;
-    end else if (aside_urge) begin
-      aside_q.urgent <= 1'b1;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (accept && slot_free[s]) begin
+        slot_q[s] <= '{credit: in_credit, urgent: in_urgent, entry: in_entry};
+      end else if (slot_urge[s]) begin
+        slot_q[s].urgent <= 1'b1;
+      end
     end
   end
 
-  assign stage_credit = (head_valid_q && head_q.credit) || (spare_valid_q && spare_q.credit) ||
-                        (aside_valid_q && aside_q.credit);
-  assign head_valid  = head_valid_q;
-  assign head_entry  = head_q.entry;
-  assign head_credit = head_q.credit;
-  assign head_urgent = head_cur.urgent;
-  assign spare_valid = spare_valid_q;
-  assign spare_entry = spare_q.entry;
-  assign aside_valid = aside_valid_q;
-  assign aside_entry = aside_q.entry;
+  assign stage_credit = (head_valid_q && head_slot.credit) ||
+                        (spare_valid_q && spare_slot.credit) ||
+                        (aside_valid_q && aside_slot.credit);
+  assign head_valid   = head_valid_q;
+  assign head_entry   = head_slot.entry;
+  assign head_credit  = head_slot.credit;
+  assign head_urgent  = head_urgent_cur;
+  assign spare_valid  = spare_valid_q;
+  assign spare_entry  = spare_slot.entry;
+  assign aside_valid  = aside_valid_q;
+  assign aside_entry  = aside_slot.entry;
 
 endmodule

@@ -21,7 +21,10 @@ module dh_arb_req_chk #(
     input logic [EntryWidth-1:0] spare_entry,
     input logic                  aside_valid,
     input logic                  aside_credit,
-    input logic [EntryWidth-1:0] aside_entry
+    input logic [EntryWidth-1:0] aside_entry,
+    input logic [           2:0] head_sel,
+    input logic [           2:0] spare_sel,
+    input logic [           2:0] aside_sel
 );
 
   typedef logic [EntryWidth-1:0] entry_t;
@@ -133,6 +136,18 @@ module dh_arb_req_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !check_q) aside_valid |-> spare_valid)
   else $error("dh_arb_req: aside entry without a spare");
 
+  // Each held entry names a slot of its own
+  a_slot_selects :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_q) (!head_valid || $onehot(
+      head_sel
+  )) && (!spare_valid || $onehot(
+      spare_sel
+  )) && (!aside_valid || $onehot(
+      aside_sel
+  )) && (!spare_valid || (head_sel & spare_sel) == '0) &&
+      (!aside_valid || ((head_sel | spare_sel) & aside_sel) == '0))
+  else $error("dh_arb_req: held entries share a slot");
+
   a_stage_count :
   assert property (@(posedge clk) disable iff (!rst_n || !check_q) stage_count == shadow_count)
   else $error("dh_arb_req: request lost or duplicated");
@@ -199,9 +214,12 @@ bind dh_arb_req dh_arb_req_chk #(
     .head_take   (head_take),
     .stage_credit(stage_credit),
     .spare_valid (spare_valid_q),
-    .spare_credit(spare_q.credit),
-    .spare_entry (spare_q.entry),
+    .spare_credit(spare_slot.credit),
+    .spare_entry (spare_slot.entry),
     .aside_valid (aside_valid_q),
-    .aside_credit(aside_q.credit),
-    .aside_entry (aside_q.entry)
+    .aside_credit(aside_slot.credit),
+    .aside_entry (aside_slot.entry),
+    .head_sel    (head_sel_q),
+    .spare_sel   (spare_sel_q),
+    .aside_sel   (aside_sel_q)
 );

@@ -107,8 +107,8 @@ module dh_arb_req_formal #(
 
   assign accept      = in_valid && in_ready;
   assign head        = '{credit: head_credit, entry: head_entry};
-  assign spare       = '{credit: u_req.spare_q.credit, entry: spare_entry};
-  assign aside       = '{credit: u_req.aside_q.credit, entry: aside_entry};
+  assign spare       = '{credit: u_req.spare_slot.credit, entry: spare_entry};
+  assign aside       = '{credit: u_req.aside_slot.credit, entry: aside_entry};
 
   // a pick removes the oldest shadow entry equal to the head
   always_comb begin
