@@ -859,6 +859,11 @@ in their banks. An entry that becomes urgent while it is held moves in the same 
 spare is not swapped while the aside entry is held, and then waits for the aside entry
 to be picked.
 
+The head, spare and aside entry are roles of three slots. A request is written into a
+slot that is free at the start of the cycle and stays there until its pick, and the
+roles are one-hot selects of the slots. A pick or a swap moves only the selects, so the
+load enables of the wide entries depend on the accept alone and not on the bank pick.
+
 Lookup pick
 -----------
 
@@ -935,8 +940,9 @@ counting a park at T3 in the F2 cycle. A snoop that parks later makes the replay
 wherever the replay then is. The port registers each T3 snoop park and compares it in
 the next cycle with the tracker of each entry the tracker owns and of each replay that
 waits, is presented or is issued, so a park reaches the port's pick one cycle after T3.
-``dh_arb`` compares it with its request stage and with the request presented in the T3
-cycle. An owned entry keeps such a park in its urgent flag, which takes effect when the
+``dh_arb`` registers each T3 snoop park as well and compares it in the next cycle with
+its request stage and with the request then presented, so a held replay becomes urgent
+one cycle after the park. An owned entry keeps such a park in its urgent flag, which takes effect when the
 entry is woken as a write or atomic replay by ``mshr_port_wake`` or as a replay by a
 merge wake. A park in the cycle in which the wake arrives, which the F2 decision cannot
 see, is therefore counted. So is a park on a tracker that holds merged requests or a read
