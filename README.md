@@ -417,7 +417,7 @@ builds.
 | `dh_mshr` (128 trackers) | -282.6 ps (181 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
 | `dh_tag` | -84.0 ps (166 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
 | `dh_port` (one port) | -225.7 ps (12 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
-| `dh_arb` | -186.8 ps (19,231 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
+| `dh_arb` | +1.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
 The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input. Its run before the
 change of the free list's starved flag, which adds one term to a flag off that path,
@@ -425,10 +425,13 @@ gave -190.4 ps on the same start point. The cause of the difference was not trac
 worst path of `dh_tag`
 ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
 where the unit run gives 70%. The worst path of `dh_data` runs from flop to flop inside
-the unit. `dh_arb` compares the line of the presented snoop with the port heads from a
-registered copy, and its worst paths now start at its `tag_outcome_t3` input. The run
-before that change gave -216.1 ps, and the one before the rank of owed kept writes
--116.8 ps. `dh_port` compares the snoop parks of T3 with its entries from a registered
+the unit. `dh_arb` compares the snoop parks of T3 with its request stages from a
+registered copy, and a pick or swap in a request stage moves only the selects of the
+slots that hold the entries, so the wide entries load only with an accept. The run
+before these two changes gave -186.8 ps on 19,231 endpoints, with the worst paths at the
+`tag_outcome_t3` input. The worst path of `dh_arb` now runs from its `csr_arb_port_weight`
+input through the reload compare and the charge of a port's credit deficit, and the next
+from its `snp_arb_op` input to `arb_snp_ready` (+3 ps). `dh_port` compares the snoop parks of T3 with its entries from a registered
 copy (-436.8 ps before), and its worst paths now start at a flop inside the unit.
 `dh_amo` closes setup after
 detailed route with the present constraints (see Layout).
@@ -711,8 +714,9 @@ The items below are open. Every test named as failing is listed in
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
 - The block does not meet 575 MHz. `dh_evict` misses it by 621.5 ps, `dh_mshr` by
-  282.6 ps, `dh_port` by 225.7 ps, `dh_arb` by 186.8 ps, `dh_data` by 89.8 ps and
-  `dh_tag` by 84.0 ps under the present constraints (see Timing). `dh_snp`
+  282.6 ps, `dh_port` by 225.7 ps, `dh_data` by 89.8 ps and `dh_tag` by 84.0 ps under
+  the present constraints (see Timing). `dh_arb` closes at floorplan with 1.0 ps to
+  spare. `dh_snp`
   closes at floorplan but misses by 27.1 ps after
 detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
