@@ -579,7 +579,9 @@ The items below are open. Every test named as failing is listed in
   the wide build's seed 4) and `fill_part_mixed` (the reduced build's seed 2), which
   passed before the registered snoop compares of `dh_arb` and `dh_port` moved their
   timing. `fill_part_mixed` seed 4 fails on it since the reference model takes a snoop
-  as the cause of a second request only when it left the line I. `keep_storm` reports such second fetches (5 in seed
+  as the cause of a second request only when it left the line I, and `fill_part_reads`
+  seed 1 and `fill_part_credits` seed 4 of the reduced build and seed 1 of the wide
+  build since the test no longer takes a younger open read of the port as a cause. `keep_storm` reports such second fetches (5 in seed
   2) without failing on them. A design that keeps the line with a kept bit per way and
   the allocating port in the tag entry, serves every hit from a kept line, sends a port's
   oldest read as RdCurr (its oldest atomic takes a kept way, a write goes without
