@@ -21,6 +21,14 @@
   localparam int Vkeep2TagBase = 5200;
   localparam axi_id_t Vkeep2HeldId = 8'h30;
 
+  // Cycles of the R-held release, derived in vkeep2_free_at
+  localparam longint Vkeep2ReportCycles = 2;
+  localparam longint Vkeep2ParkCycles = 13;
+  localparam longint Vkeep2FillCycles = 6;
+  localparam longint Vkeep2BeatCycles = 2;
+  localparam longint Vkeep2ReplayCycles = 16;
+  localparam longint Vkeep2WriteCycles = 16;
+
   // Held-port test kinds
   localparam int Vkeep2Writes = 0;
   localparam int Vkeep2Flush = 1;
@@ -37,6 +45,13 @@
   static line_addr_t vkeep2_kept[$];
   static eng_op      vkeep2_other_ops[$];
   static int         vkeep2_next_id[MaxPorts];
+  static int         vkeep2_kind;
+  static int         vkeep2_ways;
+  static bit         vkeep2_watching;
+  static longint     vkeep2_r_since[MaxPorts];
+  static longint     vkeep2_hold_from[$];
+  static longint     vkeep2_hold_to[$];
+  static int         vkeep2_kept_hold[$];
 
   // ===========================================================================
   // Helpers
@@ -189,6 +204,235 @@
       expect_resp(env, ops[i], AxiRespOkay, why);
     end
   endtask
+
+  // First cycle of each port's current run of R valid without a handshake,
+  // -1 while there is none. Sampled after the testbench drives RREADY, as
+  // the ports sample.
+  static task automatic vkeep2_watch_r(tb_env env);
+    foreach (vkeep2_r_since[p]) vkeep2_r_since[p] = -1;
+    while (vkeep2_watching) begin
+      @(negedge env.hvif.clk);
+      #1;
+      foreach (env.ports[p]) begin
+        if (env.ports[p].vif.rvalid !== 1'b1 || env.ports[p].vif.rready === 1'b1)
+          vkeep2_r_since[p] = -1;
+        else if (vkeep2_r_since[p] < 0) vkeep2_r_since[p] = env.cycle;
+      end
+    end
+  endtask
+
+  static task automatic vkeep2_watch_start(tb_env env);
+    vkeep2_watching = 1;
+    fork
+      vkeep2_watch_r(env);
+    join_none
+    env.wait_cycles(1);
+  endtask
+
+  // ===========================================================================
+  // Bounds of the R-held release
+  // ===========================================================================
+  // From the Architecture, section "Kept lines". A way kept for a port counts
+  // as not kept once the port has held a line on R without a handshake in
+  // each of the last RHeldCycles cycles. The port reports that from a flop
+  // and dh_tag registers the report at T1, so T2 sees it 2 cycles after the
+  // last cycle of the count (Vkeep2ReportCycles). A miss parked on the set
+  // is presented again 8 cycles after its outcome, one cycle after T2, is
+  // picked at most 2 cycles later, as the 10-cycle idle read hit allows, and
+  // reaches T2 three cycles after the pick, so 13 cycles after the first T2
+  // that sees the report (Vkeep2ParkCycles), behind at most one pick of each
+  // other port. Its own round trip is the request at T3, the host latency,
+  // 6 cycles from GO and data to F2 and the two beats of the line, or 16
+  // cycles from F2 to B for a write or atomic replayed up to D5, as the
+  // constant of the contention bound counts. A write sent without
+  // allocation takes 16 cycles from AW to its request and 16 from the pull
+  // to B. The beats of the line also wait for those of other lines of the
+  // port that leave R first. A miss that finds the ways taken by other
+  // misses of the set waits one such round for the misses already in flight
+  // and one for each way's worth sent ahead of it.
+  static function automatic longint vkeep2_free_at(longint held_from);
+    return held_from + longint'(RHeldCycles) - 1 + longint'(Vkeep2ReportCycles);
+  endfunction
+
+  static function automatic longint vkeep2_trip(tb_env env, eng_op op, d2h_req_opcode_e opcode);
+    longint latency = longint'(env.cfg.fixed_lat);
+    if (opcode inside {D2hWrInv, D2hItoMWr, D2hWrCur}) return latency + Vkeep2WriteCycles;
+    if (op.is_write) return latency + Vkeep2FillCycles + Vkeep2ReplayCycles;
+    return latency + Vkeep2FillCycles + Vkeep2BeatCycles;
+  endfunction
+
+  // R beats of other accesses in ops of the port of op that ended between
+  // from and op, which op's own beats may have waited for
+  static function automatic longint vkeep2_r_ahead(eng_op ops[$], eng_op op, longint from);
+    longint beats = 0;
+    foreach (ops[i])
+    if (ops[i] != op && ops[i].port == op.port && ops[i].t_end > from && ops[i].t_end < op.t_end)
+      beats += longint'(ops[i].rdata.size());
+    return beats;
+  endfunction
+
+  static function automatic longint vkeep2_round(tb_env env);
+    return 1 + longint'(env.cfg.fixed_lat) + Vkeep2FillCycles + Vkeep2ReplayCycles +
+        Vkeep2ParkCycles + longint'(env.ports.size());
+  endfunction
+
+  static function automatic bit vkeep2_in_set(tb_env env, line_addr_t line);
+    return int'(line % line_addr_t'(NumBanks)) == vkeep2_bank &&
+        int'((line / line_addr_t'(NumBanks)) % line_addr_t'(env.cfg.bank_sets)) == vkeep2_set;
+  endfunction
+
+  static function automatic bit vkeep2_allocating(d2h_req_opcode_e op);
+    return op inside {D2hRdShared, D2hRdAny, D2hRdOwn, D2hRdOwnNoData};
+  endfunction
+
+  // First request of a line from cycle from on that an engine access sends
+  static function automatic pin_req vkeep2_first_req(tb_env env, line_addr_t line, longint from);
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.req.addr != line || r.time_sent < from) continue;
+      if (r.req.opcode inside {D2hRdShared, D2hRdAny, D2hRdCurr, D2hRdOwn, D2hRdOwnNoData, D2hWrInv,
+                               D2hItoMWr, D2hWrCur})
+        return r;
+    end
+    return null;
+  endfunction
+
+  // Allocating requests of other lines of the set sent from from to before to
+  static function automatic int vkeep2_ahead(tb_env env, line_addr_t line, longint from,
+                                             longint to);
+    int count = 0;
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.time_sent < from || r.time_sent >= to || r.req.addr == line) continue;
+      if (vkeep2_allocating(r.req.opcode) && vkeep2_in_set(env, r.req.addr)) count++;
+    end
+    return count;
+  endfunction
+
+  // Accesses of new lines of the set by the other ports while port 0 holds
+  // R from held_from, against the bounds above. A write decided while every
+  // way is kept goes out at once without allocation. No other access
+  // allocates before the hold's RHeldCycles-th cycle, unless early is set
+  // because a way of the set was freed by other means.
+  static function automatic void vkeep2_check_set(tb_env env, eng_op ops[$], longint held_from,
+                                                  bit early, string why);
+    longint free_at = vkeep2_free_at(held_from);
+    longint round = vkeep2_round(env);
+    longint park = Vkeep2ParkCycles + longint'(env.ports.size()) + 1;
+    foreach (ops[i]) begin
+      eng_op      op = ops[i];
+      line_addr_t line = line_of(op.aw.addr);
+      pin_req     r = vkeep2_first_req(env, line, op.t_addr);
+      bit         bypass;
+      longint     start;
+      longint     limit;
+      longint     trip;
+      int         ahead;
+      int         rounds;
+      if (r == null) begin
+        if (!op.is_write || op.is_atomic || op.bresp == AxiRespOkay)
+          env.model.error($sformatf("%s: %s: no request of its line sent", why, op.name()));
+        continue;
+      end
+      bypass = r.req.opcode inside {D2hWrInv, D2hItoMWr, D2hWrCur};
+      if (op.is_write && !op.is_atomic && op.t_addr + Vkeep2WriteCycles < free_at) begin
+        if (!bypass)
+          env.model.error($sformatf(
+                          "%s: %s, AW at %0d, sent %s at %0d while every way was kept, expected WrInv, ItoMWr or WrCur",
+                          why,
+                          op.name(),
+                          op.t_addr,
+                          r.req.opcode.name(),
+                          r.time_sent
+                          ));
+        else if (op.t_end > op.t_addr + Vkeep2WriteCycles + vkeep2_trip(env, op, r.req.opcode))
+          env.model.error($sformatf(
+                          "%s: %s sent without allocation, AW at %0d, B at %0d, bound %0d cycles",
+                          why,
+                          op.name(),
+                          op.t_addr,
+                          op.t_end,
+                          Vkeep2WriteCycles + vkeep2_trip(
+                              env, op, r.req.opcode
+                          )
+                          ));
+        continue;
+      end
+      if (!early && vkeep2_allocating(
+              r.req.opcode
+          ) && r.time_sent < held_from + longint'(RHeldCycles) - 1)
+        env.model.error($sformatf(
+                        "%s: %s, address at %0d, sent %s at %0d, before cycle %0d of the R hold from %0d",
+                        why,
+                        op.name(),
+                        op.t_addr,
+                        r.req.opcode.name(),
+                        r.time_sent,
+                        RHeldCycles,
+                        held_from
+                        ));
+      start = op.t_addr > free_at ? op.t_addr : free_at;
+      ahead = vkeep2_ahead(env, line, start, r.time_sent);
+      rounds = (ahead + vkeep2_ways - 1) / vkeep2_ways + 1;
+      limit = start + park + longint'(rounds) * round;
+      if (r.time_sent > limit)
+        env.model.error($sformatf(
+                        "%s: %s, address at %0d, sent %s at %0d, bound %0d (R held from %0d, %0d requests of the set ahead)",
+                        why,
+                        op.name(),
+                        op.t_addr,
+                        r.req.opcode.name(),
+                        r.time_sent,
+                        limit,
+                        held_from,
+                        ahead
+                        ));
+      trip = vkeep2_trip(env, op, r.req.opcode) + vkeep2_r_ahead(ops, op, r.time_sent);
+      if (op.t_end > r.time_sent + trip)
+        env.model.error($sformatf(
+                        "%s: %s done at %0d, %0d cycles after its %s at %0d, bound %0d",
+                        why,
+                        op.name(),
+                        op.t_end,
+                        op.t_end - r.time_sent,
+                        r.req.opcode.name(),
+                        r.time_sent,
+                        trip
+                        ));
+    end
+  endfunction
+
+  // A kept line may be fetched once more, after R is raised, when an
+  // allocating request of another line of the set was sent while its way
+  // counted as not kept
+  static function automatic bit vkeep2_may_lose(tb_env env, int k);
+    int     hold = vkeep2_kept_hold[k];
+    longint from = vkeep2_free_at(vkeep2_hold_from[hold]);
+    longint to = vkeep2_hold_to[hold];
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.time_sent < from || r.time_sent > to || r.req.addr == vkeep2_kept[k]) continue;
+      if (vkeep2_allocating(r.req.opcode) && vkeep2_in_set(env, r.req.addr)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Requests of a kept line beyond the first wait for the release of R
+  static function automatic void vkeep2_refetch_after(tb_env env, int k, longint from, string why);
+    pin_req fetches[$];
+    longint released = vkeep2_hold_to[vkeep2_kept_hold[k]];
+    vkeep2_fetches(env, vkeep2_kept[k], from, fetches);
+    for (int n = 1; n < fetches.size(); n++)
+    if (fetches[n].time_sent < released)
+      env.model.error($sformatf(
+                      "%s: line 0x%0h %s at %0d, before port 0 raised R at %0d",
+                      why,
+                      vkeep2_kept[k],
+                      fetches[n].req.opcode.name(),
+                      fetches[n].time_sent,
+                      released
+                      ));
+  endfunction
 
   // ===========================================================================
   // A read filled without a return slot and a read of its set
@@ -380,6 +624,7 @@
       env.ports[0].push(op);
       vkeep2_held_ops.push_back(op);
       vkeep2_kept.push_back(line);
+      vkeep2_kept_hold.push_back(vkeep2_hold_from.size());
       kept_ops.push_back(op);
     end
     for (int k = 1; k < 4; k++) begin
@@ -392,6 +637,13 @@
     foreach (kept_ops[k])
       if (kept_ops[k].done)
         env.model.error($sformatf("%s answered while port 0 holds R", kept_ops[k].name()));
+    if (vkeep2_r_since[0] < 0)
+      $fatal(1, "[%0d] %s: port 0 holds no line on R", env.cycle, env.test_name);
+    vkeep2_hold_from.push_back(vkeep2_r_since[0]);
+    vkeep2_hold_to.push_back(Never);
+    $display(
+        "[%0d] %s: %0d lines kept, port 0 R held from %0d, kept ways free for other misses from %0d",
+        env.cycle, env.test_name, count, vkeep2_hold_from[$], vkeep2_free_at(vkeep2_hold_from[$]));
   endtask
 
   // Allocating reads of new lines of the set from every other port, all
@@ -410,6 +662,7 @@
     vkeep2_wait_all(env, ops, Vkeep2OpLimit, why);
     vkeep2_okay(env, ops, why);
     env.wait_cycles(10);
+    vkeep2_check_set(env, ops, vkeep2_hold_from[$], vkeep2_kind == Vkeep2Snoop, why);
     foreach (ops[i]) begin
       vkeep2_expect(env, line_of(ops[i].aw.addr), from, 1, 1, why);
       vkeep2_other_ops.push_back(ops[i]);
@@ -419,6 +672,7 @@
   endtask
 
   static task automatic vkeep2_release(tb_env env);
+    vkeep2_hold_to[vkeep2_hold_to.size()-1] = env.cycle;
     env.ports[0].hold_r = 0;
     vkeep2_wait_all(env, vkeep2_held_ops, Vkeep2OpLimit, "port 0 after R released");
     vkeep2_okay(env, vkeep2_held_ops, "port 0 after R released");
@@ -571,15 +825,16 @@
     end
     vkeep2_wait_all(env, ops, Vkeep2OpLimit, why);
     env.wait_cycles(10);
+    vkeep2_check_set(env, ops, vkeep2_hold_from[$], 0, why);
     foreach (ops[i]) begin
       eng_op      op = ops[i];
       line_addr_t line = line_of(op.aw.addr);
       vkeep2_other_ops.push_back(op);
       if (op.is_atomic) begin
         kinds[3]++;
-        // no outcome is stated for an atomic that finds every allowed way kept
+        // an atomic waits for a way, as the keeping port's oldest line has its data
         if (op.bresp == AxiRespSlvErr) slverr++;
-        else if (op.bresp != AxiRespOkay)
+        if (op.bresp != AxiRespOkay)
           env.model.error($sformatf("%s: %s: B %s", why, op.name(), op.bresp.name()));
       end else if (op.is_write) begin
         kinds[1]++;
@@ -619,33 +874,25 @@
     end
   endtask
 
-  // Cycles at which atomics of the other ports sent RdOwn for their lines
-  static function automatic void vkeep2_atomic_owns(tb_env env, longint from, ref longint owns[$]);
-    owns.delete();
-    foreach (vkeep2_other_ops[i]) begin
-      eng_op op = vkeep2_other_ops[i];
-      if (!op.is_atomic) continue;
-      foreach (env.model.req_history[k]) begin
-        pin_req r = env.model.req_history[k];
-        if (r.req.addr == line_of(op.aw.addr) && r.req.opcode == D2hRdOwn && r.time_sent >= from)
-          owns.push_back(r.time_sent);
-      end
-    end
-  endfunction
-
   // Every allowed way of the set (two) is kept for port 0, whose R stays low
   // until the checks of the kind have run. In each kind the other ports also
-  // read new lines of the set, and a kept line must not be their victim.
+  // read new lines of the set. Their misses wait until port 0 has held R for
+  // RHeldCycles cycles, when the kept ways become ordinary victims, and then
+  // complete within the bounds of vkeep2_check_set. A kept line is fetched
+  // again after R is raised only when it may have been such a victim, or
+  // was taken by a snoop or flush.
   //
   // keep_held_writes: writes (full and partial) and atomics of the kept lines
   // from the other ports complete, the partial write hits within their bound.
   // keep_held_flush: a flush of the partition, and then one of everything,
   // each beside kept lines of its own, ends, and each kept read is answered
-  // after R is raised, with a new request allowed where a flush took its line.
+  // after R is raised.
   // keep_held_misses: reads, writes and atomics that miss in the set
-  // complete. A port's oldest read may leave as RdCurr, a write without
-  // allocation, and a port's oldest atomic may take a kept way, whose read
-  // then sends a new request (Interface Specification, section GO outcomes).
+  // complete. A write is sent at once without allocation while every way
+  // is kept, and the atomics wait for a way and end OKAY, as port 0's oldest
+  // line has its data (Interface Specification, section GO outcomes). A
+  // port's oldest read may still leave as RdCurr where another port keeps a
+  // line of the set for a moment.
   // keep_held_snoop: SnpInv and SnpData of kept lines are answered within 40
   // cycles, and the read of the invalidated line sends a new request.
   static task automatic vkeep2_held(tb_env env, int kind);
@@ -654,16 +901,20 @@
     longint snooped = 0;
     longint worst_snoop = 0;
     int     first_kept;
-    int     taken = 0;
-    longint owns[$];
     vkeep2_tag  = Vkeep2TagBase + 1000 + 100 * seed;
     vkeep2_bank = seed % int'(NumBanks);
     vkeep2_set  = (9 + 7 * seed) % int'(env.cfg.bank_sets);
     vkeep2_held_ops.delete();
     vkeep2_kept.delete();
     vkeep2_other_ops.delete();
+    vkeep2_kept_hold.delete();
+    vkeep2_hold_from.delete();
+    vkeep2_hold_to.delete();
+    vkeep2_kind = kind;
+    vkeep2_ways = 2;
     env.hang_limit = 100000;
     start_up(env);
+    vkeep2_watch_start(env);
     vkeep2_host(env, Vkeep2Latency);
     env.cfg.allow_alloc_curr = 1;
     env.set_way_mask(0, 8'h03);
@@ -707,7 +958,6 @@
           )
       );
     first_kept = kind == Vkeep2Flush ? vkeep2_kept.size() - 2 : 0;
-    vkeep2_atomic_owns(env, from, owns);
     for (int k = 0; k < vkeep2_kept.size(); k++) begin
       string why = $sformatf("kept line %0d", k);
       if (k < first_kept) begin
@@ -725,14 +975,6 @@
                               env, vkeep2_kept[k], from
                           )
                           ));
-      end else if (kind == Vkeep2Misses) begin
-        pin_req fetches[$];
-        int     owned;
-        owned = 0;
-        vkeep2_fetches(env, vkeep2_kept[k], from, fetches);
-        if (fetches.size() == 2) foreach (owns[i]) if (owns[i] < fetches[1].time_sent) owned++;
-        if (fetches.size() == 2 && owned > taken) taken++;
-        else vkeep2_expect(env, vkeep2_kept[k], from, 1, 0, {why, ", no atomic took its way"});
       end else if (kind == Vkeep2Snoop && k == 0) begin
         vkeep2_expect(env, vkeep2_kept[k], from, 2, 1, {why, ", invalidated by SnpInv"});
         if (vkeep2_count(
@@ -741,10 +983,27 @@
                 env, vkeep2_kept[k], snooped, D2hRdCurr
             ) != 1)
           env.model.error($sformatf("%s: no new request after the SnpInv at %0d", why, snooped));
+      end else if (vkeep2_may_lose(env, k)) begin
+        int count = vkeep2_count(
+            env, vkeep2_kept[k], from, D2hRdShared
+        ) + vkeep2_count(
+            env, vkeep2_kept[k], from, D2hRdCurr
+        );
+        if (count < 1 || count > 2)
+          env.model.error($sformatf(
+                          "%s, a victim once R was held: line 0x%0h read requests%s, expected 1 or 2",
+                          why,
+                          vkeep2_kept[k],
+                          vkeep2_list(
+                              env, vkeep2_kept[k], from
+                          )
+                          ));
       end else begin
         vkeep2_expect(env, vkeep2_kept[k], from, 1, 0, why);
       end
+      vkeep2_refetch_after(env, k, from, why);
     end
+    vkeep2_watching = 0;
     if (kind == Vkeep2Snoop) env.measure({env.test_name, "_snoop"}, real'(worst_snoop));
     env.set_way_mask(0, 8'hff);
     env.cfg.allow_alloc_curr = 0;
