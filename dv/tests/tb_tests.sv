@@ -1702,6 +1702,7 @@ package dh_tb_tests_pkg;
     `include "tests_vcredit.svh"
     `include "tests_vkeep2.svh"
     `include "tests_vadv.svh"
+    `include "tests_vkeep3.svh"
 
     // ===========================================================================
     // Selection
@@ -1738,6 +1739,7 @@ package dh_tb_tests_pkg;
       if (!found) run_vcredit_test(name, env, found);
       if (!found) run_vkeep2_test(name, env, found);
       if (!found) run_vadv_test(name, env, found);
+      if (!found) run_vkeep3_test(name, env, found);
       if (!found) $fatal(1, "unknown test %s", name);
     endtask
 

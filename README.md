@@ -575,7 +575,11 @@ The items below are open. Every test named as failing is listed in
   `keep_set_reads` (22 to 29 RdShared for each round of 16 reads of one set with R
   ready) and the four `keep_held` tests (one engine holds R for good over two kept ways
   while other ports write the kept lines, miss in the set, flush or snoop), the last
-  three also in the reduced build, and `fill_part_go` (the reduced build's seed 3 and
+  three also in the reduced build, `keep_upgrade_read` (a kept line upgraded by another
+  port's write), `keep_write_bypass` (writes to a set of kept ways send RdOwn instead of
+  going out without allocation), `keep_oldest_curr` (two ports' oldest reads take each
+  other's kept ways instead of leaving as RdCurr) and `keep_held_release` (a miss takes a
+  way kept for a port holding R before the 1,024-cycle hold), each in both builds, and `fill_part_go` (the reduced build's seed 3 and
   the wide build's seed 4) and `fill_part_mixed` (the reduced build's seed 2), which
   passed before the registered snoop compares of `dh_arb` and `dh_port` moved their
   timing. `keep_storm` reports such second fetches (5 in seed
