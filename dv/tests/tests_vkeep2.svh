@@ -95,14 +95,16 @@
   endfunction
 
   // A read of the line answered with exactly the requests given, RdCurr
-  // counted only when the port's oldest read may take it (contract of the
-  // kept line, rule 3)
+  // counted only where the test allows it and the reference model found the
+  // read its port's oldest line owed on R
   static function automatic void vkeep2_expect(tb_env env, line_addr_t line, longint from,
                                                int shared, bit curr_ok, string why);
-    int rdshared = vkeep2_count(env, line, from, D2hRdShared);
-    int rdcurr = vkeep2_count(env, line, from, D2hRdCurr);
-    int rdany = vkeep2_count(env, line, from, D2hRdAny);
-    bit good = (rdshared + rdcurr + rdany == shared) && (curr_ok || rdcurr == 0);
+    pin_req fetches[$];
+    bit     good;
+    vkeep2_fetches(env, line, from, fetches);
+    good = fetches.size() == shared;
+    foreach (fetches[k])
+    if (fetches[k].req.opcode == D2hRdCurr && !(curr_ok && fetches[k].owed_first)) good = 0;
     if (!good)
       env.model.error($sformatf(
                       "%s: line 0x%0h read requests%s, expected %0d RdShared%s",
@@ -159,6 +161,29 @@
         vkeep2_id(
             env, port)
     );
+  endfunction
+
+  // A line kept for port 0 is requested once, and again only with a cause
+  // of the reference model since the request before
+  static function automatic void vkeep2_check_kept(tb_env env, line_addr_t line, longint from,
+                                                   string why);
+    pin_req fetches[$];
+    vkeep2_fetches(env, line, from, fetches);
+    if (fetches.size() == 0)
+      env.model.error($sformatf("%s: line 0x%0h never requested", why, line));
+    for (int k = 1; k < fetches.size(); k++) begin
+      refetch_e cause = env.model.refetch_cause(fetches[k-1], fetches[k], 0, 0);
+      if (cause != RefetchNone) continue;
+      env.model.error($sformatf(
+                      "%s: line 0x%0h read requests%s, request %0d with no cause since the one before",
+                      why,
+                      line,
+                      vkeep2_list(
+                          env, line, from
+                      ),
+                      k + 1
+                      ));
+    end
   endfunction
 
   static task automatic vkeep2_host(tb_env env, int latency);
@@ -402,21 +427,6 @@
     end
   endfunction
 
-  // A kept line may be fetched once more, after R is raised, when an
-  // allocating request of another line of the set was sent while its way
-  // counted as not kept
-  static function automatic bit vkeep2_may_lose(tb_env env, int k);
-    int     hold = vkeep2_kept_hold[k];
-    longint from = vkeep2_free_at(vkeep2_hold_from[hold]);
-    longint to = vkeep2_hold_to[hold];
-    foreach (env.model.req_history[i]) begin
-      pin_req r = env.model.req_history[i];
-      if (r.time_sent < from || r.time_sent > to || r.req.addr == vkeep2_kept[k]) continue;
-      if (vkeep2_allocating(r.req.opcode) && vkeep2_in_set(env, r.req.addr)) return 1;
-    end
-    return 0;
-  endfunction
-
   // Requests of a kept line beyond the first wait for the release of R
   static function automatic void vkeep2_refetch_after(tb_env env, int k, longint from, string why);
     pin_req fetches[$];
@@ -457,7 +467,6 @@
     vkeep2_tag = Vkeep2TagBase;
     start_up(env);
     vkeep2_host(env, Vkeep2Latency);
-    env.cfg.allow_alloc_curr = 1;
     env.set_way_mask(0, 8'h01);
 
     for (int round = 0; round < 2; round++) begin
@@ -541,7 +550,6 @@
                         "round 1: Y answered at %0d, before X at %0d", y_op.t_end, x_op.t_end));
     end
     env.set_way_mask(0, 8'hff);
-    env.cfg.allow_alloc_curr = 0;
     env.finish();
   endtask
 
@@ -562,7 +570,6 @@
     vkeep2_tag = Vkeep2TagBase + 100 * seed;
     start_up(env);
     vkeep2_host(env, latency);
-    env.cfg.allow_alloc_curr = 1;
     $display("%s: host at %0d cycles, %0d reads per round", env.test_name, latency, reads);
     for (int round = 0; round < Vkeep2SetRounds; round++) begin
       int         bank = (seed + round) % int'(NumBanks);
@@ -593,7 +600,6 @@
       env.model.error($sformatf("%0d snoops sent, none expected", env.host.snoops_sent));
     env.measure({env.test_name, "_rdshared"}, real'(shared));
     env.measure({env.test_name, "_rdcurr"}, real'(curr));
-    env.cfg.allow_alloc_curr = 0;
     env.finish();
   endtask
 
@@ -878,9 +884,10 @@
   // until the checks of the kind have run. In each kind the other ports also
   // read new lines of the set. Their misses wait until port 0 has held R for
   // RHeldCycles cycles, when the kept ways become ordinary victims, and then
-  // complete within the bounds of vkeep2_check_set. A kept line is fetched
-  // again after R is raised only when it may have been such a victim, or
-  // was taken by a snoop or flush.
+  // complete within the bounds of vkeep2_check_set. A kept line is requested
+  // again only with a cause of the reference model between, such as those
+  // misses taking it as a victim (Interface Specification, section GO
+  // outcomes), and only after R is raised.
   //
   // keep_held_writes: writes (full and partial) and atomics of the kept lines
   // from the other ports complete, the partial write hits within their bound.
@@ -900,7 +907,6 @@
     longint from;
     longint snooped = 0;
     longint worst_snoop = 0;
-    int     first_kept;
     vkeep2_tag  = Vkeep2TagBase + 1000 + 100 * seed;
     vkeep2_bank = seed % int'(NumBanks);
     vkeep2_set  = (9 + 7 * seed) % int'(env.cfg.bank_sets);
@@ -916,7 +922,6 @@
     start_up(env);
     vkeep2_watch_start(env);
     vkeep2_host(env, Vkeep2Latency);
-    env.cfg.allow_alloc_curr = 1;
     env.set_way_mask(0, 8'h03);
     $display("%s: bank %0d set %0d, ways 0x03, host at %0d cycles", env.test_name, vkeep2_bank,
              vkeep2_set, Vkeep2Latency);
@@ -957,56 +962,20 @@
               env, vkeep2_kept[k], from
           )
       );
-    first_kept = kind == Vkeep2Flush ? vkeep2_kept.size() - 2 : 0;
-    for (int k = 0; k < vkeep2_kept.size(); k++) begin
+    foreach (vkeep2_kept[k]) begin
       string why = $sformatf("kept line %0d", k);
-      if (k < first_kept) begin
-        int count = vkeep2_count(
-            env, vkeep2_kept[k], from, D2hRdShared
-        ) + vkeep2_count(
-            env, vkeep2_kept[k], from, D2hRdCurr
-        );
-        if (count < 1 || count > 2)
-          env.model.error($sformatf(
-                          "%s, taken by a flush: line 0x%0h read requests%s, expected 1 or 2",
-                          why,
-                          vkeep2_kept[k],
-                          vkeep2_list(
-                              env, vkeep2_kept[k], from
-                          )
-                          ));
-      end else if (kind == Vkeep2Snoop && k == 0) begin
-        vkeep2_expect(env, vkeep2_kept[k], from, 2, 1, {why, ", invalidated by SnpInv"});
-        if (vkeep2_count(
-                env, vkeep2_kept[k], snooped, D2hRdShared
-            ) + vkeep2_count(
-                env, vkeep2_kept[k], snooped, D2hRdCurr
-            ) != 1)
-          env.model.error($sformatf("%s: no new request after the SnpInv at %0d", why, snooped));
-      end else if (vkeep2_may_lose(env, k)) begin
-        int count = vkeep2_count(
-            env, vkeep2_kept[k], from, D2hRdShared
-        ) + vkeep2_count(
-            env, vkeep2_kept[k], from, D2hRdCurr
-        );
-        if (count < 1 || count > 2)
-          env.model.error($sformatf(
-                          "%s, a victim once R was held: line 0x%0h read requests%s, expected 1 or 2",
-                          why,
-                          vkeep2_kept[k],
-                          vkeep2_list(
-                              env, vkeep2_kept[k], from
-                          )
-                          ));
-      end else begin
-        vkeep2_expect(env, vkeep2_kept[k], from, 1, 0, why);
-      end
+      vkeep2_check_kept(env, vkeep2_kept[k], from, why);
       vkeep2_refetch_after(env, k, from, why);
+      if (kind == Vkeep2Snoop && k == 0 && vkeep2_count(
+              env, vkeep2_kept[k], snooped, D2hRdShared
+          ) + vkeep2_count(
+              env, vkeep2_kept[k], snooped, D2hRdCurr
+          ) == 0)
+        env.model.error($sformatf("%s: no new request after the SnpInv at %0d", why, snooped));
     end
     vkeep2_watching = 0;
     if (kind == Vkeep2Snoop) env.measure({env.test_name, "_snoop"}, real'(worst_snoop));
     env.set_way_mask(0, 8'hff);
-    env.cfg.allow_alloc_curr = 0;
     env.finish();
   endtask
 

@@ -38,14 +38,12 @@
     start_up(env);
     vkeep2_watch_start(env);
     vkeep2_host(env, Vkeep3Latency);
-    env.cfg.allow_alloc_curr = 1;
     env.set_way_mask(0, mask);
   endtask
 
   static task automatic vkeep3_end(tb_env env);
     vkeep2_watching = 0;
     env.set_way_mask(0, 8'hff);
-    env.cfg.allow_alloc_curr = 0;
     env.finish();
   endtask
 
