@@ -25,7 +25,9 @@
   localparam longint Vkeep2ReportCycles = 2;
   localparam longint Vkeep2ParkCycles = 13;
   localparam longint Vkeep2FillCycles = 6;
-  localparam longint Vkeep2BeatCycles = 2;
+  localparam longint Vkeep2BeatCycles = 3;
+  localparam longint Vkeep2SplitCycles = 8;
+  localparam longint Vkeep2HitCycles = 12;
   localparam longint Vkeep2ReplayCycles = 16;
   localparam longint Vkeep2WriteCycles = 16;
 
@@ -266,24 +268,38 @@
   // picked at most 2 cycles later, as the 10-cycle idle read hit allows, and
   // reaches T2 three cycles after the pick, so 13 cycles after the first T2
   // that sees the report (Vkeep2ParkCycles), behind at most one pick of each
-  // other port. Its own round trip is the request at T3, the host latency,
-  // 6 cycles from GO and data to F2 and the two beats of the line, or 16
-  // cycles from F2 to B for a write or atomic replayed up to D5, as the
-  // constant of the contention bound counts. A write sent without
-  // allocation takes 16 cycles from AW to its request and 16 from the pull
-  // to B. The beats of the line also wait for those of other lines of the
-  // port that leave R first. A miss that finds the ways taken by other
-  // misses of the set waits one such round for the misses already in flight
-  // and one for each way's worth sent ahead of it.
+  // other port. Its request leaves at T3.
+  //
+  // The access then ends within its own round trip, counted from the cycle
+  // in which its GO and data are in: 6 cycles to F2 (section Budget), one
+  // more for each other fill of the bank that came in during those cycles,
+  // as the fill lane takes one per cycle, and 3 cycles for the two beats of
+  // the line, whose first leaves a cycle after F2 from the completion or a
+  // cycle later from the return slot (section Engine ports), after the R
+  // beats of other lines of its port that leave first. A cacheable read
+  // whose port has no usable credit at F2 is woken instead, presented again
+  // and served as a hit from its kept line, which takes the wake, the
+  // 10-cycle idle hit and the second beat (Vkeep2HitCycles) behind one pick
+  // of each other port. The non-cacheable line of a RdCurr is offered to the
+  // port outside the budget and is given 2 cycles more.
+  //
+  // A write or atomic replayed after its fill ends with B within the partial
+  // write hit bound of the Interface Specification (section "Bounds under
+  // contention") at W = 1 and N = 0, 16 + T + 2 cycles. A write sent
+  // without allocation takes 16 cycles from AW to its request and 16 from
+  // the host's answer to B, which the testbench host may split into GO and
+  // WritePull up to 8 cycles apart (Vkeep2SplitCycles), and 3 more for each
+  // other such write beside it, as the channels carry one message per cycle
+  // and each write has a D2H request, a GO and a WritePull. A miss that
+  // finds the ways taken by other misses of the set waits one such round for
+  // the misses already in flight and one for each way's worth of requests
+  // sent ahead of it.
   static function automatic longint vkeep2_free_at(longint held_from);
     return held_from + longint'(RHeldCycles) - 1 + longint'(Vkeep2ReportCycles);
   endfunction
 
-  static function automatic longint vkeep2_trip(tb_env env, eng_op op, d2h_req_opcode_e opcode);
-    longint latency = longint'(env.cfg.fixed_lat);
-    if (opcode inside {D2hWrInv, D2hItoMWr, D2hWrCur}) return latency + Vkeep2WriteCycles;
-    if (op.is_write) return latency + Vkeep2FillCycles + Vkeep2ReplayCycles;
-    return latency + Vkeep2FillCycles + Vkeep2BeatCycles;
+  static function automatic longint vkeep2_replay(tb_env env);
+    return Vkeep2ReplayCycles + longint'(env.ports.size()) + 2;
   endfunction
 
   // R beats of other accesses in ops of the port of op that ended between
@@ -296,8 +312,53 @@
     return beats;
   endfunction
 
+  // Other fills of the bank of r whose GO and data came in during its last
+  // Vkeep2FillCycles cycles before F2
+  static function automatic longint vkeep2_fills_ahead(tb_env env, pin_req r);
+    longint count = 0;
+    foreach (env.model.req_history[i]) begin
+      pin_req other = env.model.req_history[i];
+      if (other == r || other.time_done < r.time_done - Vkeep2FillCycles) continue;
+      if (other.time_done > r.time_done || other.req.addr % line_addr_t'(NumBanks) != r.req.addr % line_addr_t'(NumBanks))
+        continue;
+      if (other.req.opcode inside {D2hRdShared, D2hRdAny, D2hRdCurr, D2hRdOwn, D2hRdOwnNoData})
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Other writes in ops sent without allocation while op was open
+  static function automatic longint vkeep2_writes_beside(tb_env env, eng_op ops[$], eng_op op);
+    longint count = 0;
+    foreach (ops[i]) begin
+      pin_req r;
+      if (ops[i] == op || !ops[i].is_write || ops[i].is_atomic) continue;
+      if (ops[i].t_addr > op.t_end || ops[i].t_end < op.t_addr) continue;
+      r = vkeep2_first_req(env, line_of(ops[i].aw.addr), ops[i].t_addr);
+      if (r != null && r.req.opcode inside {D2hWrInv, D2hItoMWr, D2hWrCur}) count++;
+    end
+    return count;
+  endfunction
+
+  // Latest end of op, whose first request of its line is r
+  static function automatic longint vkeep2_end_bound(tb_env env, eng_op ops[$], eng_op op,
+                                                     pin_req r);
+    longint latency = longint'(env.cfg.fixed_lat);
+    longint beside = 3 * vkeep2_writes_beside(env, ops, op);
+    longint fill = r.time_done + Vkeep2FillCycles + vkeep2_fills_ahead(env, r);
+    longint uncached = r.req.opcode == D2hRdCurr ? 2 : 0;
+    if (r.req.opcode inside {D2hWrInv, D2hItoMWr, D2hWrCur})
+      return r.time_sent + latency + Vkeep2SplitCycles + Vkeep2WriteCycles + beside;
+    if (op.is_write) return fill + vkeep2_replay(env);
+    if (r.req.opcode == D2hRdCurr)
+      return fill + Vkeep2BeatCycles + uncached + vkeep2_r_ahead(ops, op, r.time_sent);
+    return fill + Vkeep2HitCycles + longint'(env.ports.size()) + vkeep2_r_ahead(
+        ops, op, r.time_sent
+    );
+  endfunction
+
   static function automatic longint vkeep2_round(tb_env env);
-    return 1 + longint'(env.cfg.fixed_lat) + Vkeep2FillCycles + Vkeep2ReplayCycles +
+    return 1 + longint'(env.cfg.fixed_lat) + Vkeep2FillCycles + vkeep2_replay(env) +
         Vkeep2ParkCycles + longint'(env.ports.size());
   endfunction
 
@@ -320,6 +381,42 @@
         return r;
     end
     return null;
+  endfunction
+
+  // Last request of a line sent from from to to that an engine access sends
+  static function automatic pin_req vkeep2_last_req(tb_env env, line_addr_t line, longint from,
+                                                    longint to);
+    pin_req last = null;
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.req.addr != line || r.time_sent < from || r.time_sent > to) continue;
+      if (r.req.opcode inside {D2hRdShared, D2hRdAny, D2hRdCurr, D2hRdOwn, D2hRdOwnNoData, D2hWrInv,
+                               D2hItoMWr, D2hWrCur})
+        last = r;
+    end
+    return last;
+  endfunction
+
+  // Read requests of the line of a read beyond the first, each with a cause
+  // of the reference model since the one before
+  static function automatic void vkeep2_check_refetch(tb_env env, eng_op op, string why);
+    line_addr_t line = line_of(op.aw.addr);
+    pin_req     fetches[$];
+    vkeep2_fetches(env, line, op.t_addr, fetches);
+    for (int k = 1; k < fetches.size(); k++) begin
+      if (fetches[k].time_sent > op.t_end) break;
+      if (env.model.refetch_cause(fetches[k-1], fetches[k], op.port, 0) != RefetchNone) continue;
+      env.model.error($sformatf(
+                      "%s: %s, line 0x%0h read requests%s, request %0d with no cause since the one before",
+                      why,
+                      op.name(),
+                      line,
+                      vkeep2_list(
+                          env, line, op.t_addr
+                      ),
+                      k + 1
+                      ));
+    end
   endfunction
 
   // Allocating requests of other lines of the set sent from from to before to
@@ -351,7 +448,7 @@
       bit         bypass;
       longint     start;
       longint     limit;
-      longint     trip;
+      longint     last;
       int         ahead;
       int         rounds;
       if (r == null) begin
@@ -370,15 +467,17 @@
                           r.req.opcode.name(),
                           r.time_sent
                           ));
-        else if (op.t_end > op.t_addr + Vkeep2WriteCycles + vkeep2_trip(env, op, r.req.opcode))
+        else if (op.t_end > op.t_addr + Vkeep2WriteCycles - r.time_sent + vkeep2_end_bound(
+                env, ops, op, r
+            ))
           env.model.error($sformatf(
-                          "%s: %s sent without allocation, AW at %0d, B at %0d, bound %0d cycles",
+                          "%s: %s sent without allocation, AW at %0d, B at %0d, bound %0d",
                           why,
                           op.name(),
                           op.t_addr,
                           op.t_end,
-                          Vkeep2WriteCycles + vkeep2_trip(
-                              env, op, r.req.opcode
+                          op.t_addr + Vkeep2WriteCycles - r.time_sent + vkeep2_end_bound(
+                              env, ops, op, r
                           )
                           ));
         continue;
@@ -412,8 +511,8 @@
                         held_from,
                         ahead
                         ));
-      trip = vkeep2_trip(env, op, r.req.opcode) + vkeep2_r_ahead(ops, op, r.time_sent);
-      if (op.t_end > r.time_sent + trip)
+      last = vkeep2_end_bound(env, ops, op, vkeep2_last_req(env, line, op.t_addr, op.t_end));
+      if (op.t_end > last)
         env.model.error($sformatf(
                         "%s: %s done at %0d, %0d cycles after its %s at %0d, bound %0d",
                         why,
@@ -422,7 +521,7 @@
                         op.t_end - r.time_sent,
                         r.req.opcode.name(),
                         r.time_sent,
-                        trip
+                        last
                         ));
     end
   endfunction
@@ -848,7 +947,7 @@
       end else begin
         kinds[0]++;
         expect_resp(env, op, AxiRespOkay, why);
-        vkeep2_expect(env, line, from, 1, 1, why);
+        vkeep2_check_refetch(env, op, why);
       end
     end
     $display(
