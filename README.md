@@ -175,8 +175,8 @@ The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/pa
 so their reduced-build figures were read from its simulator, built by
 `scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
-`make test` runs 428 simulations: the 21 unit tests of `dv/unit/`, the 311 top-level runs
-of `dv/tests/list.txt` in the default build (170 tests, some of them with several seeds),
+`make test` runs 430 simulations: the 21 unit tests of `dv/unit/`, the 313 top-level runs
+of `dv/tests/list.txt` in the default build (172 tests, some of them with several seeds),
 75 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
 wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro models of
 `dv/unit/ram/asap7`, and 21 in a wide build (5 ports, 96 trackers, 256 KiB, 3
@@ -582,7 +582,8 @@ The items below are open. Every test named as failing is listed in
   way kept for a port holding R before the 1,024-cycle hold), each in both builds, and `fill_part_go` (the reduced build's seed 3 and
   the wide build's seed 4) and `fill_part_mixed` (the reduced build's seed 2), which
   passed before the registered snoop compares of `dh_arb` and `dh_port` moved their
-  timing. `keep_storm` reports such second fetches (5 in seed
+  timing. `fill_part_mixed` seed 4 fails on it since the reference model takes a snoop
+  as the cause of a second request only when it left the line I. `keep_storm` reports such second fetches (5 in seed
   2) without failing on them. A design that keeps the line with a kept bit per way and
   the allocating port in the tag entry, serves every hit from a kept line, sends a port's
   oldest read as RdCurr (its oldest atomic takes a kept way, a write goes without
