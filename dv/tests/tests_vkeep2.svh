@@ -957,6 +957,29 @@
     end
   endtask
 
+  // SnpInv of the second kept line once its way counts as not kept, after
+  // the reads of the set have used the way that the first snoops freed
+  static task automatic vkeep2_late_snoop(tb_env env, ref longint worst, ref longint snooped);
+    host_txn invalidate;
+    longint  took;
+    while (env.cycle < vkeep2_free_at(vkeep2_hold_from[$]) + Vkeep2ParkCycles) env.wait_cycles(1);
+    invalidate = env.host.snoop(vkeep2_kept[1], SnpInv);
+    expect_snoop(env, invalidate, MesiS, MesiI, 0, "SnpInv of a kept line after the R hold");
+    snooped = invalidate.t_snoop;
+    took = invalidate.t_rsp - invalidate.t_snoop;
+    if (took > worst) worst = took;
+    if (took > longint'(Vkeep2SnoopBound))
+      env.model.error($sformatf(
+                      "SnpInv of kept line 0x%0h at %0d, R held since %0d, answered at %0d, %0d cycles, bound %0d",
+                      invalidate.addr,
+                      invalidate.t_snoop,
+                      vkeep2_hold_from[$],
+                      invalidate.t_rsp,
+                      took,
+                      Vkeep2SnoopBound
+                      ));
+  endtask
+
   // Every allowed way of the set (two) is kept for port 0, whose R stays low
   // until the checks of the kind have run. In each kind the other ports also
   // read new lines of the set. Their misses wait until port 0 has held R for
@@ -978,11 +1001,14 @@
   // port's oldest read may still leave as RdCurr where another port keeps a
   // line of the set for a moment.
   // keep_held_snoop: SnpInv and SnpData of kept lines are answered within 40
-  // cycles, and the read of the invalidated line sends a new request.
+  // cycles, and so is a SnpInv of the second line once R has been held for
+  // RHeldCycles cycles. The read of each invalidated line sends a new
+  // request.
   static task automatic vkeep2_held(tb_env env, int kind);
     int     seed = test_seed();
     longint from;
     longint snooped = 0;
+    longint snooped_late = 0;
     longint worst_snoop = 0;
     vkeep2_tag  = Vkeep2TagBase + 1000 + 100 * seed;
     vkeep2_bank = seed % int'(NumBanks);
@@ -1025,6 +1051,7 @@
       default: begin
         vkeep2_snoops(env, worst_snoop, snooped);
         vkeep2_press(env, "reads of the set after the snoops");
+        vkeep2_late_snoop(env, worst_snoop, snooped_late);
       end
     endcase
     vkeep2_release(env);
@@ -1043,12 +1070,14 @@
       string why = $sformatf("kept line %0d", k);
       vkeep2_check_causes(env, vkeep2_kept[k], 0, from, why);
       vkeep2_refetch_after(env, k, from, why);
-      if (kind == Vkeep2Snoop && k == 0 && vkeep2_count(
-              env, vkeep2_kept[k], snooped, D2hRdShared
+      if (kind == Vkeep2Snoop && k < 2 && vkeep2_count(
+              env, vkeep2_kept[k], k == 0 ? snooped : snooped_late, D2hRdShared
           ) + vkeep2_count(
-              env, vkeep2_kept[k], snooped, D2hRdCurr
+              env, vkeep2_kept[k], k == 0 ? snooped : snooped_late, D2hRdCurr
           ) == 0)
-        env.model.error($sformatf("%s: no new request after the SnpInv at %0d", why, snooped));
+        env.model.error(
+            $sformatf(
+            "%s: no new request after the SnpInv at %0d", why, k == 0 ? snooped : snooped_late));
     end
     vkeep2_watching = 0;
     if (kind == Vkeep2Snoop) env.measure({env.test_name, "_snoop"}, real'(worst_snoop));

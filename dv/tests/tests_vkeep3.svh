@@ -198,7 +198,6 @@
     int         seed = test_seed();
     logic [7:0] mask = seed % 2 == 1 ? 8'h01 : 8'h03;
     longint     from;
-    eng_op      ops[$];
     eng_op      reads[$];
     line_addr_t written[$];
     vkeep3_begin(env, Vkeep3TagBase + 1000 + 100 * seed, mask);
@@ -244,7 +243,6 @@
         $display("[%0d] %s: round %0d, %s:%s, AW at %0d, B at %0d", env.cycle, env.test_name,
                  round, group[i].name(), r == null ? " no request" : $sformatf
                  (" %s at %0d", r.req.opcode.name(), r.time_sent), group[i].t_addr, group[i].t_end);
-        ops.push_back(group[i]);
       end
       vkeep2_check_set(env, group, vkeep2_hold_from[0], 0, $sformatf("writes, round %0d", round));
     end
