@@ -549,13 +549,15 @@ package dh_pkg;
   } port_credit_t;
 
   // Fill lane state update at F2. A settled tracker only clears the pending
-  // bit (pending_only) and leaves the state its replays wrote.
+  // bit (pending_only) and leaves the state its replays wrote. kept turns a
+  // pending way into one kept for the read that allocated it.
   typedef struct packed {
     logic     valid;
     set_idx_t set;
     way_idx_t way;
     mesi_e    state;
     logic     keep;
+    logic     kept;
     logic     pending_only;
   } fill_state_t;
 
@@ -733,11 +735,15 @@ package dh_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
-  // A snoop parked on tracker trk at T3 makes the replay of that tracker urgent
+  // Snoop parks at T3. A park on tracker trk makes the replay of that tracker
+  // urgent.
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic snoop_parks(outcome_t outcome);
+    return outcome.valid && (outcome.src == SrcSnoop) && (outcome.outcome == OutParkTrk);
+  endfunction
+
   function automatic logic snoop_parks_on(outcome_t outcome, trk_idx_t trk);
-    return outcome.valid && (outcome.src == SrcSnoop) && (outcome.outcome == OutParkTrk) &&
-           (outcome.trk == trk);
+    return snoop_parks(outcome) && (outcome.trk == trk);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -59,6 +59,13 @@ gives the review findings with the tests of each. The three documents are in `do
   SLVERR.
 - 128 trackers (32 to 128) for host requests, with GO and data paired by index in either
   order. Non-cacheable results (RdCurr, GO-I, GO-Err) are delivered once and never cached.
+- A cacheable read filled while its port holds no return-slot credit for it keeps its
+  line until it is presented again and served, so no other miss takes the line first.
+  Each tag row holds a kept bit per way, and each tag entry the allocating port. A line
+  kept for a port whose R channel has been held for 1,024 cycles is an ordinary victim.
+  When every allowed way of a set is pending or kept, an allocating write goes out
+  without allocation, and a port's oldest read (as RdCurr) or oldest atomic passes the
+  set if a kept line's port still waits for its own oldest data.
 - Secondary misses merge into a live tracker, at most one request per port. Reads merge
   into RdShared, RdAny, RdOwn and RdOwnNoData trackers, and writes and atomics into RdOwn
   and RdOwnNoData trackers.
@@ -201,7 +208,7 @@ run.
 | Proof | Sizes | Properties | Result |
 | --- | --- | --- | --- |
 | `dh_fifo` | depth 3 and 4, width 3 | no write when full, no read when empty, order kept, count in range | proved (PDR) |
-| `dh_mshr_freelist` | 4 trackers | no index handed out twice, every freed index returns, free count matches the free vector, partition reserve and pool cap held, a bank starved only while the request that starved it finds no offer | proved (k-induction, depth 1) |
+| `dh_mshr_freelist` | 4 trackers | no index handed out twice, every freed index returns, free count matches the free vector, partition reserve and pool cap held, a bank starved only while the request that starved it finds no offer, an idle bank holding an index while the ring is empty and another bank is refused hands it back within 34 cycles | proved (k-induction, depth 1) |
 | `dh_d2hreq` | 4 banks and the eviction buffer, 64 credits | no send without a credit, counters never above their maximum or wrapping, a waiting source granted before 5 sends to others | proved (PDR) |
 | `dh_arb_req` | 3-bit entry | no request lost or duplicated in the three-entry stage, a replay refused only behind an entry that needs no credit | proved (PDR) |
 | `dh_arb_bank` with `dh_arb_wrr` | 3 ports | a grant only to a requester, at most one grant per bank per cycle, an owed kept write ahead of every port pick but an urgent replay, a ready port with deficit picked within NumPorts cycles without a snoop, urgent replay or owed kept write pick or a snoop in its first cycle, nothing but the snoop picked in a snoop's first cycle, a snoop clear of the interlock picked within 6 cycles, a flush op within 6 cycles without a snoop, fill or owed port, deficit within -256 to 255 | proved (PDR) |
@@ -274,8 +281,9 @@ its quota while snoops arrive among them) and one for each review finding.
 `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test bugs, one-line
 faults on copies of the tree, most drawn by `scripts/mutants.sh`) and runs its test. The
 table holds 132 rows. In the `.ci/run` of the present design (see CI time) 126 rows were
-killed, and rows 103 and 122 survived and are listed as known survivors (see Known
-issues). Rows 2 and 30 are waived, each with a reason in
+killed, and rows 103 and 122 survived the tests they then ran against. Both now run
+against new tests that kill them when each row is run alone with `MUTANT_IDS`, and no
+joined run has been made since. Rows 2 and 30 are waived, each with a reason in
 `dv/mutants/waived.txt` that holds for every input, and rows 58 and 61 were proved
 equivalent by eqy (`dv/mutants/m58.eqy` and `m61.eqy`, run in the same stage). A copy
 that does not build is built again alone after the others, because copies built side
@@ -295,14 +303,24 @@ against `random_mixed`, whose first seed takes the reserve slot under the fault 
 stopped by the `a_slot_reserve` assertion in cycle 1015. Row 122 ran against
 `merge_writes` until the fill answer and the early tracker release changed when banks
 starve, after which none of that test's seeds 1 to 12 reached the case and the row
-survived one `.ci/run`. It now runs against `snoop_data_parked`, which fills all 128
-trackers and is stopped under the fault by the `a_spill_progress` assertion of the free
-list checker in cycle 10705.
+survived one `.ci/run`. `snoop_data_parked` then killed it with the `a_spill_progress`
+assertion of the free list checker until the registered snoop compares moved its
+timing. It now runs against `free_starved_keep`, whose seed 1 is stopped under the fault
+by `a_spill_progress` in cycle 892, 236 cycles after the first freed tracker.
+
+Row 103 survived `starve_snoop_partial` and the `arb_snoop_line` unit test, whose snoops
+reach the bank clear of the interlock. In its first cycle a snoop is picked or the bank
+picks nothing, and that idle cycle lets the data-port reservations lapse. Its test
+`starve_snoop_written` snoops a line that port 0 writes back to back beside the streams
+of both way groups, so a snoop can reach the bank while a write to its line is in flight
+and become clear of the interlock while the reservations are still renewed in every
+cycle. Under the fault the `a_snoop_within` assertion of `dh_arb_bank_chk` stops seed 1
+at its tenth snoop in cycle 7888, and seeds 2 and 3 at their first and second snoops.
 
 | Rows | Unit | Logic | Test |
 | --- | --- | --- | --- |
 | 102 | `dh_arb` | opening of the request stage's third entry | `unit:arb_permit` |
-| 103, 104 | `dh_arb` | lookup hold for a waiting snoop and flush op | `starve_snoop_partial`, `starve_flush_partial` |
+| 103, 104 | `dh_arb` | lookup hold for a waiting snoop and flush op | `starve_snoop_written`, `starve_flush_partial` |
 | 105 | `dh_csr` | start of the line hold of a flush by address | `unit:csr` |
 | 106 | `dh_tag` | compare of an access with the held line | `flush_addr_refetch` |
 | 107 | `dh_tag` | refusal of a CLFlush while its line is valid | `unit:pipe` |
@@ -316,7 +334,7 @@ list checker in cycle 10705.
 | 118 | `dh_port` | park wait counter | `unit:port` |
 | 119, 120 | `dh_port` | line count released at B, last R beat flag | `unit:port_review` |
 | 121 | `dh_port` | count mask of the held line requests | `unit:port` |
-| 122 | `dh_mshr` | offers kept at a starved bank | `snoop_data_parked` |
+| 122 | `dh_mshr` | offers kept at a starved bank | `free_starved_keep` |
 | 123, 124 | `dh_tag` | offer candidate choice, eviction bypass of the op one ahead | `unit:pipe` |
 | 125 to 127 | `dh_evict` | GO patch of the T1 search, candidate take, hold of an entry named by a T3 snoop record | `unit:evict` |
 | 128, 129, 131 to 133 | `dh_mshr` | allocation compare at T1, release gate at T2, request queue head, merged flag with the T3 merge, GO patch | `unit:mshr` |
@@ -456,17 +474,16 @@ Setup and recovery are at the slow corner, hold and removal at the fast corner.
 | `dh_h2drx` | 834.2 um² | 6,506.7 um² | 13.5% | +244.6 ps | +1.8 ps | +963.8 ps | +1.8 ps | 0 | about 48 min, 5.1 GB |
 | `dh_snp` | 2,701.8 um² | 7,807.1 um² | 36.4% | -27.1 ps (20 endpoints) | +0.5 ps | +739.6 ps | +0.5 ps | 0 | about 77 min, 7.7 GB |
 | `dh_csr` | 3,877.9 um² | 10,495.2 um² | 38.6% | +60.7 ps | +0.7 ps | +620.5 ps | +10.7 ps | 0 | about 93 min, 9.6 GB |
-| `dh_amo` | 1,195.5 um² | 3,493.6 um² | 36.8% | +65.5 ps | -2.8 ps | +1066.2 ps | -2.8 ps | 0 | about 71 min, 4.4 GB |
+| `dh_amo` | 1,195.6 um² | 3,493.6 um² | 36.8% | +61.1 ps | +8.9 ps | +1039.2 ps | +8.9 ps | 0 | about 71 min, 4.6 GB |
 
 `dh_h2drx` is placed at low utilization because its pins do not fit the edge of a
 denser core. `dh_snp` closes setup at floorplan (+301.0 ps) but misses it by 27.1 ps after
-detailed route. `dh_amo` (`make pnr UNIT=dh_amo NETLIST=1 SYNTH_UNITS=dh_amo`, one run)
-misses hold and removal at the fast corner by 2.8 ps after detailed route, so its
-layout is not signed off. A second run with a hold repair margin of 10 ps
-(`HOLD_SLACK_MARGIN=10`) was stopped in detailed route, unfinished, to free the machine
-for unit timing runs. `dh_evict` could not be routed in two attempts on its earlier
-logic (hold repair at its register-file macros hit its buffer limit, then global routing
-overflowed).
+detailed route. `dh_amo` repairs hold at clock tree synthesis with a margin of 10 ps,
+which `syn/unit.mk` sets, because its run with the default margin missed hold and
+removal at the fast corner by 2.8 ps after detailed route. Its figures are from `make
+pnr UNIT=dh_amo NETLIST=1 SYNTH_UNITS=dh_amo HOLD_SLACK_MARGIN=10`. `dh_evict` could
+not be routed in two attempts on its earlier logic (hold repair at its register-file
+macros hit its buffer limit, then global routing overflowed).
 
 ### Synthesis
 
@@ -561,42 +578,20 @@ compiler cache stays within the 100-minute budget on two cores was not measured.
 The items below are open. Every test named as failing is listed in
 `dv/tests/known_fail.txt`.
 
-- A cacheable read whose port holds no usable return-slot credit at its fill is woken
-  to be presented again, and its line is not kept for it, so another miss of the set can
-  take the line first. The read then misses and sends a new RdShared. Every read is
-  still answered, because the oldest line that a port owes on R holds the port's reserve
-  credit and is answered from its fill. The specification (section GO outcomes) allows
-  only a snoop to take the line. These runs fail on it: `fill_reserve_ways` (28 RdShared
-  for 16 reads of one set), `fill_set_stall` and `fill_set_flush` (every seed, also in
-  the reduced build), `fill_part_reads` (seeds 1, 2 and 4, and the wide build's seed 2),
-  `fill_part_credits` (seed 4), `keep_own_set`, `keep_cross_set`, `keep_snoop_set` and
-  `keep_mixed_set` (seeds 1 to 4), `keep_slotless_read` (a read filled while its port's
-  four return slots are full loses its only allowed way to another port's read),
-  `keep_set_reads` (22 to 29 RdShared for each round of 16 reads of one set with R
-  ready) and the four `keep_held` tests (one engine holds R for good over two kept ways
-  while other ports write the kept lines, miss in the set, flush or snoop), the last
-  three also in the reduced build, `keep_upgrade_read` (a kept line upgraded by another
-  port's write), `keep_write_bypass` (writes to a set of kept ways send RdOwn instead of
-  going out without allocation), `keep_oldest_curr` (two ports' oldest reads take each
-  other's kept ways instead of leaving as RdCurr) and `keep_held_release` (a miss takes a
-  way kept for a port holding R before the 1,024-cycle hold), each in both builds, and `fill_part_go` (the reduced build's seed 3 and
-  the wide build's seed 4) and `fill_part_mixed` (the reduced build's seed 2), which
-  passed before the registered snoop compares of `dh_arb` and `dh_port` moved their
-  timing. `fill_part_mixed` seed 4 fails on it since the reference model takes a snoop
-  as the cause of a second request only when it left the line I. `keep_storm` reports such second fetches (5 in seed
-  2) without failing on them. A design that keeps the line with a kept bit per way and
-  the allocating port in the tag entry, serves every hit from a kept line, sends a port's
-  oldest read as RdCurr (its oldest atomic takes a kept way, a write goes without
-  allocation) when every allowed way is kept for a port whose oldest request has no data
-  yet, and presents a set-parked request again at once when it becomes its port's oldest
-  passes the other runs named here, `a1_stream` (0.805) and the snoop bounds, but it is
-  not part of the block. In it `keep_held_writes`, `keep_held_flush` and
-  `keep_held_misses` still fail, because a miss of another port waits without bound
-  while the engine of every kept read of its set holds R, `fill_part_reads` seeds 2 and 4
-  reject its RdCurr, a RdCurr whose data finds no return slot is sent
-  again many times, a kept read served as a member of a live tracker leaves its way kept,
-  `keep_storm` seeds 13, 17 and 19 choose a pending way as victim, and `dh_mshr` and
-  `dh_tag` have not been timed with it.
+- A read or atomic that is not its port's oldest line owed on R, and finds every allowed
+  way of its set pending or kept, waits for a way for as long as the engines of the kept
+  reads take R slowly without holding it for 1,024 cycles. No bound is given for it.
+- The escape of a port's oldest read as RdCurr takes the oldest line as the port's
+  return-slot reserve defines it, which passes a line once its last beat is presented on
+  R. The reference model counts a line as owed until the R handshake, so it rejects the
+  RdCurr of a read whose older line waits on R with RREADY low: `keep_mixed_set` seed 4,
+  `keep_storm` seed 14 (not in the list) and the reduced build's `keep_storm` seed 1. The
+  two readings of "oldest line owed on R" in the architecture (section Kept lines) have
+  not been settled.
+- A non-allocating read whose data finds no return-slot credit is dropped at its fill and
+  sent again, as the specification states. A read that is not its port's oldest line gets
+  a general credit only while the port has slots to spare, so such a read can be sent
+  many times (548 of 778 RdCurr in `keep_mixed_set` seed 1 were dropped).
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
   (on the pick order before the kept writes went ahead of the other ports,
@@ -618,7 +613,7 @@ The items below are open. Every test named as failing is listed in
   reads of one bank after a quiet period and require every D2H request within a bound
   that the test derives from the free-list rules of the architecture (section Trackers),
   taking each refused request's retry as 6 cycles and the partition's last four credits
-  as 8. The last tracker comes 3 cycles late in nine of the fifteen default runs (186
+  as 8. The last tracker comes 3 cycles late in seven of the fifteen default runs (186
   against 183 cycles, `free_storm` seed 2 among them since the registered snoop compares), and the reduced and wide builds are 2 to 11 cycles late. The last
   six trackers held by the other banks come back at gaps of 5 to 17 cycles, each after the
   refused request has been presented again. The architecture states neither the retry
@@ -674,15 +669,6 @@ The items below are open. Every test named as failing is listed in
   recalled credit frees its slot two cycles after the recall is decided. A non-cacheable
   read whose completion finds no usable credit has its data discarded and is sent again,
   as it was when a slot was refused.
-- Mutant rows 103 (the snoop hold of the data-port reservations) and 122 (the spill of a
-  starved bank's free index) survive their tests and are listed as known survivors. The
-  `dh_arb_bank` proof fails its `a_snoop_within` property under row 103, but no test in
-  simulation holds off a snoop that is clear of the interlock by reservations since the
-  first cycle of a presented snoop picks nothing else, including the second phase of
-  `arb_snoop_line`, which snoops an unwritten line beside back-to-back partial writes.
-  Row 122 was killed by `snoop_data_parked`, which no longer reaches a starved bank
-  after the registered snoop compares moved its timing, and no other test tried
-  (`free_*`, `merge_writes` 1 to 3, `credit_full`, `tracker_loop`, `random_mixed`) kills it.
 - The last `.ci/run` without a warm compiler cache used 19,501 s of processor time, about
   163 min over two cores by estimate, against the 100-minute budget (see CI time).
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
@@ -718,8 +704,7 @@ The items below are open. Every test named as failing is listed in
 - The block does not meet 575 MHz. `dh_evict` misses it by 621.5 ps, `dh_mshr` by
   282.6 ps, `dh_port` by 225.7 ps, `dh_arb` by 186.8 ps, `dh_data` by 89.8 ps and
   `dh_tag` by 84.0 ps under the present constraints (see Timing). `dh_snp`
-  closes at floorplan but misses by 27.1 ps after
-detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
+  closes at floorplan but misses by 27.1 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` have
   been routed with the present constraints, so the sign-off of the reset release, the zero input minimum and
