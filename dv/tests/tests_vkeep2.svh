@@ -21,6 +21,16 @@
   localparam int Vkeep2TagBase = 5200;
   localparam axi_id_t Vkeep2HeldId = 8'h30;
 
+  // Cycles of the R-held release, derived in vkeep2_free_at
+  localparam longint Vkeep2ReportCycles = 2;
+  localparam longint Vkeep2ParkCycles = 13;
+  localparam longint Vkeep2FillCycles = 6;
+  localparam longint Vkeep2BeatCycles = 3;
+  localparam longint Vkeep2SplitCycles = 8;
+  localparam longint Vkeep2HitCycles = 12;
+  localparam longint Vkeep2ReplayCycles = 16;
+  localparam longint Vkeep2WriteCycles = 16;
+
   // Held-port test kinds
   localparam int Vkeep2Writes = 0;
   localparam int Vkeep2Flush = 1;
@@ -37,6 +47,13 @@
   static line_addr_t vkeep2_kept[$];
   static eng_op      vkeep2_other_ops[$];
   static int         vkeep2_next_id[MaxPorts];
+  static int         vkeep2_kind;
+  static int         vkeep2_ways;
+  static bit         vkeep2_watching;
+  static longint     vkeep2_r_since[MaxPorts];
+  static longint     vkeep2_hold_from[$];
+  static longint     vkeep2_hold_to[$];
+  static int         vkeep2_kept_hold[$];
 
   // ===========================================================================
   // Helpers
@@ -214,6 +231,295 @@
       expect_resp(env, ops[i], AxiRespOkay, why);
     end
   endtask
+
+  // First cycle of each port's current run of R valid without a handshake,
+  // -1 while there is none. Sampled after the testbench drives RREADY, as
+  // the ports sample.
+  static task automatic vkeep2_watch_r(tb_env env);
+    foreach (vkeep2_r_since[p]) vkeep2_r_since[p] = -1;
+    while (vkeep2_watching) begin
+      @(negedge env.hvif.clk);
+      #1;
+      foreach (env.ports[p]) begin
+        if (env.ports[p].vif.rvalid !== 1'b1 || env.ports[p].vif.rready === 1'b1)
+          vkeep2_r_since[p] = -1;
+        else if (vkeep2_r_since[p] < 0) vkeep2_r_since[p] = env.cycle;
+      end
+    end
+  endtask
+
+  static task automatic vkeep2_watch_start(tb_env env);
+    vkeep2_watching = 1;
+    fork
+      vkeep2_watch_r(env);
+    join_none
+    env.wait_cycles(1);
+  endtask
+
+  // ===========================================================================
+  // Bounds of the R-held release
+  // ===========================================================================
+  // From the Architecture, section "Kept lines". A way kept for a port counts
+  // as not kept once the port has held a line on R without a handshake in
+  // each of the last RHeldCycles cycles. The port reports that from a flop
+  // and dh_tag registers the report at T1, so T2 sees it 2 cycles after the
+  // last cycle of the count (Vkeep2ReportCycles). A miss parked on the set
+  // is presented again 8 cycles after its outcome, one cycle after T2, is
+  // picked at most 2 cycles later, as the 10-cycle idle read hit allows, and
+  // reaches T2 three cycles after the pick, so 13 cycles after the first T2
+  // that sees the report (Vkeep2ParkCycles), behind at most one pick of each
+  // other port. Its request leaves at T3.
+  //
+  // The access then ends within its own round trip, counted from the cycle
+  // in which its GO and data are in: 6 cycles to F2 (section Budget), one
+  // more for each other fill of the bank that came in during those cycles,
+  // as the fill lane takes one per cycle, and 3 cycles for the two beats of
+  // the line, whose first leaves a cycle after F2 from the completion or a
+  // cycle later from the return slot (section Engine ports), after the R
+  // beats of other lines of its port that leave first. A cacheable read
+  // whose port has no usable credit at F2 is woken instead, presented again
+  // and served as a hit from its kept line, which takes the wake, the
+  // 10-cycle idle hit and the second beat (Vkeep2HitCycles) behind one pick
+  // of each other port. The non-cacheable line of a RdCurr is offered to the
+  // port outside the budget and is given 2 cycles more.
+  //
+  // A write or atomic replayed after its fill ends with B within the partial
+  // write hit bound of the Interface Specification (section "Bounds under
+  // contention") at W = 1 and N = 0, 16 + T + 2 cycles. A write sent
+  // without allocation takes 16 cycles from AW to its request and 16 from
+  // the host's answer to B, which the testbench host may split into GO and
+  // WritePull up to 8 cycles apart (Vkeep2SplitCycles), and 3 more for each
+  // other such write beside it, as the channels carry one message per cycle
+  // and each write has a D2H request, a GO and a WritePull. A miss that
+  // finds the ways taken by other misses of the set waits one such round for
+  // the misses already in flight and one for each way's worth of requests
+  // sent ahead of it.
+  static function automatic longint vkeep2_free_at(longint held_from);
+    return held_from + longint'(RHeldCycles) - 1 + longint'(Vkeep2ReportCycles);
+  endfunction
+
+  static function automatic longint vkeep2_replay(tb_env env);
+    return Vkeep2ReplayCycles + longint'(env.ports.size()) + 2;
+  endfunction
+
+  // R beats of other accesses in ops of the port of op that ended between
+  // from and op, which op's own beats may have waited for
+  static function automatic longint vkeep2_r_ahead(eng_op ops[$], eng_op op, longint from);
+    longint beats = 0;
+    foreach (ops[i])
+    if (ops[i] != op && ops[i].port == op.port && ops[i].t_end > from && ops[i].t_end < op.t_end)
+      beats += longint'(ops[i].rdata.size());
+    return beats;
+  endfunction
+
+  // Other fills of the bank of r whose GO and data came in during its last
+  // Vkeep2FillCycles cycles before F2
+  static function automatic longint vkeep2_fills_ahead(tb_env env, pin_req r);
+    longint count = 0;
+    foreach (env.model.req_history[i]) begin
+      pin_req other = env.model.req_history[i];
+      if (other == r || other.time_done < r.time_done - Vkeep2FillCycles) continue;
+      if (other.time_done > r.time_done || other.req.addr % line_addr_t'(NumBanks) != r.req.addr % line_addr_t'(NumBanks))
+        continue;
+      if (other.req.opcode inside {D2hRdShared, D2hRdAny, D2hRdCurr, D2hRdOwn, D2hRdOwnNoData})
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Other writes in ops sent without allocation while op was open
+  static function automatic longint vkeep2_writes_beside(tb_env env, eng_op ops[$], eng_op op);
+    longint count = 0;
+    foreach (ops[i]) begin
+      pin_req r;
+      if (ops[i] == op || !ops[i].is_write || ops[i].is_atomic) continue;
+      if (ops[i].t_addr > op.t_end || ops[i].t_end < op.t_addr) continue;
+      r = vkeep2_first_req(env, line_of(ops[i].aw.addr), ops[i].t_addr);
+      if (r != null && r.req.opcode inside {D2hWrInv, D2hItoMWr, D2hWrCur}) count++;
+    end
+    return count;
+  endfunction
+
+  // Latest end of op, whose first request of its line is r
+  static function automatic longint vkeep2_end_bound(tb_env env, eng_op ops[$], eng_op op,
+                                                     pin_req r);
+    longint latency = longint'(env.cfg.fixed_lat);
+    longint beside = 3 * vkeep2_writes_beside(env, ops, op);
+    longint fill = r.time_done + Vkeep2FillCycles + vkeep2_fills_ahead(env, r);
+    longint uncached = r.req.opcode == D2hRdCurr ? 2 : 0;
+    if (r.req.opcode inside {D2hWrInv, D2hItoMWr, D2hWrCur})
+      return r.time_sent + latency + Vkeep2SplitCycles + Vkeep2WriteCycles + beside;
+    if (op.is_write) return fill + vkeep2_replay(env);
+    if (r.req.opcode == D2hRdCurr)
+      return fill + Vkeep2BeatCycles + uncached + vkeep2_r_ahead(ops, op, r.time_sent);
+    return fill + Vkeep2HitCycles + longint'(env.ports.size()) + vkeep2_r_ahead(
+        ops, op, r.time_sent
+    );
+  endfunction
+
+  static function automatic longint vkeep2_round(tb_env env);
+    return 1 + longint'(env.cfg.fixed_lat) + Vkeep2FillCycles + vkeep2_replay(env) +
+        Vkeep2ParkCycles + longint'(env.ports.size());
+  endfunction
+
+  static function automatic bit vkeep2_in_set(tb_env env, line_addr_t line);
+    return int'(line % line_addr_t'(NumBanks)) == vkeep2_bank &&
+        int'((line / line_addr_t'(NumBanks)) % line_addr_t'(env.cfg.bank_sets)) == vkeep2_set;
+  endfunction
+
+  static function automatic bit vkeep2_allocating(d2h_req_opcode_e op);
+    return op inside {D2hRdShared, D2hRdAny, D2hRdOwn, D2hRdOwnNoData};
+  endfunction
+
+  // First request of a line from cycle from on that an engine access sends
+  static function automatic pin_req vkeep2_first_req(tb_env env, line_addr_t line, longint from);
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.req.addr != line || r.time_sent < from) continue;
+      if (r.req.opcode inside {D2hRdShared, D2hRdAny, D2hRdCurr, D2hRdOwn, D2hRdOwnNoData, D2hWrInv,
+                               D2hItoMWr, D2hWrCur})
+        return r;
+    end
+    return null;
+  endfunction
+
+  // Last request of a line sent from from to to that an engine access sends
+  static function automatic pin_req vkeep2_last_req(tb_env env, line_addr_t line, longint from,
+                                                    longint to);
+    pin_req last = null;
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.req.addr != line || r.time_sent < from || r.time_sent > to) continue;
+      if (r.req.opcode inside {D2hRdShared, D2hRdAny, D2hRdCurr, D2hRdOwn, D2hRdOwnNoData, D2hWrInv,
+                               D2hItoMWr, D2hWrCur})
+        last = r;
+    end
+    return last;
+  endfunction
+
+  // Allocating requests of other lines of the set sent from from to before to
+  static function automatic int vkeep2_ahead(tb_env env, line_addr_t line, longint from,
+                                             longint to);
+    int count = 0;
+    foreach (env.model.req_history[i]) begin
+      pin_req r = env.model.req_history[i];
+      if (r.time_sent < from || r.time_sent >= to || r.req.addr == line) continue;
+      if (vkeep2_allocating(r.req.opcode) && vkeep2_in_set(env, r.req.addr)) count++;
+    end
+    return count;
+  endfunction
+
+  // Accesses of new lines of the set by the other ports while port 0 holds
+  // R from held_from, against the bounds above. A write decided while every
+  // way is kept goes out at once without allocation. No other access
+  // allocates before the hold's RHeldCycles-th cycle, unless early is set
+  // because a way of the set was freed by other means.
+  static function automatic void vkeep2_check_set(tb_env env, eng_op ops[$], longint held_from,
+                                                  bit early, string why);
+    longint free_at = vkeep2_free_at(held_from);
+    longint round = vkeep2_round(env);
+    longint park = Vkeep2ParkCycles + longint'(env.ports.size()) + 1;
+    foreach (ops[i]) begin
+      eng_op      op = ops[i];
+      line_addr_t line = line_of(op.aw.addr);
+      pin_req     r = vkeep2_first_req(env, line, op.t_addr);
+      bit         bypass;
+      longint     start;
+      longint     limit;
+      longint     last;
+      int         ahead;
+      int         rounds;
+      if (r == null) begin
+        if (!op.is_write || op.is_atomic || op.bresp == AxiRespOkay)
+          env.model.error($sformatf("%s: %s: no request of its line sent", why, op.name()));
+        continue;
+      end
+      bypass = r.req.opcode inside {D2hWrInv, D2hItoMWr, D2hWrCur};
+      if (op.is_write && !op.is_atomic && op.t_addr + Vkeep2WriteCycles < free_at) begin
+        if (!bypass)
+          env.model.error($sformatf(
+                          "%s: %s, AW at %0d, sent %s at %0d while every way was kept, expected WrInv, ItoMWr or WrCur",
+                          why,
+                          op.name(),
+                          op.t_addr,
+                          r.req.opcode.name(),
+                          r.time_sent
+                          ));
+        else if (op.t_end > op.t_addr + Vkeep2WriteCycles - r.time_sent + vkeep2_end_bound(
+                env, ops, op, r
+            ))
+          env.model.error($sformatf(
+                          "%s: %s sent without allocation, AW at %0d, B at %0d, bound %0d",
+                          why,
+                          op.name(),
+                          op.t_addr,
+                          op.t_end,
+                          op.t_addr + Vkeep2WriteCycles - r.time_sent + vkeep2_end_bound(
+                              env, ops, op, r
+                          )
+                          ));
+        continue;
+      end
+      if (!early && vkeep2_allocating(
+              r.req.opcode
+          ) && r.time_sent < held_from + longint'(RHeldCycles) - 1)
+        env.model.error($sformatf(
+                        "%s: %s, address at %0d, sent %s at %0d, before cycle %0d of the R hold from %0d",
+                        why,
+                        op.name(),
+                        op.t_addr,
+                        r.req.opcode.name(),
+                        r.time_sent,
+                        RHeldCycles,
+                        held_from
+                        ));
+      start = op.t_addr > free_at ? op.t_addr : free_at;
+      ahead = vkeep2_ahead(env, line, start, r.time_sent);
+      rounds = (ahead + vkeep2_ways - 1) / vkeep2_ways + 1;
+      limit = start + park + longint'(rounds) * round;
+      if (r.time_sent > limit)
+        env.model.error($sformatf(
+                        "%s: %s, address at %0d, sent %s at %0d, bound %0d (R held from %0d, %0d requests of the set ahead)",
+                        why,
+                        op.name(),
+                        op.t_addr,
+                        r.req.opcode.name(),
+                        r.time_sent,
+                        limit,
+                        held_from,
+                        ahead
+                        ));
+      last = vkeep2_end_bound(env, ops, op, vkeep2_last_req(env, line, op.t_addr, op.t_end));
+      if (op.t_end > last)
+        env.model.error($sformatf(
+                        "%s: %s done at %0d, %0d cycles after its %s at %0d, bound %0d",
+                        why,
+                        op.name(),
+                        op.t_end,
+                        op.t_end - r.time_sent,
+                        r.req.opcode.name(),
+                        r.time_sent,
+                        last
+                        ));
+    end
+  endfunction
+
+  // Requests of a kept line beyond the first wait for the release of R
+  static function automatic void vkeep2_refetch_after(tb_env env, int k, longint from, string why);
+    pin_req fetches[$];
+    longint released = vkeep2_hold_to[vkeep2_kept_hold[k]];
+    vkeep2_fetches(env, vkeep2_kept[k], from, fetches);
+    for (int n = 1; n < fetches.size(); n++)
+    if (fetches[n].time_sent < released)
+      env.model.error($sformatf(
+                      "%s: line 0x%0h %s at %0d, before port 0 raised R at %0d",
+                      why,
+                      vkeep2_kept[k],
+                      fetches[n].req.opcode.name(),
+                      fetches[n].time_sent,
+                      released
+                      ));
+  endfunction
 
   // ===========================================================================
   // A read filled without a return slot and a read of its set
@@ -401,6 +707,7 @@
       env.ports[0].push(op);
       vkeep2_held_ops.push_back(op);
       vkeep2_kept.push_back(line);
+      vkeep2_kept_hold.push_back(vkeep2_hold_from.size());
       kept_ops.push_back(op);
     end
     for (int k = 1; k < 4; k++) begin
@@ -413,6 +720,13 @@
     foreach (kept_ops[k])
       if (kept_ops[k].done)
         env.model.error($sformatf("%s answered while port 0 holds R", kept_ops[k].name()));
+    if (vkeep2_r_since[0] < 0)
+      $fatal(1, "[%0d] %s: port 0 holds no line on R", env.cycle, env.test_name);
+    vkeep2_hold_from.push_back(vkeep2_r_since[0]);
+    vkeep2_hold_to.push_back(Never);
+    $display(
+        "[%0d] %s: %0d lines kept, port 0 R held from %0d, kept ways free for other misses from %0d",
+        env.cycle, env.test_name, count, vkeep2_hold_from[$], vkeep2_free_at(vkeep2_hold_from[$]));
   endtask
 
   // Allocating reads of new lines of the set from every other port, all
@@ -431,6 +745,7 @@
     vkeep2_wait_all(env, ops, Vkeep2OpLimit, why);
     vkeep2_okay(env, ops, why);
     env.wait_cycles(10);
+    vkeep2_check_set(env, ops, vkeep2_hold_from[$], vkeep2_kind == Vkeep2Snoop, why);
     foreach (ops[i]) begin
       vkeep2_check_causes(env, line_of(ops[i].aw.addr), ops[i].port, from, why);
       vkeep2_other_ops.push_back(ops[i]);
@@ -440,6 +755,7 @@
   endtask
 
   static task automatic vkeep2_release(tb_env env);
+    vkeep2_hold_to[vkeep2_hold_to.size()-1] = env.cycle;
     env.ports[0].hold_r = 0;
     vkeep2_wait_all(env, vkeep2_held_ops, Vkeep2OpLimit, "port 0 after R released");
     vkeep2_okay(env, vkeep2_held_ops, "port 0 after R released");
@@ -592,15 +908,16 @@
     end
     vkeep2_wait_all(env, ops, Vkeep2OpLimit, why);
     env.wait_cycles(10);
+    vkeep2_check_set(env, ops, vkeep2_hold_from[$], 0, why);
     foreach (ops[i]) begin
       eng_op      op = ops[i];
       line_addr_t line = line_of(op.aw.addr);
       vkeep2_other_ops.push_back(op);
       if (op.is_atomic) begin
         kinds[3]++;
-        // no outcome is stated for an atomic that finds every allowed way kept
+        // an atomic waits for a way, as the keeping port's oldest line has its data
         if (op.bresp == AxiRespSlvErr) slverr++;
-        else if (op.bresp != AxiRespOkay)
+        if (op.bresp != AxiRespOkay)
           env.model.error($sformatf("%s: %s: B %s", why, op.name(), op.bresp.name()));
       end else if (op.is_write) begin
         kinds[1]++;
@@ -640,12 +957,37 @@
     end
   endtask
 
+  // SnpInv of the second kept line once its way counts as not kept, after
+  // the reads of the set have used the way that the first snoops freed
+  static task automatic vkeep2_late_snoop(tb_env env, ref longint worst, ref longint snooped);
+    host_txn invalidate;
+    longint  took;
+    while (env.cycle < vkeep2_free_at(vkeep2_hold_from[$]) + Vkeep2ParkCycles) env.wait_cycles(1);
+    invalidate = env.host.snoop(vkeep2_kept[1], SnpInv);
+    expect_snoop(env, invalidate, MesiS, MesiI, 0, "SnpInv of a kept line after the R hold");
+    snooped = invalidate.t_snoop;
+    took = invalidate.t_rsp - invalidate.t_snoop;
+    if (took > worst) worst = took;
+    if (took > longint'(Vkeep2SnoopBound))
+      env.model.error($sformatf(
+                      "SnpInv of kept line 0x%0h at %0d, R held since %0d, answered at %0d, %0d cycles, bound %0d",
+                      invalidate.addr,
+                      invalidate.t_snoop,
+                      vkeep2_hold_from[$],
+                      invalidate.t_rsp,
+                      took,
+                      Vkeep2SnoopBound
+                      ));
+  endtask
+
   // Every allowed way of the set (two) is kept for port 0, whose R stays low
   // until the checks of the kind have run. In each kind the other ports also
-  // read new lines of the set. A kept line is requested again only with a
-  // cause of the reference model between, which once port 0 has held R for
-  // 1,024 cycles includes the other ports' misses taking it as a victim
-  // (Interface Specification, section GO outcomes).
+  // read new lines of the set. Their misses wait until port 0 has held R for
+  // RHeldCycles cycles, when the kept ways become ordinary victims, and then
+  // complete within the bounds of vkeep2_check_set. A kept line is requested
+  // again only with a cause of the reference model between, such as those
+  // misses taking it as a victim (Interface Specification, section GO
+  // outcomes), and only after R is raised.
   //
   // keep_held_writes: writes (full and partial) and atomics of the kept lines
   // from the other ports complete, the partial write hits within their bound.
@@ -653,14 +995,20 @@
   // each beside kept lines of its own, ends, and each kept read is answered
   // after R is raised.
   // keep_held_misses: reads, writes and atomics that miss in the set
-  // complete. A port's oldest read may leave as RdCurr, a write without
-  // allocation, and a port's oldest atomic may take a kept way.
+  // complete. A write is sent at once without allocation while every way
+  // is kept, and the atomics wait for a way and end OKAY, as port 0's oldest
+  // line has its data (Interface Specification, section GO outcomes). A
+  // port's oldest read may still leave as RdCurr where another port keeps a
+  // line of the set for a moment.
   // keep_held_snoop: SnpInv and SnpData of kept lines are answered within 40
-  // cycles, and the read of the invalidated line sends a new request.
+  // cycles, and so is a SnpInv of the second line once R has been held for
+  // RHeldCycles cycles. The read of each invalidated line sends a new
+  // request.
   static task automatic vkeep2_held(tb_env env, int kind);
     int     seed = test_seed();
     longint from;
     longint snooped = 0;
+    longint snooped_late = 0;
     longint worst_snoop = 0;
     vkeep2_tag  = Vkeep2TagBase + 1000 + 100 * seed;
     vkeep2_bank = seed % int'(NumBanks);
@@ -668,8 +1016,14 @@
     vkeep2_held_ops.delete();
     vkeep2_kept.delete();
     vkeep2_other_ops.delete();
+    vkeep2_kept_hold.delete();
+    vkeep2_hold_from.delete();
+    vkeep2_hold_to.delete();
+    vkeep2_kind = kind;
+    vkeep2_ways = 2;
     env.hang_limit = 100000;
     start_up(env);
+    vkeep2_watch_start(env);
     vkeep2_host(env, Vkeep2Latency);
     env.set_way_mask(0, 8'h03);
     $display("%s: bank %0d set %0d, ways 0x03, host at %0d cycles", env.test_name, vkeep2_bank,
@@ -697,6 +1051,7 @@
       default: begin
         vkeep2_snoops(env, worst_snoop, snooped);
         vkeep2_press(env, "reads of the set after the snoops");
+        vkeep2_late_snoop(env, worst_snoop, snooped_late);
       end
     endcase
     vkeep2_release(env);
@@ -714,13 +1069,17 @@
     foreach (vkeep2_kept[k]) begin
       string why = $sformatf("kept line %0d", k);
       vkeep2_check_causes(env, vkeep2_kept[k], 0, from, why);
-      if (kind == Vkeep2Snoop && k == 0 && vkeep2_count(
-              env, vkeep2_kept[k], snooped, D2hRdShared
+      vkeep2_refetch_after(env, k, from, why);
+      if (kind == Vkeep2Snoop && k < 2 && vkeep2_count(
+              env, vkeep2_kept[k], k == 0 ? snooped : snooped_late, D2hRdShared
           ) + vkeep2_count(
-              env, vkeep2_kept[k], snooped, D2hRdCurr
+              env, vkeep2_kept[k], k == 0 ? snooped : snooped_late, D2hRdCurr
           ) == 0)
-        env.model.error($sformatf("%s: no new request after the SnpInv at %0d", why, snooped));
+        env.model.error(
+            $sformatf(
+            "%s: no new request after the SnpInv at %0d", why, k == 0 ? snooped : snooped_late));
     end
+    vkeep2_watching = 0;
     if (kind == Vkeep2Snoop) env.measure({env.test_name, "_snoop"}, real'(worst_snoop));
     env.set_way_mask(0, 8'hff);
     env.finish();
