@@ -433,7 +433,7 @@ builds.
 | `dh_d2hreq` | +151.2 ps | +1233.1 ps | `make unit-timing UNIT=dh_d2hreq NETLIST=1` |
 | `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
 | `dh_mshr` (128 trackers) | -179.4 ps (1,085 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
-| `dh_tag` | -84.0 ps (166 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
+| `dh_tag` | -150.8 ps (231 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
 | `dh_port` (one port) | -225.7 ps (12 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
 | `dh_arb` | -186.8 ps (19,231 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
@@ -441,9 +441,12 @@ The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input and ends at 
 inside the unit. Its run before the kept line and the lapse of a starved bank's keep
 gave -282.6 ps on 181 endpoints from the same start point, and the one before that
 -190.4 ps. The causes of the differences were not traced. The
-worst path of `dh_tag`
-ends at its `tag_data_op_t2` outputs, which the architecture allows 75% of the period
-where the unit run gives 70%. The worst path of `dh_data` runs from flop to flop inside
+worst path of `dh_tag` runs from its `evict_tag_offer` input through the choice of the
+eviction offer and the T2 decision to its `tag_data_op_t2` outputs, which the
+architecture allows 75% of the period where the unit run gives 70%. The run before the
+kept line gave -84.0 ps on 166 endpoints, and the one with the kept-line terms decided
+at T2 -267.9 ps on 247 endpoints. They are now decided at T1 and registered, and the
+earlier figure has not been reached again. The worst path of `dh_data` runs from flop to flop inside
 the unit. `dh_arb` compares the line of the presented snoop with the port heads from a
 registered copy, and its worst paths now start at its `tag_outcome_t3` input. The run
 before that change gave -216.1 ps, and the one before the rank of owed kept writes
