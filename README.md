@@ -416,7 +416,7 @@ builds.
 | `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
 | `dh_mshr` (128 trackers) | -282.6 ps (181 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
 | `dh_tag` | -84.0 ps (166 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
-| `dh_port` (one port) | -225.7 ps (12 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
+| `dh_port` (one port) | -189.6 ps (9 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
 | `dh_arb` | -186.8 ps (19,231 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
 The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input. Its run before the
@@ -429,7 +429,8 @@ the unit. `dh_arb` compares the line of the presented snoop with the port heads 
 registered copy, and its worst paths now start at its `tag_outcome_t3` input. The run
 before that change gave -216.1 ps, and the one before the rank of owed kept writes
 -116.8 ps. `dh_port` compares the snoop parks of T3 with its entries from a registered
-copy (-436.8 ps before), and its worst paths now start at a flop inside the unit.
+copy (-436.8 ps before), and its worst paths now run from a flop inside the unit to the
+registered free-slot counts and indices of `dh_port_slot`.
 `dh_amo` closes setup after
 detailed route with the present constraints (see Layout).
 
@@ -711,7 +712,7 @@ The items below are open. Every test named as failing is listed in
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
 - The block does not meet 575 MHz. `dh_evict` misses it by 621.5 ps, `dh_mshr` by
-  282.6 ps, `dh_port` by 225.7 ps, `dh_arb` by 186.8 ps, `dh_data` by 89.8 ps and
+  282.6 ps, `dh_port` by 189.6 ps, `dh_arb` by 186.8 ps, `dh_data` by 89.8 ps and
   `dh_tag` by 84.0 ps under the present constraints (see Timing). `dh_snp`
   closes at floorplan but misses by 27.1 ps after
 detailed route, and `dh_amo` misses hold and removal by 2.8 ps after detailed route.
