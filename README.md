@@ -434,7 +434,7 @@ builds.
 | `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
 | `dh_mshr` (128 trackers) | -179.4 ps (1,085 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
 | `dh_tag` | -150.8 ps (231 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
-| `dh_port` (one port) | -225.7 ps (12 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
+| `dh_port` (one port) | -189.6 ps (9 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
 | `dh_arb` | +1.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
 The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input and ends at a flop
@@ -455,7 +455,9 @@ before these two changes gave -186.8 ps on 19,231 endpoints, with the worst path
 input through the reload compare and the charge of a port's credit deficit, and the next
 from its `snp_arb_op` input to `arb_snp_ready` (+3 ps). `dh_port` compares the snoop parks
 of T3 with its entries from a registered
-copy (-436.8 ps before), and its worst paths now start at a flop inside the unit.
+copy (-436.8 ps before, -225.7 ps before its report of the oldest owed line), and its
+worst paths now run from a flop inside the unit to the registered free-slot counts and
+indices of `dh_port_slot`.
 `dh_amo` closes setup after
 detailed route with the present constraints (see Layout).
 
@@ -708,8 +710,9 @@ The items below are open. Every test named as failing is listed in
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
 - The block does not meet 575 MHz. `dh_evict` misses it by 621.5 ps, `dh_mshr` by
-  282.6 ps, `dh_port` by 225.7 ps, `dh_data` by 89.8 ps and `dh_tag` by 84.0 ps under
-  the present constraints (see Timing). `dh_arb` closes at floorplan with 1.0 ps to
+  179.4 ps, `dh_port` by 189.6 ps, `dh_tag` by 150.8 ps and `dh_data` by 89.8 ps under
+  the present constraints (see Timing). `dh_tag` was 84.0 ps short before the kept line,
+  and two attempts to bring it back have reached -267.9 ps and then -150.8 ps. `dh_arb` closes at floorplan with 1.0 ps to
   spare. `dh_snp` closes at floorplan but misses by 27.1 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` have
