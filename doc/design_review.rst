@@ -659,8 +659,9 @@ without a fix is in the known issues of the README with its figure.
        banks retry their misses. A bank given a handed-back index has no operation at T1
        or T2 between its retries and hands it back again, so the banks trade the indices
        with no allocation until the first GO frees a tracker.
-     - a starved bank keeps its offers until its next credited operation reaches T1;
-       hand-back runs with no allocation asserted by ``dh_mshr_freelist_chk``
+     - a starved bank keeps its offers until its next credited operation reaches T1,
+       or for 32 cycles without one; hand-back runs with no allocation and the
+       32-cycle lapse asserted by ``dh_mshr_freelist_chk``
      - ``free_starved_keep`` seeds 1 and 2, ``merge_reads`` seed 108, ``merge_writes``
        seed 103, ``merge_snoop``, ``merge_go_i`` and ``merge_go_err`` seed 106 (reduced
        and wide builds as well)

@@ -183,8 +183,7 @@ module dh_port_table
                           (snoop_trk_q[bank] == ent_q[e].trk)));
       urge_vec[e]     = park_vec[e] && (ent_q[e].state inside {EntWait, EntPresent});
       // The request formed or held in the park's own cycle is marked urgent at
-      // once, because the arbiter compares the park only with the request
-      // presented in that cycle
+      // once, because the registered park above reaches it a cycle too late
       urge_now_vec[e] = ent_q[e].replay && (ent_q[e].state inside {EntWait, EntPresent}) &&
                         snoop_parks_on(tag_outcome_t3[bank], ent_q[e].trk);
       wake_hit[e]     = mshr_port_wake.valid && (mshr_port_wake.port == PortId) &&

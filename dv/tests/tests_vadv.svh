@@ -730,6 +730,10 @@
     storm_on           = 1;
     storm_watch        = 1;
     storm_flush_busy   = 1;
+    // The first request of the storm is answered GO-Err, so the error paths are
+    // reached in every seed and build, not only by chance
+    env.host.forced_go       = GoErr;
+    env.host.forced_go_valid = 1;
     fork
       storm_traffic(env);
       storm_holds(env);
