@@ -591,11 +591,6 @@ The items below are open. Every test named as failing is listed in
 - A read or atomic that is not its port's oldest line owed on R, and finds every allowed
   way of its set pending or kept, waits for a way for as long as the engines of the kept
   reads take R slowly without holding it for 1,024 cycles. No bound is given for it.
-- The reduced build's `keep_storm` seed 1 fails on the test's own check that some request
-  of the storm was answered GO-I or GO-Err. The run makes 51 reads, 24 writes and 10
-  atomics, the check leaves out RdCurr and non-allocating writes, which the escapes past
-  kept lines add, and the host answered none of the counted requests GO-I or GO-Err. It
-  passed before the kept line.
 - A non-allocating read whose data finds no return-slot credit is dropped at its fill and
   sent again, as the specification states. A read that is not its port's oldest line gets
   a general credit only while the port has slots to spare, so such a read can be sent
