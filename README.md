@@ -591,6 +591,13 @@ The items below are open. Every test named as failing is listed in
 - A read or atomic that is not its port's oldest line owed on R, and finds every allowed
   way of its set pending or kept, waits for a way for as long as the engines of the kept
   reads take R slowly without holding it for 1,024 cycles. No bound is given for it.
+- The reference model cannot see at the pins which way an atomic took or when a kept
+  line was given up, so it accepts a kept read's second request after any atomic of the
+  set that came while the kept read's port may have waited for its oldest data, and
+  after any R hold of 1,024 cycles, even if the line was taken before the hold ended.
+  A read that waits to be presented again after its fill counts as waiting for its data
+  in the port's report, which the specification does not state either way, so the
+  escapes of other ports past its kept line are taken more often than they must be.
 - A non-allocating read whose data finds no return-slot credit is dropped at its fill and
   sent again, as the specification states. A read that is not its port's oldest line gets
   a general credit only while the port has slots to spare, so such a read can be sent
@@ -622,6 +629,11 @@ The items below are open. Every test named as failing is listed in
   refused request has been presented again. The architecture states neither the retry
   loop of a port nor the credit grants near a partition's last credit in cycles, so it is
   not settled whether the block or the derived bound is off.
+- A starved bank keeps a freed index for at most 32 cycles without a credited request
+  of its own. An index handed back can reach another bank whose refusal flag is stale
+  and wait there 32 cycles more, so a few hand-backs could exceed the 100 cycles that
+  `free_starved_keep` allows from a GO to the take (its worst seed takes 61). A bank
+  with a non-allocating operation at T1 to T3 in every cycle never hands back an index.
 - Settings whose reserves leave a partition with misses no tracker, eviction entry or
   write-pull slot are not allowed by the specification, but the block does not refuse
   them. Such a partition's requests that need one wait without end.
