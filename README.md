@@ -155,40 +155,42 @@ specification.
 | --- | --- | --- | --- |
 | Idle read hit, AR handshake to first R beat | at most 10 cycles | 10 cycles | `hit_latency` |
 | Tracker loop with a 144-cycle host | at most 154 cycles | 154 cycles | `tracker_loop` |
-| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.803 | `a1_stream` |
-| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 25, 16, 28, 26, 27, 26, 25, 27, 30, 30, 27, 28 and 25 cycles | `a2_snoop_latency` |
+| A1: H2D data lines per cycle, eight ports streaming reads | at least 0.8 | 0.804 | `a1_stream` |
+| A2: worst snoop answer with trackers full | at most 40 cycles | seeds 1, 4, 7, 13, 27, 88, 103, 123, 149, 174, 195, 225 and 309: 27, 30, 29, 27, 25, 28, 31, 27, 29, 25, 25, 30 and 29 cycles | `a2_snoop_latency` |
 | Snoop answer while a partition's quota is exhausted | at most 40 cycles | 29 cycles | `quota_snoops` |
 | Snoop parked on a write tracker in the cycle of its wake, R and B held | at most 40 cycles | seeds 1 and 2: 26 cycles | `snoop_park_after_wake` |
-| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20 and 1008: 28, 29, 29, 30, 31 and 32 cycles | `contention_snoops` |
+| Snoop of a line with interlocked partial write hits of several ports | at most 40 cycles | seeds 1, 2, 14, 15, 20, 1008 and 2029: 28, 29, 29, 30, 31, 32 and 28 cycles | `contention_snoops` |
 | Snoop 0 to 6 cycles after the GO of a read, partial-write or atomic tracker with merged reads, R ready and held | at most 40 cycles | seeds 1 and 2: 24 cycles | `snoop_park_wake` |
-| Snoop of a crowded set of writes with B held for 10 to 1500 cycles | at most 40 cycles | seeds 1 to 3: 31, 27 and 29 cycles | `fill_set_b_held` |
+| Snoop of a crowded set of writes with B held for 10 to 1500 cycles | at most 40 cycles | seeds 1 to 3: 28, 27 and 29 cycles | `fill_set_b_held` |
 | Snoop parked on 16 trackers with data held, answer after data and write | at most 40 cycles | 9 cycles (31 after the data alone) | `snoop_data_parked` |
 | Snoop answer beside partial writes of both way groups at about one per cycle | at most 40 cycles | 13 cycles | `starve_snoop_partial` |
+| Snoop of a line that port 0 writes back to back beside partial writes of both way groups | at most 40 cycles | seeds 1 and 2: 12 cycles | `starve_snoop_written` |
+| Freed tracker taken by a waiting read, all 128 trackers held, one freed every 400 cycles | at most 100 cycles from the GO | seeds 1 and 2: 54 and 61 cycles | `free_starved_keep` |
 | Flush by address beside the same writes | no bound stated for a whole flush (each flush step is bounded) | 152 and 185 cycles (seeds 1 and 2) | `starve_flush_partial` |
 | A3: partition B p99 hit latency and bandwidth beside partition A, B with a tracker reserve of 8 | within 10% | p99 31 cycles alone and 33 beside A (6.5%), bandwidth loss 1.12% | `a3_isolation` |
 | A4: worst port deviation from its weighted share, four phases of 200,000 cycles | within 5% | 0.14% (misses at 4:2:1:1), at most 0.01% in the other three phases | `a4_fairness` |
 | Credit takes per port at 4:2:1:1 with the partition short of credits | within 5% | 0.00% | `credit_order` |
-| Completions per port against its weight share, partition short of credits by cap or by the shared pool, 2 to 8 ports, weights rewritten under traffic, R held | within 5% | seeds 1 to 6: 0.10%, 0.16%, 0.32%, 0.39%, 0.96% and 0.00% | `credit_share_weights` |
-| Completions per port against its weight share, two ports each keeping 32 distinct-line reads open in a partition of 32 trackers, 200,000 cycles (reduced build) | within 5% | seeds 1, 3, 5 and 7 at 3:1: 0.66%, 0.58%, 1.06% and 0.97%; seeds 2 and 8 at 1:1 with pool cap 48: 0.02% and 0.06% | `credit_refund_share` |
+| Completions per port against its weight share, partition short of credits by cap or by the shared pool, 2 to 8 ports, weights rewritten under traffic, R held | within 5% | seeds 1 to 6: 0.10%, 0.16%, 0.32%, 0.39%, 0.35% and 0.00% | `credit_share_weights` |
+| Completions per port against its weight share, two ports each keeping 32 distinct-line reads open in a partition of 32 trackers, 200,000 cycles (reduced build) | within 5% | seed 7 at 3:1: 0.97%; seed 2 at 1:1 with pool cap 48: 0.14% | `credit_refund_share` |
 | Write-backs per cycle, 144-cycle host | at most 0.11 (ceiling of 16 eviction entries) | 0.100 (0.100 in the reduced build, seeds 1 to 3, measured on an earlier form of the design) | `writeback_rate` |
 | Write pulls per cycle, 144-cycle host | at most 0.22 (ceiling of 32 pull slots) | 0.2055 (0.1956 in the reduced build), seeds 1 to 4, 8,000 cycles after 2,000 of warm-up | `pull_rate` |
 | Eviction request, credited cycles without a send after its allocation | at most 4 | 1 cycle | `bound_evict_request` |
 | Write held by the same-line interlock, AW to B in the `deficit_reload` set-up (weights 4, 4 and six of 1) | at most 288 cycles (16 + W x (18 N + T + 2) at W = 8, N = 1, T = 14) | seed 1: p99 140, worst 147 cycles (4,099 writes) | `bound_interlock` |
 | The same bound at several writer counts, weights, W and N | 16 + W x (18 N + T + 2), T the sum of the port weights (a weight of 0 counted as 1) | seeds 1 to 8: 112 of 160, 237 of 560, 155 of 312, 151 of 328, 35 of 92, 151 of 288, 220 of 384 and 50 of 86 cycles | `bound_interlock_ports` |
 | Merged request sent back to its port, times for one request | no bound stated (each return must have a stated cause) | at most 5 (263 returns in 60 rounds, each with its cause) | `bound_merge_backs` |
-| Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 212 MB, as Verilator reports it | `a4_fairness` |
+| Peak memory of the largest simulation (`a4_fairness`) | at most 2 GB | 389 MB, as Verilator reports it | `a4_fairness` |
 
 The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/params.txt`,
 so their reduced-build figures were read from its simulator, built by
 `scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
-`make test` runs 430 simulations: the 21 unit tests of `dv/unit/`, the 313 top-level runs
-of `dv/tests/list.txt` in the default build (172 tests, some of them with several seeds),
-75 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
+`make test` runs 447 simulations: the 21 unit tests of `dv/unit/`, the 324 top-level runs
+of `dv/tests/list.txt` in the default build (178 tests, some of them with several seeds),
+81 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
 wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro models of
 `dv/unit/ram/asap7`, and 21 in a wide build (5 ports, 96 trackers, 256 KiB, 3
-partitions). In the `.ci/run` of the present design 358 passed, 66 listed known failures
-failed as listed, and 4 runs failed that are now listed too (see Known issues). The reference model checks every read
+partitions). In the `.ci/run` of the present design 433 passed and the 14 listed known failures
+failed as listed (see Known issues). The reference model checks every read
 value, every beat of every burst (wrapped beats included, each byte counted against the
 burst's size), every D2H message and every snoop answer, and the bound checkers hold the
 AXI, APB and host-channel handshakes and credits and the proved properties below. Data
@@ -280,10 +282,8 @@ its quota while snoops arrive among them) and one for each review finding.
 
 `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test bugs, one-line
 faults on copies of the tree, most drawn by `scripts/mutants.sh`) and runs its test. The
-table holds 132 rows. In the `.ci/run` of the present design (see CI time) 126 rows were
-killed, and rows 103 and 122 survived the tests they then ran against. Both now run
-against new tests that kill them when each row is run alone with `MUTANT_IDS`, and no
-joined run has been made since. Rows 2 and 30 are waived, each with a reason in
+table holds 132 rows. In the `.ci/run` of the present design (see CI time) 128 rows were
+killed, among them rows 103 and 122 by the tests named below. Rows 2 and 30 are waived, each with a reason in
 `dv/mutants/waived.txt` that holds for every input, and rows 58 and 61 were proved
 equivalent by eqy (`dv/mutants/m58.eqy` and `m61.eqy`, run in the same stage). A copy
 that does not build is built again alone after the others, because copies built side
@@ -569,19 +569,19 @@ and a half times the memory of the reduced build's.
 
 `.ci/run` was run on the present design in a fresh clone with an empty HOME (`env -i
 HOME=<empty folder> PATH=$PATH CI=true bash .ci/run`, `JOBS` the eight cores of the
-machine), with a compiler cache (`CCACHE_DIR` outside the clone) that a run on the same
-RTL had filled just before. It closed with `362 passed, 0 failed` after 18 min 36 s:
-`make test` (358 passed, the listed known failures failed as listed) in 777 s with lint
-(87 s), elab (222 s) and the proofs (128 s) beside it, then 339 s for the mutants (126
-killed, 2 known survivors, no copy built again). The run took 6,481 s of user and 414 s
-of system time. The run before it on the same RTL, with the compiler cache cold for the
-changed files and a unit timing run beside it, took 52 min and 19,501 s of processor
-time.
+machine), with a compiler cache (`CCACHE_DIR` outside the clone) that a `make test` of the
+same RTL had filled for the top-level builds, but not for the mutant copies. It closed
+with `437 passed, 0 failed` after about 54 min: `make test` (433 passed, the 14 listed
+known failures failed as listed) in 1,445 s with lint (69 s), elab (298 s) and the proofs
+(117 s) beside it, then 1,494 s for the mutants (128 killed, 2 waived, 2 equivalent). The
+processor time of this run was not recorded. The run before the kept line, with a warm
+cache for every copy, took 18 min 36 s and 6,895 s of processor time, and one with a cold
+cache 19,501 s.
 
-No two-core run was made. The warm run's 6,895 s of processor time spread over two cores
-give about 57 min and the cold run's about 163 min, which assume that two cores are kept
-as busy as eight and are estimates, not measurements. Whether a run without a filled
-compiler cache stays within the 100-minute budget on two cores was not measured.
+No two-core run was made. The earlier runs' processor times spread over two cores give
+about 57 min (warm) and 163 min (cold), which assume that two cores are kept as busy as
+eight and are estimates, not measurements. Whether a run without a filled compiler cache
+stays within the 100-minute budget on two cores was not measured.
 
 ## Known issues
 
