@@ -517,7 +517,8 @@ write is sent as a non-allocating write (WrInv, or ItoMWr or WrCur for a full li
 a port's oldest read that waits for its data is sent as RdCurr when a line of the set is
 kept for a port whose oldest line also waits. Other requests wait for a way. In these
 rules a port's oldest line is its oldest read or data-returning atomic whose last R beat
-has not yet been presented, whether the engine has taken that beat or not.
+has not yet been presented, whether the engine has taken that beat or not. It waits for
+its data until it is served, also while its line is kept for it.
 
 Secondary merges
 ----------------

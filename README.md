@@ -595,9 +595,6 @@ The items below are open. Every test named as failing is listed in
   line was given up, so it accepts a kept read's second request after any atomic of the
   set that came while the kept read's port may have waited for its oldest data, and
   after any R hold of 1,024 cycles, even if the line was taken before the hold ended.
-  A read that waits to be presented again after its fill counts as waiting for its data
-  in the port's report, which the specification does not state either way, so the
-  escapes of other ports past its kept line are taken more often than they must be.
 - A non-allocating read whose data finds no return-slot credit is dropped at its fill and
   sent again, as the specification states. A read that is not its port's oldest line gets
   a general credit only while the port has slots to spare, so such a read can be sent
