@@ -407,20 +407,26 @@ module dh_tag_bank
   trk_offer_t   trk_offer;
   evict_offer_t evict_offer;
   pull_offer_t  pull_offer;
+  logic         evict_second;
+  logic         pull_second;
 
   always_comb begin
-    trk_offer   = mshr_tag_offer.cand[0];
-    evict_offer = evict_tag_offer.cand[0];
-    pull_offer  = evict_tag_pull_offer.cand[0];
+    trk_offer    = mshr_tag_offer.cand[0];
+    evict_offer  = evict_tag_offer.cand[0];
+    pull_offer   = evict_tag_pull_offer.cand[0];
+    evict_second = 1'b0;
+    pull_second  = 1'b0;
     if (trk_alloc_q.valid && (trk_alloc_q.trk == mshr_tag_offer.cand[0].trk)) begin
       trk_offer = mshr_tag_offer.cand[1];
     end
     if (evict_alloc_q.valid && (evict_alloc_q.evict == evict_tag_offer.cand[0].evict)) begin
-      evict_offer = evict_tag_offer.cand[1];
+      evict_offer  = evict_tag_offer.cand[1];
+      evict_second = 1'b1;
     end
     if (trk_alloc_q.valid && trk_alloc_q.pull_valid &&
         (trk_alloc_q.pull == evict_tag_pull_offer.cand[0].pull)) begin
-      pull_offer = evict_tag_pull_offer.cand[1];
+      pull_offer  = evict_tag_pull_offer.cand[1];
+      pull_second = 1'b1;
     end
   end
 
@@ -475,7 +481,11 @@ module dh_tag_bank
       .trk_offer   (trk_offer),
       .evict_lookup(evict_lookup),
       .evict_offer (evict_offer),
+      .evict_offers(evict_tag_offer),
+      .evict_second(evict_second),
       .pull_offer  (pull_offer),
+      .pull_offers (evict_tag_pull_offer),
+      .pull_second (pull_second),
       .outcome     (outcome),
       .perf        (perf),
       .data_op     (data_op),

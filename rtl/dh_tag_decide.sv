@@ -25,12 +25,16 @@ module dh_tag_decide
     input  line_addr_t          way_addr    [NumWays],
     input  logic          [6:0] plru,
     input  trk_lookup_t         trk_lookup,
+    input  evict_offer_t        evict_offer,
+    input  pull_offer_t         pull_offer,
     /* verilator lint_on UNUSEDSIGNAL */
     input  trk_member_t         trk_member,
     input  trk_offer_t          trk_offer,
     input  evict_lookup_t       evict_lookup,
-    input  evict_offer_t        evict_offer,
-    input  pull_offer_t         pull_offer,
+    input  evict_offer2_t       evict_offers,
+    input  logic                evict_second,
+    input  pull_offer2_t        pull_offers,
+    input  logic                pull_second,
     // decision
     output outcome_t            outcome,
     output perf_event_t         perf,
@@ -135,8 +139,6 @@ module dh_tag_decide
     allocating = (op.kind == OpAtomic) || (op.alloc && !cfg.no_alloc && (cfg.way_mask != '0));
     merge_ok   = trk_lookup.accepts_merge && !op.replay && (op.src == SrcPort) &&
                  ((op.kind == OpAtomic) ? !cfg.no_alloc : allocating);
-    trk_ok = trk_offer.valid && op.credit;
-    pull_ok = pull_offer.valid && pull_offer.part_ok[op.part];
     flush_way = (op.kind == OpFlushWay) ? op.flush_way : hit_way;
     // snoops and evictions count against the line's owner
     owner_way = (op.kind inside {OpSnoop, OpFlushWay, OpFlushAddr}) ? flush_way : victim_way;
@@ -165,14 +167,56 @@ module dh_tag_decide
   assign victim_dirty     = (victim_state == MesiE) || (victim_state == MesiM);
   assign victim_in_groups = op.groups[victim_way[WayWidth-1]];
 
-  // The eviction entry is charged to the victim's owner, which may be another
-  // partition sharing the way, so its headroom is the one to check.
-  assign evict_ok         = evict_offer.valid && evict_offer.part_ok[way_owner[victim_way]];
+  // ===========================================================================
+  // Offer headroom
+  // ===========================================================================
+  // The eviction entry is charged to the owner of the line that leaves, which
+  // may be another partition sharing the way, so its headroom is the one to
+  // check. The headroom of both candidates is found for the owner of every way
+  // beside the compare that picks a candidate, which leaves the pick and the
+  // way of the line as the last muxes.
+  part_idx_t  owner_part;
+  way_mask_t  evict_way_ok;
+  logic [1:0] pull_cand_ok;
+
+  always_comb begin
+    owner_part = way_owner[owner_way];
+    for (int w = 0; w < NumWays; w++) begin
+      evict_way_ok[w] = evict_second ?
+          evict_offers.cand[1].valid && evict_offers.cand[1].part_ok[way_owner[w]] :
+          evict_offers.cand[0].valid && evict_offers.cand[0].part_ok[way_owner[w]];
+    end
+    for (int c = 0; c < 2; c++) begin
+      pull_cand_ok[c] = pull_offers.cand[c].valid && pull_offers.cand[c].part_ok[op.part];
+    end
+    evict_ok = evict_way_ok[owner_way];
+    pull_ok  = pull_second ? pull_cand_ok[1] : pull_cand_ok[0];
+    trk_ok   = trk_offer.valid && op.credit;
+  end
 
   // ===========================================================================
   // Decision
   // ===========================================================================
-  // Every branch either commits all of its writes and allocations or none.
+  // Every branch either commits all of its writes and allocations or none. The
+  // data op is planned as if every offer it takes were there, and each branch
+  // names the offers it needs.
+  data_op_t data_default;
+  data_op_t data_plan;
+  logic     need_evict;
+  logic     need_trk;
+  logic     need_pull;
+
+  always_comb begin
+    data_default      = '0;
+    data_default.set  = set;
+    data_default.addr = op.addr;
+    data_default.port = op.port;
+    data_default.slot = op.slot;
+    data_default.part = op.part;
+    data_default.amo  = op.amo;
+    data_default.uqid = op.uqid;
+  end
+
   always_comb begin
     outcome                = '0;
     outcome.valid          = op.valid;
@@ -188,15 +232,11 @@ module dh_tag_decide
     outcome.uqid           = op.uqid;
     perf                   = '0;
     perf.part              = op.part;
-    perf.owner_part        = way_owner[owner_way];
-    data_op                = '0;
-    data_op.set            = set;
-    data_op.addr           = op.addr;
-    data_op.port           = op.port;
-    data_op.slot           = op.slot;
-    data_op.part           = op.part;
-    data_op.amo            = op.amo;
-    data_op.uqid           = op.uqid;
+    perf.owner_part        = owner_part;
+    data_plan              = data_default;
+    need_evict             = 1'b0;
+    need_trk               = 1'b0;
+    need_pull              = 1'b0;
     trk_alloc              = '0;
     trk_alloc.trk          = trk_offer.trk;
     trk_alloc.addr         = op.addr;
@@ -233,6 +273,10 @@ module dh_tag_decide
             outcome.outcome = OutParkFlush;
           end else if (reissue) begin
             // GO-I took the line away, so the write goes out uncached on the same tracker
+            data_plan.valid = 1'b1;
+            data_plan.kind  = DataPull;
+            data_plan.pull  = pull_offer.pull;
+            need_pull       = 1'b1;
             if (!pull_ok) begin
               outcome.outcome = OutParkEvict;
             end else begin
@@ -242,9 +286,6 @@ module dh_tag_decide
               trk_alloc.trk        = op.trk;
               trk_alloc.kind       = op.full ? TrkItoMWr : TrkWrInv;
               trk_alloc.pull_valid = 1'b1;
-              data_op.valid        = 1'b1;
-              data_op.kind         = DataPull;
-              data_op.pull         = pull_offer.pull;
             end
           end else if (own_replay) begin
             if (!(|pend_vec) || ((op.kind != OpRead) &&
@@ -259,15 +300,12 @@ module dh_tag_decide
               if (op.kind != OpRead) begin
                 state_new[hit_way] = MesiM;
               end
-              if (kept_read) begin
-                kept_new = way_kept & ~kept_read_vec;
-              end
-              data_op.valid = 1'b1;
-              data_op.way   = hit_way;
+              data_plan.valid = 1'b1;
+              data_plan.way   = hit_way;
               unique case (op.kind)
-                OpRead:   data_op.kind = DataReadPort;
-                OpAtomic: data_op.kind = DataAtomic;
-                default:  data_op.kind = op.full ? DataWriteFull : DataWriteRmw;
+                OpRead:   data_plan.kind = DataReadPort;
+                OpAtomic: data_plan.kind = DataAtomic;
+                default:  data_plan.kind = op.full ? DataWriteFull : DataWriteRmw;
               endcase
               rmw_busy = (op.kind == OpAtomic) || ((op.kind == OpWrite) && !op.full);
             end
@@ -297,10 +335,9 @@ module dh_tag_decide
               outcome.outcome   = OutDone;
               plru_we           = 1'b1;
               pend_new[hit_way] = 1'b0;
-              kept_new          = way_kept & ~kept_read_vec;
-              data_op.valid     = 1'b1;
-              data_op.kind      = DataReadPort;
-              data_op.way       = hit_way;
+              data_plan.valid   = 1'b1;
+              data_plan.kind    = DataReadPort;
+              data_plan.way     = hit_way;
             end
           end else if (|pend_vec) begin
             outcome.outcome = OutParkSet;
@@ -314,15 +351,12 @@ module dh_tag_decide
               outcome.hit     = !op.replay;
               perf.hit        = !op.replay;
               plru_we         = 1'b1;
-              data_op.valid   = 1'b1;
-              data_op.way     = hit_way;
-              if (kept_read) begin
-                kept_new = way_kept & ~kept_read_vec;
-              end
+              data_plan.valid = 1'b1;
+              data_plan.way   = hit_way;
               unique case (op.kind)
-                OpRead:   data_op.kind = DataReadPort;
-                OpAtomic: data_op.kind = DataAtomic;
-                default:  data_op.kind = op.full ? DataWriteFull : DataWriteRmw;
+                OpRead:   data_plan.kind = DataReadPort;
+                OpAtomic: data_plan.kind = DataAtomic;
+                default:  data_plan.kind = op.full ? DataWriteFull : DataWriteRmw;
               endcase
               if (op.kind != OpRead) begin
                 state_new[hit_way] = MesiM;
@@ -354,41 +388,47 @@ module dh_tag_decide
               outcome.outcome = OutParkSet;
             end else if (!victim_in_groups) begin
               outcome.retry_both_groups = 1'b1;
-            end else if (victim_dirty && !evict_ok) begin
-              outcome.outcome = OutParkEvict;
-            end else if (trk_ok) begin
-              outcome.outcome     = OutOwned;
-              outcome.trk         = trk_offer.trk;
-              outcome.miss        = 1'b1;
-              perf.miss           = 1'b1;
-              perf.evict          = victim_dirty;
-              trk_alloc.valid     = 1'b1;
-              trk_alloc.way       = victim_way;
-              trk_alloc.cacheable = 1'b1;
-              unique case (op.kind)
-                OpRead:  trk_alloc.kind = cfg.read_any ? TrkRdAny : TrkRdShared;
-                OpWrite: trk_alloc.kind = op.full ? TrkRdOwnNoData : TrkRdOwn;
-                default: trk_alloc.kind = TrkRdOwn;
-              endcase
-              tag_we                = 1'b1;
-              tag_way               = victim_way;
-              state_new[victim_way] = MesiI;
-              pend_new[victim_way]  = 1'b1;
-              plru_we               = 1'b1;
-              plru_new              = plru_touch(plru, victim_way);
+            end else begin
               if (victim_dirty) begin
-                evict_alloc.valid    = 1'b1;
-                evict_alloc.evict    = evict_offer.evict;
-                evict_alloc.addr     = way_addr[victim_way];
-                evict_alloc.state    = victim_state;
-                evict_alloc.part     = way_owner[victim_way];
-                data_op.valid        = 1'b1;
-                data_op.kind         = DataVictim;
-                data_op.way          = victim_way;
-                data_op.addr         = way_addr[victim_way];
-                data_op.evict        = evict_offer.evict;
-                data_op.victim       = 1'b1;
-                data_op.victim_evict = evict_offer.evict;
+                data_plan.valid        = 1'b1;
+                data_plan.kind         = DataVictim;
+                data_plan.way          = victim_way;
+                data_plan.addr         = way_addr[victim_way];
+                data_plan.evict        = evict_offer.evict;
+                data_plan.victim       = 1'b1;
+                data_plan.victim_evict = evict_offer.evict;
+                need_evict             = 1'b1;
+                need_trk               = 1'b1;
+              end
+              if (victim_dirty && !evict_ok) begin
+                outcome.outcome = OutParkEvict;
+              end else if (trk_ok) begin
+                outcome.outcome     = OutOwned;
+                outcome.trk         = trk_offer.trk;
+                outcome.miss        = 1'b1;
+                perf.miss           = 1'b1;
+                perf.evict          = victim_dirty;
+                trk_alloc.valid     = 1'b1;
+                trk_alloc.way       = victim_way;
+                trk_alloc.cacheable = 1'b1;
+                unique case (op.kind)
+                  OpRead:  trk_alloc.kind = cfg.read_any ? TrkRdAny : TrkRdShared;
+                  OpWrite: trk_alloc.kind = op.full ? TrkRdOwnNoData : TrkRdOwn;
+                  default: trk_alloc.kind = TrkRdOwn;
+                endcase
+                tag_we                = 1'b1;
+                tag_way               = victim_way;
+                state_new[victim_way] = MesiI;
+                pend_new[victim_way]  = 1'b1;
+                plru_we               = 1'b1;
+                plru_new              = plru_touch(plru, victim_way);
+                if (victim_dirty) begin
+                  evict_alloc.valid = 1'b1;
+                  evict_alloc.evict = evict_offer.evict;
+                  evict_alloc.addr  = way_addr[victim_way];
+                  evict_alloc.state = victim_state;
+                  evict_alloc.part  = way_owner[victim_way];
+                end
               end
             end
           end else if (op.kind == OpRead) begin
@@ -405,6 +445,11 @@ module dh_tag_decide
           end else begin
             // Non-allocating write, an S copy is dropped first. An allocating
             // write goes the same way rather than wait for kept lines.
+            data_plan.valid = 1'b1;
+            data_plan.kind  = DataPull;
+            data_plan.pull  = pull_offer.pull;
+            need_pull       = 1'b1;
+            need_trk        = 1'b1;
             if (!pull_ok) begin
               outcome.outcome = OutParkEvict;
             end else if (trk_ok) begin
@@ -415,9 +460,6 @@ module dh_tag_decide
               trk_alloc.valid      = 1'b1;
               trk_alloc.kind       = !op.full ? TrkWrInv : (cfg.write_cur ? TrkWrCur : TrkItoMWr);
               trk_alloc.pull_valid = 1'b1;
-              data_op.valid        = 1'b1;
-              data_op.kind         = DataPull;
-              data_op.pull         = pull_offer.pull;
               if (|line_vec) begin
                 state_new[hit_way] = MesiI;
               end
@@ -463,9 +505,9 @@ module dh_tag_decide
               state_new[hit_way] = final_state;
               perf.snoop         = 1'b1;
               if (prior == MesiM) begin
-                data_op.valid = 1'b1;
-                data_op.kind  = DataSnoop;
-                data_op.way   = hit_way;
+                data_plan.valid = 1'b1;
+                data_plan.kind  = DataSnoop;
+                data_plan.way   = hit_way;
               end
             end
           end
@@ -490,25 +532,28 @@ module dh_tag_decide
               outcome.outcome = OutParkSet;
             end else if (way_state[flush_way] == MesiS) begin
               state_new[flush_way] = MesiI;
-            end else if (!evict_offer.valid || !evict_offer.part_ok[way_owner[flush_way]]) begin
-              outcome.outcome = OutParkEvict;
             end else begin
-              state_new[flush_way] = MesiI;
-              perf.evict           = 1'b1;
-              evict_alloc.valid    = 1'b1;
-              evict_alloc.evict    = evict_offer.evict;
-              evict_alloc.addr     = way_addr[flush_way];
-              evict_alloc.state    = way_state[flush_way];
-              evict_alloc.part     = way_owner[flush_way];
-              evict_alloc.flush    = 1'b1;
-              data_op.valid        = 1'b1;
-              data_op.kind         = DataVictim;
-              data_op.way          = flush_way;
-              data_op.addr         = way_addr[flush_way];
-              data_op.part         = way_owner[flush_way];
-              data_op.evict        = evict_offer.evict;
-              data_op.victim       = 1'b1;
-              data_op.victim_evict = evict_offer.evict;
+              data_plan.valid        = 1'b1;
+              data_plan.kind         = DataVictim;
+              data_plan.way          = flush_way;
+              data_plan.addr         = way_addr[flush_way];
+              data_plan.part         = way_owner[flush_way];
+              data_plan.evict        = evict_offer.evict;
+              data_plan.victim       = 1'b1;
+              data_plan.victim_evict = evict_offer.evict;
+              need_evict             = 1'b1;
+              if (!evict_ok) begin
+                outcome.outcome = OutParkEvict;
+              end else begin
+                state_new[flush_way] = MesiI;
+                perf.evict           = 1'b1;
+                evict_alloc.valid    = 1'b1;
+                evict_alloc.evict    = evict_offer.evict;
+                evict_alloc.addr     = way_addr[flush_way];
+                evict_alloc.state    = way_state[flush_way];
+                evict_alloc.part     = way_owner[flush_way];
+                evict_alloc.flush    = 1'b1;
+              end
             end
           end
         end
@@ -537,6 +582,11 @@ module dh_tag_decide
       endcase
     end
 
+    // A read served from the array releases the way kept for it
+    if (data_plan.kind == DataReadPort) begin
+      kept_new = way_kept & ~kept_read_vec;
+    end
+
     // A line that leaves is no longer kept
     for (int w = 0; w < NumWays; w++) begin
       if (state_new[w] == MesiI) begin
@@ -544,5 +594,12 @@ module dh_tag_decide
       end
     end
   end
+
+  // The headroom of the offers selects the planned op last, so an offer input
+  // passes no branch of the decision on its way to the data pipeline.
+  logic offers_ok;
+
+  assign offers_ok = (!need_evict || evict_ok) && (!need_trk || trk_ok) && (!need_pull || pull_ok);
+  assign data_op   = offers_ok ? data_plan : data_default;
 
 endmodule
