@@ -433,7 +433,7 @@ builds.
 | `dh_d2hreq` | +151.2 ps | +1233.1 ps | `make unit-timing UNIT=dh_d2hreq NETLIST=1` |
 | `dh_evict` | -621.5 ps (160 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_evict NETLIST=1` |
 | `dh_mshr` (128 trackers) | -179.4 ps (1,085 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_mshr NETLIST=1` |
-| `dh_tag` | -150.8 ps (231 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
+| `dh_tag` | -30.1 ps (123 endpoints) | +1233.1 ps | `make unit-timing UNIT=dh_tag NETLIST=1` |
 | `dh_port` (one port) | -189.6 ps (9 endpoints) | +1229.8 ps | `make unit-timing UNIT=dh_port NETLIST=1` |
 | `dh_arb` | +1.0 ps | +1229.8 ps | `make unit-timing UNIT=dh_arb NETLIST=1` |
 
@@ -441,12 +441,12 @@ The worst path of `dh_mshr` starts at its `tag_mshr_alloc_t3` input and ends at 
 inside the unit. Its run before the kept line and the lapse of a starved bank's keep
 gave -282.6 ps on 181 endpoints from the same start point, and the one before that
 -190.4 ps. The causes of the differences were not traced. The
-worst path of `dh_tag` runs from its `evict_tag_offer` input through the choice of the
-eviction offer and the T2 decision to its `tag_data_op_t2` outputs, which the
-architecture allows 75% of the period where the unit run gives 70%. The run before the
-kept line gave -84.0 ps on 166 endpoints, and the one with the kept-line terms decided
-at T2 -267.9 ps on 247 endpoints. They are now decided at T1 and registered, and the
-earlier figure has not been reached again. The worst path of `dh_data` runs from flop to
+T2 decision of `dh_tag` plans its data op as if the offers that the op takes were
+there, and the headroom of those offers then selects between that op and the default
+op, so no offer input passes a branch of the decision. Its worst paths run from the
+`evict_tag_offer`, `mshr_tag_lookup_t2` and `mshr_tag_offer` inputs to the
+`tag_data_op_t2` outputs (-30.1, -21.3 and -19.1 ps), which the architecture allows 75%
+of the period where the unit run gives 70%. The worst path of `dh_data` runs from flop to
 flop inside the unit. `dh_arb` compares the snoop parks of T3 with its request stages
 from a registered copy, and a pick or swap in a request stage moves only the selects of
 the slots that hold the entries, so the wide entries load only with an accept. The run
@@ -714,9 +714,8 @@ The items below are open. Every test named as failing is listed in
   classes, and about 80 lines of the formatted testbench stay over 100 columns, mostly
   strings that Verible does not break.
 - The block does not meet 575 MHz. `dh_evict` misses it by 621.5 ps, `dh_mshr` by
-  179.4 ps, `dh_port` by 189.6 ps, `dh_tag` by 150.8 ps and `dh_data` by 89.8 ps under
-  the present constraints (see Timing). `dh_tag` was 84.0 ps short before the kept line,
-  and two attempts to bring it back have reached -267.9 ps and then -150.8 ps. `dh_arb` closes at floorplan with 1.0 ps to
+  179.4 ps, `dh_port` by 189.6 ps, `dh_data` by 89.8 ps and `dh_tag` by 30.1 ps under
+  the present constraints (see Timing). `dh_arb` closes at floorplan with 1.0 ps to
   spare. `dh_snp` closes at floorplan but misses by 27.1 ps after detailed route.
 - The whole design has not been synthesized or timed with `make top-timing` on the
   present RTL, and only `dh_d2hreq`, `dh_h2drx`, `dh_snp`, `dh_csr` and `dh_amo` have
