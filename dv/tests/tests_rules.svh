@@ -340,6 +340,185 @@
   endtask
 
   // ===========================================================================
+  // Last write-pull slot taken by writes one cycle apart in one bank
+  // ===========================================================================
+  // Partition A on ports 0 to 4 is held one slot short of its limit by writes
+  // that the host pulls late. Groups of writes from ports 0 to 3 then reach
+  // one bank together, so one of them takes the last slot and the next, a
+  // cycle behind in the same bank, must wait for a pull. A slot is counted
+  // until its pull reaches the block, which never exceeds the slots held.
+  localparam int PullFillerHold = 8000;
+  localparam int PullTurnHold = 150;
+  localparam int PullRounds = 8;
+  localparam int PullWriters = 4;
+
+  static task automatic pull_second_phase(tb_env env, int part_a, int part_b, int reserve_a,
+                                          int reserve_b, int phase);
+    int          limit = int'(NumPullSlots) - reserve_b;
+    int          pushed = 0;
+    int          peak = 0;
+    int          squeezes = 0;
+    bit          watching = 1;
+    bit          lines_a[line_addr_t];
+    bit          sent[line_addr_t];
+    line_t       data_of[line_addr_t];
+    line_addr_t  fillers[$];
+    eng_op       ops[$];
+    longint      start;
+    bit          all_sent;
+
+    // reserves, lowered before either is raised
+    env.wait_quiet();
+    env.set_evict(part_a, 0, 0);
+    env.set_evict(part_b, 0, reserve_b);
+    env.set_evict(part_a, 0, reserve_a);
+    start = env.cycle;
+
+    // all but one slot held for the whole phase
+    env.cfg.lat_min = PullFillerHold;
+    env.cfg.lat_max = PullFillerHold;
+    for (int f = 0; f < limit - 1; f++) begin
+      line_addr_t line = line_at(env, f % int'(NumBanks), f, 2800 + phase);
+      line_t      data = tb_rand::line();
+      eng_op      op = env.ports[4].write_bytes(line, data, '1, 0, axi_id_t'('h40 + f));
+      lines_a[line] = 1;
+      data_of[line] = data;
+      env.ports[4].push(op);
+      ops.push_back(op);
+      fillers.push_back(line);
+      pushed++;
+    end
+    wait_sent(env, fillers, start, 500, all_sent);
+    if (!all_sent)
+      env.model.error(
+          $sformatf(
+          "phase %0d: the %0d writes that hold partition A's slots were not sent", phase, limit - 1
+          ));
+
+    // The host fixes a request's latency when the request arrives, up to
+    // arrive_max cycles after it is sent.
+    env.wait_cycles(int'(env.cfg.arrive_max) + 2);
+    env.cfg.lat_min = PullTurnHold;
+    env.cfg.lat_max = PullTurnHold;
+
+    fork
+      while (watching) begin
+        int live = tracker_reqs_of(env, lines_a, 1);
+        int fresh = 0;
+        foreach (env.model.reqs[c]) begin
+          line_addr_t line = env.model.reqs[c].req.addr;
+          if (lines_a.exists(line) && !sent.exists(line)) begin
+            sent[line] = 1;
+            fresh++;
+          end
+        end
+        if (live > peak) peak = live;
+        if (live > limit)
+          env.model.error($sformatf(
+                          "phase %0d: partition A holds %0d write-pull slots, more than its limit of %0d",
+                          phase,
+                          live,
+                          limit
+                          ));
+        if (fresh > 0 && live == limit && pushed > sent.size()) squeezes++;
+        env.wait_cycles(1);
+      end
+      begin
+        for (int round = 0; round < PullRounds; round++) begin
+          int    bank = (round + phase) % int'(NumBanks);
+          eng_op group[$];
+          for (int w = 0; w < PullWriters; w++) begin
+            int         index = round * PullWriters + w;
+            line_addr_t line = line_at(env, bank, index % int'(env.cfg.bank_sets),
+                                       2700 + 4 * phase + index / int'(env.cfg.bank_sets));
+            line_t      data = tb_rand::line();
+            eng_op      op = env.ports[w].write_bytes(line, data, '1, 0, axi_id_t'(w * 16 + round));
+            lines_a[line] = 1;
+            data_of[line] = data;
+            group.push_back(op);
+            ops.push_back(op);
+          end
+          foreach (group[w]) env.ports[w].push(group[w]);
+          pushed += PullWriters;
+          foreach (group[w]) env.wait_op(group[w], 5000);
+        end
+
+        foreach (fillers[f]) begin
+          bit one[line_addr_t];
+          one[fillers[f]] = 1;
+          if (tracker_reqs_of(env, one, 1) == 0)
+            env.model.error($sformatf(
+                            "phase %0d: line 0x%0h was pulled before the rounds ended, so partition A was not held below its limit",
+                            phase,
+                            fillers[f]
+                            ));
+        end
+        watching = 0;
+      end
+    join
+
+    foreach (ops[i]) env.wait_op(ops[i], PullFillerHold + 2000);
+    foreach (ops[i]) expect_resp(env, ops[i], AxiRespOkay, "non-allocating write");
+
+    // each write pulled once, with its own data
+    foreach (data_of[line]) begin
+      int requests = reqs_on(env, line, start, D2hItoMWr);
+      requests += reqs_on(env, line, start, D2hWrCur);
+      requests += reqs_on(env, line, start, D2hWrInv);
+      if (requests != 1)
+        env.model.error(
+            $sformatf(
+            "phase %0d: line 0x%0h sent in %0d write requests, expected one", phase, line, requests
+            ));
+      if (env.host.host_value(line) != data_of[line])
+        env.model.error(
+            $sformatf("phase %0d: host memory of line 0x%0h is not the written line", phase, line));
+    end
+
+    $display(
+        "[%0d] %s: phase %0d, reserves %0d and %0d, limit %0d, peak %0d, last slot taken %0d times with writes waiting",
+        env.cycle, env.test_name, phase, reserve_a, reserve_b, limit, peak, squeezes);
+    if (peak < limit)
+      env.model.error($sformatf(
+                      "phase %0d: partition A held at most %0d write-pull slots, never its limit of %0d",
+                      phase,
+                      peak,
+                      limit
+                      ));
+    if (squeezes < PullRounds)
+      env.model.error($sformatf(
+                      "phase %0d: the last slot was taken with writes waiting only %0d times in %0d rounds",
+                      phase,
+                      squeezes,
+                      PullRounds
+                      ));
+  endtask
+
+  static task automatic t_pull_second_offer(tb_env env);
+    int part_a = part_of(env, 1);
+    int part_b = part_of(env, 2);
+    if (env.cfg.num_partitions < 3 || env.cfg.num_ports < 5) begin
+      env.model.error("pull_second_offer needs three partitions and five ports");
+      env.finish();
+    end
+    env.cfg.valid_gap_max  = 0;
+    env.cfg.split_pull_pct = 0;
+    env.cfg.max_writes     = 16;
+    start_up(env);
+    for (int p = 0; p < 5; p++) env.set_port_part(p, part_a);
+
+    // A's limit from its reserve and one unreserved slot, from unreserved
+    // slots alone, and from its reserve and two unreserved slots
+    pull_second_phase(env, part_a, part_b, 4, 27, 0);
+    pull_second_phase(env, part_a, part_b, 0, 26, 1);
+    pull_second_phase(env, part_a, part_b, 2, 28, 2);
+
+    env.set_evict(part_a, 0, 0);
+    env.set_evict(part_b, 0, 0);
+    env.finish();
+  endtask
+
+  // ===========================================================================
   // GO with a state the request does not allow
   // ===========================================================================
   // One case per reset, so each is the first error in PROTO_ERR_LOG. A read
@@ -1184,6 +1363,7 @@
     case (name)
       "tracker_reserve":       t_tracker_reserve(env);
       "pull_reserve":          t_pull_reserve(env);
+      "pull_second_offer":     t_pull_second_offer(env);
       "proto_go_state":        t_proto_go_state(env);
       "proto_data_twice":      t_proto_data_twice(env);
       "irq_clear_same_cycle":  t_irq_clear_same_cycle(env);
