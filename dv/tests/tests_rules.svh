@@ -340,13 +340,14 @@
   endtask
 
   // ===========================================================================
-  // Last write-pull slot taken by writes one cycle apart in one bank
+  // Last write-pull slot of a partition taken beside waiting writes
   // ===========================================================================
   // Partition A on ports 0 to 4 is held one slot short of its limit by writes
-  // that the host pulls late. Groups of writes from ports 0 to 3 then reach
-  // one bank together, so one of them takes the last slot and the next, a
-  // cycle behind in the same bank, must wait for a pull. A slot is counted
-  // until its pull reaches the block, which never exceeds the slots held.
+  // that the host pulls late. Groups of four writes from ports 0 to 3 then
+  // reach one bank together, so the last slot is taken while other writes of
+  // the partition wait, both when a group arrives and when its parked writes
+  // are woken. A slot is counted until its pull reaches the block, which never
+  // exceeds the slots held.
   localparam int PullFillerHold = 8000;
   localparam int PullTurnHold = 150;
   localparam int PullRounds = 8;
