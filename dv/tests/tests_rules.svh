@@ -342,20 +342,30 @@
   // ===========================================================================
   // Last write-pull slot of a partition taken beside waiting writes
   // ===========================================================================
-  // Partition A on ports 0 to 4 is held one slot short of its limit by writes
-  // that the host pulls late. Groups of four writes from ports 0 to 3 then
-  // reach one bank together, so the last slot is taken while other writes of
-  // the partition wait, both when a group arrives and when its parked writes
-  // are woken. A slot is counted until its pull reaches the block, which never
-  // exceeds the slots held.
+  // Partition A on ports 0 to 4 is held a few slots short of its limit by
+  // writes that the host pulls late. Groups of four writes from ports 0 to 3
+  // then reach one bank together, so the last slot is taken while other writes
+  // of the partition wait, both when a group arrives and when its parked
+  // writes are woken. A slot is counted until its pull reaches the block, which
+  // never exceeds the slots held.
+  //
+  // In the crowded phase partition B on ports 5 to 7 keeps partial write hits
+  // going in the other three banks. Those banks hold pull candidates that
+  // their ops do not take, so the few free slots of the pool can leave bank 0
+  // a single candidate while A still has room for a second write behind the
+  // first.
   localparam int PullFillerHold = 8000;
+  localparam int PullCrowdHold = 12000;
   localparam int PullTurnHold = 150;
   localparam int PullRounds = 8;
+  localparam int PullCrowdRounds = 24;
   localparam int PullWriters = 4;
 
   static task automatic pull_second_phase(tb_env env, int part_a, int part_b, int reserve_a,
-                                          int reserve_b, int phase);
+                                          int reserve_b, int room, bit crowd, int phase);
     int          limit = int'(NumPullSlots) - reserve_b;
+    int          rounds = crowd ? PullCrowdRounds : PullRounds;
+    int          hold = crowd ? PullCrowdHold : PullFillerHold;
     int          pushed = 0;
     int          peak = 0;
     int          squeezes = 0;
@@ -375,10 +385,10 @@
     env.set_evict(part_a, 0, reserve_a);
     start = env.cycle;
 
-    // all but one slot held for the whole phase
-    env.cfg.lat_min = PullFillerHold;
-    env.cfg.lat_max = PullFillerHold;
-    for (int f = 0; f < limit - 1; f++) begin
+    // all but the room held for the whole phase
+    env.cfg.lat_min = hold;
+    env.cfg.lat_max = hold;
+    for (int f = 0; f < limit - room; f++) begin
       line_addr_t line = line_at(env, f % int'(NumBanks), f, 2800 + phase);
       line_t      data = tb_rand::line();
       eng_op      op = env.ports[4].write_bytes(line, data, '1, 0, axi_id_t'('h40 + f));
@@ -391,16 +401,20 @@
     end
     wait_sent(env, fillers, start, 500, all_sent);
     if (!all_sent)
-      env.model.error(
-          $sformatf(
-          "phase %0d: the %0d writes that hold partition A's slots were not sent", phase, limit - 1
-          ));
+      env.model.error($sformatf(
+                      "phase %0d: the %0d writes that hold partition A's slots were not sent",
+                      phase,
+                      limit - room
+                      ));
 
     // The host fixes a request's latency when the request arrives, up to
     // arrive_max cycles after it is sent.
     env.wait_cycles(int'(env.cfg.arrive_max) + 2);
     env.cfg.lat_min = PullTurnHold;
     env.cfg.lat_max = PullTurnHold;
+    if (crowd)
+      for (int i = 0; i < 3; i++)
+        set_gen(env, 5 + i, 4, line_at(env, 1 + i, 0, 3000 + i), 8, NumBanks);
 
     fork
       while (watching) begin
@@ -425,15 +439,15 @@
         env.wait_cycles(1);
       end
       begin
-        for (int round = 0; round < PullRounds; round++) begin
-          int    bank = (round + phase) % int'(NumBanks);
+        for (int round = 0; round < rounds; round++) begin
+          int    bank = crowd ? 0 : (round + phase) % int'(NumBanks);
           eng_op group[$];
           for (int w = 0; w < PullWriters; w++) begin
             int         index = round * PullWriters + w;
             line_addr_t line = line_at(env, bank, index % int'(env.cfg.bank_sets),
                                        2700 + 4 * phase + index / int'(env.cfg.bank_sets));
             line_t      data = tb_rand::line();
-            eng_op      op = env.ports[w].write_bytes(line, data, '1, 0, axi_id_t'(w * 16 + round));
+            eng_op      op = env.ports[w].write_bytes(line, data, '1, 0, axi_id_t'(w * 16 + round % 16));
             lines_a[line] = 1;
             data_of[line] = data;
             group.push_back(op);
@@ -454,11 +468,12 @@
                             fillers[f]
                             ));
         end
+        for (int i = 0; i < 3; i++) env.ports[5+i].gen_mode = 0;
         watching = 0;
       end
     join
 
-    foreach (ops[i]) env.wait_op(ops[i], PullFillerHold + 2000);
+    foreach (ops[i]) env.wait_op(ops[i], hold + 2000);
     foreach (ops[i]) expect_resp(env, ops[i], AxiRespOkay, "non-allocating write");
 
     // each write pulled once, with its own data
@@ -491,15 +506,15 @@
                       "phase %0d: the last slot was taken with writes waiting only %0d times in %0d rounds",
                       phase,
                       squeezes,
-                      PullRounds
+                      rounds
                       ));
   endtask
 
   static task automatic t_pull_second_offer(tb_env env);
     int part_a = part_of(env, 1);
     int part_b = part_of(env, 2);
-    if (env.cfg.num_partitions < 3 || env.cfg.num_ports < 5) begin
-      env.model.error("pull_second_offer needs three partitions and five ports");
+    if (env.cfg.num_partitions < 3 || env.cfg.num_ports < 8) begin
+      env.model.error("pull_second_offer needs three partitions and eight ports");
       env.finish();
     end
     env.cfg.valid_gap_max  = 0;
@@ -507,12 +522,16 @@
     env.cfg.max_writes     = 16;
     start_up(env);
     for (int p = 0; p < 5; p++) env.set_port_part(p, part_a);
+    for (int p = 5; p < 8; p++) env.set_port_part(p, part_b);
 
     // A's limit from its reserve and one unreserved slot, from unreserved
-    // slots alone, and from its reserve and two unreserved slots
-    pull_second_phase(env, part_a, part_b, 4, 27, 0);
-    pull_second_phase(env, part_a, part_b, 0, 26, 1);
-    pull_second_phase(env, part_a, part_b, 2, 28, 2);
+    // slots alone, and from its reserve and two unreserved slots, each with
+    // one slot left. Then three slots left of an unreserved 30, five free in
+    // the pool, beside B's hits.
+    pull_second_phase(env, part_a, part_b, 4, 27, 1, 0, 0);
+    pull_second_phase(env, part_a, part_b, 0, 26, 1, 0, 1);
+    pull_second_phase(env, part_a, part_b, 2, 28, 1, 0, 2);
+    pull_second_phase(env, part_a, part_b, 0, 2, 3, 1, 3);
 
     env.set_evict(part_a, 0, 0);
     env.set_evict(part_b, 0, 0);
