@@ -599,13 +599,6 @@ The items below are open. Every test named as failing is listed in
   sent again, as the specification states. A read that is not its port's oldest line gets
   a general credit only while the port has slots to spare, so such a read can be sent
   many times (548 of 778 RdCurr in `keep_mixed_set` seed 1 were dropped).
-- No test checks the choice of a bank's second write-pull candidate by its own headroom.
-  A fault that makes `dh_tag` judge the second candidate by the first one's headroom
-  passes the whole top-level list. Both candidates carry one partition headroom, so the
-  fault shows only when the second candidate is absent right after the bank took the
-  first, and no test brings the free pull slots of a bank down to one with pull-taking
-  writes one cycle apart. `pull_second_offer` drives a partition to its last slot with
-  writes of one bank waiting, and passes with and without the fault.
 - A snoop of a line that several ports write with interlocked partial write hits, and
   that parks on a write tracker there, is answered within 40 cycles with little margin
   (on the pick order before the kept writes went ahead of the other ports,
