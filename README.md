@@ -184,12 +184,12 @@ The reduced build does not list `writeback_rate` and `pull_rate` in `dv/tests/pa
 so their reduced-build figures were read from its simulator, built by
 `scripts/run_tests.sh params small` and run with `+TEST=<test> +SEED=<n>`.
 
-`make test` runs 447 simulations: the 21 unit tests of `dv/unit/`, the 324 top-level runs
-of `dv/tests/list.txt` in the default build (178 tests, some of them with several seeds),
+`make test` runs 448 simulations: the 21 unit tests of `dv/unit/`, the 325 top-level runs
+of `dv/tests/list.txt` in the default build (179 tests, some of them with several seeds),
 81 runs in a reduced build (2 ports, 32 trackers, 32 KiB, 1 partition), whose RAM
 wrappers take their ASAP7 macro tiling (`DH_ASAP7_MACROS`) with the macro models of
 `dv/unit/ram/asap7`, and 21 in a wide build (5 ports, 96 trackers, 256 KiB, 3
-partitions). In the `.ci/run` of the present design 433 passed and the 14 listed known failures
+partitions). In the `.ci/run` of the present design 434 passed and the 14 listed known failures
 failed as listed (see Known issues). The reference model checks every read
 value, every beat of every burst (wrapped beats included, each byte counted against the
 burst's size), every D2H message and every snoop answer, and the bound checkers hold the
@@ -567,21 +567,23 @@ and a half times the memory of the reduced build's.
 
 ### CI time
 
-`.ci/run` was run on the present design in a fresh clone with an empty HOME (`env -i
-HOME=<empty folder> PATH=$PATH CI=true bash .ci/run`, `JOBS` the eight cores of the
-machine), with a compiler cache (`CCACHE_DIR` outside the clone) that a `make test` of the
-same RTL had filled for the top-level builds, but not for the mutant copies. It closed
-with `437 passed, 0 failed` after about 54 min: `make test` (433 passed, the 14 listed
-known failures failed as listed) in 1,445 s with lint (69 s), elab (298 s) and the proofs
-(117 s) beside it, then 1,494 s for the mutants (128 killed, 2 waived, 2 equivalent). The
-processor time of this run was not recorded. The run before the kept line, with a warm
-cache for every copy, took 18 min 36 s and 6,895 s of processor time, and one with a cold
-cache 19,501 s.
+`.ci/run` was run twice on the present design, each time in a fresh clone with an empty
+HOME (`env -i HOME=<empty folder> PATH=$PATH CI=true bash .ci/run`, `JOBS` the eight
+cores of the machine) and a compiler cache (`CCACHE_DIR`) outside the clone. Both closed
+with `438 passed, 0 failed` (`make test` 434 passed and the 14 listed known failures
+failed as listed, lint, elab, the 9 proofs, and the mutants with 128 killed, 2 waived and
+2 equivalent). The table gives the time of each, measured with `/usr/bin/time`.
 
-No two-core run was made. The earlier runs' processor times spread over two cores give
-about 57 min (warm) and 163 min (cold), which assume that two cores are kept as busy as
-eight and are estimates, not measurements. Whether a run without a filled compiler cache
-stays within the 100-minute budget on two cores was not measured.
+| Compiler cache | Wall clock | Processor time | `make test` | Mutants |
+| --- | --- | --- | --- | --- |
+| filled for the top-level builds, cold for the mutant copies | 52 min 51 s | 13,304 s | 1,631 s | 1,535 s |
+| filled for every build by the run above | 20 min 54 s | 8,973 s | 691 s | 563 s |
+
+The first run was made on the commit before the fourth phase of `pull_second_offer`, with
+the same RTL, and shared the machine with other builds. No run with a cold cache for every
+build was made on the present design. No two-core run was made. The processor times
+spread over two cores give about 111 min and 75 min, which assume that two cores are kept
+as busy as eight and are estimates, not measurements.
 
 ## Known issues
 
@@ -681,8 +683,9 @@ The items below are open. Every test named as failing is listed in
   recalled credit frees its slot two cycles after the recall is decided. A non-cacheable
   read whose completion finds no usable credit has its data discarded and is sent again,
   as it was when a slot was refused.
-- The last `.ci/run` without a warm compiler cache used 19,501 s of processor time, about
-  163 min over two cores by estimate, against the 100-minute budget (see CI time).
+- The `.ci/run` with a cold cache for the mutant copies used 13,304 s of processor time,
+  about 111 min over two cores by estimate, against the 100-minute budget (see CI time).
+  A run with every cache cold was not timed on the present design and takes longer.
 - The tracker credit count of the request stage is not covered by a closed-loop unit test.
 - The random generator skips an atomic whose own bytes the reference model still holds
   open after a line dropped on GO-Err, so those bytes see fewer atomics until a later drop
